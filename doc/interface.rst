@@ -1,0 +1,1564 @@
+Gongola-SUL interface specification
+===================================
+
+Gongola-SUL joins an accelerator's 1024-bit AXI NoC to one 409.6 Gb/s PCS
+port. Loads, stores and atomics that the accelerator issues on ``s_axi`` to a
+peer's address are carried in 256-byte flits, executed on the peer's local
+memory through its ``m_axi`` master, and answered the same way. Every instance
+is requester and completer at once. This document states what is seen at the
+ports and registers of ``gsl_top``, for both builds, and is the reference for
+verification. Where it and the RTL disagree, the RTL is wrong.
+
+All figures in cycles are cycles of ``clk`` (400 MHz, 2.5 ns).
+
+Builds and parameters
+---------------------
+
+``gsl_top`` has one build parameter, ``COHERENT``, and one size parameter set,
+selected by ``LAYOUT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - full size (``LAYOUT=0``)
+     - layout size (``LAYOUT=1``)
+   * - ``COHERENT``
+     - 0 (memory build) or 1 (coherent-attach build)
+     - 0 or 1
+   * - outstanding tags (``TAGS``)
+     - 512
+     - 64
+   * - replay buffer (``REPLAY_DEPTH``, flits)
+     - 256
+     - 32
+   * - REQ, RSP ingress entries; DAT ingress rows
+     - 256 each
+     - 32 each
+   * - MGT ingress entries
+     - 4
+     - 4
+   * - SNP ingress entries (coherent build)
+     - 64
+     - 16
+   * - completer reads and writes outstanding on ``m_axi``
+     - 64 and 64
+     - 16 and 16
+   * - window table entries (``WINDOWS``)
+     - 64
+     - 16
+   * - atomic hazard table entries
+     - 32
+     - 8
+   * - transmit GO tracker entries (coherent build)
+     - 64
+     - 16
+
+The message formats, field widths and latencies below are the same in every
+build and size. A tag field is always 9 bits wide; the layout size uses tags
+0 to 63 only.
+
+Ports
+-----
+
+``clk`` and ``rst`` (synchronous, active high) are the only clock and reset.
+
+AXI slave (requester)
+~~~~~~~~~~~~~~~~~~~~~
+
+``s_axi`` is an AXI4 slave with the AXI5 ``AWATOP`` signal. All AXI4 signals
+not listed (``AxQOS``, ``AxREGION``, ``AxCACHE``, ``AxPROT``) are accepted and
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - direction
+   * - ``s_axi_awid``, ``s_axi_arid``, ``s_axi_bid``, ``s_axi_rid``
+     - 8
+     - in, in, out, out
+   * - ``s_axi_awaddr``, ``s_axi_araddr``
+     - 64
+     - in
+   * - ``s_axi_awlen``, ``s_axi_arlen``
+     - 8
+     - in
+   * - ``s_axi_awsize``, ``s_axi_arsize``
+     - 3
+     - in
+   * - ``s_axi_awburst``, ``s_axi_arburst``
+     - 2
+     - in
+   * - ``s_axi_awlock``, ``s_axi_arlock``
+     - 1
+     - in
+   * - ``s_axi_awcache``, ``s_axi_arcache``
+     - 4
+     - in
+   * - ``s_axi_awprot``, ``s_axi_arprot``
+     - 3
+     - in
+   * - ``s_axi_awuser``, ``s_axi_aruser``
+     - 1 (coherent flag)
+     - in
+   * - ``s_axi_awatop``
+     - 6
+     - in
+   * - ``s_axi_awvalid``, ``s_axi_awready``, ``s_axi_arvalid``, ``s_axi_arready``
+     - 1
+     - in, out, in, out
+   * - ``s_axi_wdata``
+     - 1024
+     - in
+   * - ``s_axi_wstrb``
+     - 128
+     - in
+   * - ``s_axi_wlast``, ``s_axi_wvalid``, ``s_axi_wready``
+     - 1
+     - in, in, out
+   * - ``s_axi_bresp``, ``s_axi_rresp``
+     - 2
+     - out
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - 1
+     - out, in
+   * - ``s_axi_rdata``
+     - 1024
+     - out
+   * - ``s_axi_rlast``, ``s_axi_rvalid``, ``s_axi_rready``
+     - 1
+     - out, out, in
+
+AXI master (completer)
+~~~~~~~~~~~~~~~~~~~~~~
+
+``m_axi`` is an AXI4 master to local memory with 11-bit IDs, 64-bit addresses
+and 1024-bit data. It issues only INCR bursts of two 128-byte beats
+(``AxLEN=1``, ``AxSIZE=7``) on 256-byte aligned addresses, and, for atomics,
+single-beat exclusive accesses (``AxLEN=0``, ``AxLOCK=1``). ``AxCACHE`` is
+``0011``, ``AxPROT`` is ``000``. ``m_axi_awuser`` and ``m_axi_aruser`` carry the
+request's coherent flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - direction
+   * - ``m_axi_awid``, ``m_axi_arid``, ``m_axi_bid``, ``m_axi_rid``
+     - 11
+     - out, out, in, in
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - 64
+     - out
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - 8
+     - out
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - 3
+     - out
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - 2
+     - out
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - 1
+     - out
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - 4
+     - out
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - 3
+     - out
+   * - ``m_axi_awuser``, ``m_axi_aruser``
+     - 1
+     - out
+   * - ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_arvalid``, ``m_axi_arready``
+     - 1
+     - out, in, out, in
+   * - ``m_axi_wdata``, ``m_axi_wstrb``
+     - 1024, 128
+     - out
+   * - ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - 1
+     - out, out, in
+   * - ``m_axi_bresp``, ``m_axi_rresp``
+     - 2
+     - in
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - 1
+     - in, out
+   * - ``m_axi_rdata``
+     - 1024
+     - in
+   * - ``m_axi_rlast``, ``m_axi_rvalid``, ``m_axi_rready``
+     - 1
+     - in, in, out
+
+``m_axi`` IDs:
+
+* A write has ``AWID = {1'b0, source agent}``, so writes from one source stay
+  in order in the memory system.
+* A read has ``ARID = {1'b0, 4'b0000, read slot}``, where the read slot (0 to
+  63) is local to the completer.
+* The read and write of an atomic use the same ID ``{1'b1, 5'b00000, hazard
+  entry}``.
+
+APB slave
+~~~~~~~~~
+
+``s_apb`` is an APB4 slave: ``s_apb_psel``, ``s_apb_penable``,
+``s_apb_pwrite``, ``s_apb_paddr`` (12 bits), ``s_apb_pwdata`` (32),
+``s_apb_pstrb`` (4), ``s_apb_pprot`` (3, ignored) in; ``s_apb_prdata`` (32),
+``s_apb_pready``, ``s_apb_pslverr`` out. Every access takes one wait state
+(``pready`` in the second access cycle). ``pstrb`` is honoured per byte.
+An address with no register reads zero and returns ``pslverr``; a write to
+it is ignored and returns ``pslverr``.
+
+PCS
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - direction
+     - meaning
+   * - ``pcs_tx_valid``
+     - 1
+     - out
+     - beat valid. The PCS takes every valid beat.
+   * - ``pcs_tx_sof``
+     - 1
+     - out
+     - first beat of a flit
+   * - ``pcs_tx_data``
+     - 1024
+     - out
+     - beat data
+   * - ``pcs_rx_valid``
+     - 1
+     - in
+     - beat valid
+   * - ``pcs_rx_sof``
+     - 1
+     - in
+     - first beat of a flit
+   * - ``pcs_rx_data``
+     - 1024
+     - in
+     - beat data
+   * - ``pcs_rx_err``
+     - 1
+     - in
+     - the FEC could not correct this beat
+   * - ``pcs_link_up``
+     - 1
+     - in
+     - the PCS has lane lock
+
+The two beats of a transmitted flit are on consecutive cycles. The transmitter
+leaves at least one flit slot (two consecutive cycles) without a valid beat in
+every 4,096 flit slots, so a receiver whose clock is up to 200 ppm slower
+can drain its elastic buffer. On ``pcs_rx`` a flit is a beat with ``sof``
+followed by the next valid beat; cycles without ``pcs_rx_valid`` may come
+between any two beats.
+
+Coherence port
+~~~~~~~~~~~~~~
+
+The coherence port exists in both builds. In the memory build its outputs are
+held at zero (``*_ready`` outputs too) and its inputs are ignored. In the
+coherent-attach build the local agent hands snoops, snoop responses and GOs to
+the port for the peer, and the port delivers the peer's. All channels are
+valid/ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - direction
+     - payload signals
+   * - ``coh_snp_tx``
+     - in (``valid``, payload), out (``ready``)
+     - ``agent`` (10, destination), ``txn`` (12), ``type`` (3), ``line`` (48,
+       address bits 53 to 6)
+   * - ``coh_srsp_tx``
+     - in, out
+     - ``agent`` (10, destination), ``txn`` (12), ``type`` (3)
+   * - ``coh_go_tx``
+     - in, out
+     - ``agent`` (10, destination), ``txn`` (12), ``type`` (3), ``line`` (48)
+   * - ``coh_snp_rx``
+     - out (``valid``, payload), in (``ready``)
+     - ``agent`` (10, source), ``txn``, ``type``, ``line``
+   * - ``coh_srsp_rx``
+     - out, in
+     - ``agent`` (10, source), ``txn``, ``type``
+   * - ``coh_go_rx``
+     - out, in
+     - ``agent`` (10, source), ``txn``, ``type``, ``line``
+
+The full signal names are ``coh_<channel>_valid``, ``coh_<channel>_ready``,
+``coh_<channel>_agent`` and so on. The meaning of ``txn`` and ``type`` belongs
+to the local agent and is carried unchanged.
+
+Timebase and error outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``tb_ns``
+     - 64
+     - timebase, whole nanoseconds
+   * - ``tb_frac``
+     - 32
+     - timebase, fraction of a nanosecond
+   * - ``tb_locked``
+     - 1
+     - the timebase is synchronized to the root's
+   * - ``irq``
+     - 1
+     - level, an unmasked error status bit is set
+   * - ``err_cor``
+     - 1
+     - one-cycle pulse when a correctable error is recorded and not masked
+   * - ``err_uncor``
+     - 1
+     - one-cycle pulse when an uncorrectable error is recorded and not masked
+
+Flits
+-----
+
+A flit is 256 bytes. It is sent as two 1024-bit beats: beat 0 holds bytes 0 to
+127 and carries ``sof``, beat 1 holds bytes 128 to 255. Byte ``i`` of a beat is
+``data[8*i+7:8*i]``. Multi-byte fields are little-endian throughout, so the
+flit read as one 2048-bit vector ``F`` has byte ``i`` at ``F[8*i+7:8*i]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 3
+     - flit header, a 32-bit word ``H``
+   * - 4 to 251
+     - units 0 to 30, each 8 bytes; unit ``u`` is the 64-bit word at byte
+       ``4+8*u``
+   * - 252 to 255
+     - CRC-32 of bytes 0 to 251
+
+The CRC is the one zlib computes (``zlib.crc32(bytes[0:252])``: reflected
+polynomial ``0xEDB88320``, initial value and final XOR ``0xFFFFFFFF``),
+stored little-endian. Unit 15 spans the two beats.
+
+Flit header
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of ``H``
+     - field
+     - link field
+   * - 1:0
+     - type: 0 idle, 1 protocol, 2 init, 3 reserved
+     - no
+   * - 2
+     - NAK
+     - yes
+   * - 3
+     - replayed (this transmission is a replay)
+     - yes
+   * - 15:4
+     - sequence number (protocol flits; zero in others)
+     - no
+   * - 27:16
+     - ack, the sequence number of the last protocol flit the sender accepted
+       in order
+     - yes
+   * - 31:28
+     - zero
+     - no
+
+Link fields are written at every transmission and are not stored for replay.
+The CRC is computed after the link fields are written, so a replayed flit
+carries fresh values. Everything else in a protocol flit is written when the
+flit is built and is replayed unchanged. A flit of reserved type, or one with
+nonzero bits 31:28, is treated as a CRC error.
+
+Credit unit
+~~~~~~~~~~~
+
+Every idle flit, and every protocol flit whose sequence number is a multiple
+of 8, has a credit unit as unit 0. In other protocol flits unit 0 is an
+ordinary unit. The credit unit is a link field. It holds, for each receive
+channel, the count of credits freed since the last link reset, modulo 2^12:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - count
+   * - 11:0
+     - REQ entries freed
+   * - 23:12
+     - RSP entries freed
+   * - 35:24
+     - DAT rows freed
+   * - 47:36
+     - MGT entries freed
+   * - 59:48
+     - SNP entries freed (zero in the memory build)
+   * - 63:60
+     - zero
+
+Init and idle flits
+~~~~~~~~~~~~~~~~~~~
+
+An init flit has sequence number and ack zero, NAK and replayed clear, and
+unit 0 as below. Its other units are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of unit 0
+     - field
+   * - 0
+     - seen: the sender has received an init flit since its last link reset
+   * - 1
+     - root: the sender is configured as root
+   * - 7:4
+     - protocol version, 1
+   * - 63:8
+     - zero
+
+An idle flit has the credit unit as unit 0 and NOP units (all zero) in units 1
+to 30. Idle and init flits are not sequenced and not stored for replay.
+
+Messages
+--------
+
+A message is one or more consecutive units in the unit stream of protocol
+flits: its header (one or two units, set by its opcode), then its data units.
+A message can continue from one protocol flit into the next protocol flit, in
+sequence order, and skips the credit unit. Idle and init flits are not part of
+the stream. A unit whose bits 3:0 are zero outside a message is a NOP and
+carries nothing. Unused fields are sent as zero and ignored on receipt.
+
+Header unit 0 of every message holds the opcode in bits 3:0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - message
+     - channel
+     - header units
+     - data units
+   * - 0
+     - NOP
+     - none
+     - 1
+     - 0
+   * - 1
+     - ``RD_S`` short read
+     - REQ
+     - 1
+     - 0
+   * - 2
+     - ``WR_S`` short write
+     - REQ and DAT
+     - 1
+     - 32
+   * - 3
+     - ``RD_L`` long read
+     - REQ
+     - 2
+     - 0
+   * - 4
+     - ``WR_L`` long write
+     - REQ and DAT
+     - 2
+     - 32, or 36 with byte enables
+   * - 5
+     - ``ATOM`` atomic
+     - REQ and DAT
+     - 2
+     - 1, or 2 for a 64-bit compare
+   * - 6
+     - ``SNP`` snoop (coherent build)
+     - SNP
+     - 2
+     - 0
+   * - 7
+     - ``CPL`` completion
+     - RSP
+     - 1
+     - 0
+   * - 8
+     - ``CPL_D`` read completion with data
+     - RSP
+     - 1
+     - 32
+   * - 9
+     - ``CPL_A`` atomic completion with data
+     - RSP
+     - 1
+     - 1
+   * - 10
+     - ``SRSP`` snoop response (coherent build)
+     - RSP
+     - 1
+     - 0
+   * - 11
+     - ``GO`` (coherent build)
+     - RSP
+     - 2
+     - 0
+   * - 12
+     - ``MGT`` management
+     - MGT
+     - 1
+     - 0 to 3, from the header
+   * - 13
+     - ``GRANT`` credit bootstrap
+     - none
+     - 2
+     - 0
+   * - 14, 15
+     - reserved
+     -
+     -
+     -
+
+A reserved opcode in a protocol flit, a coherence opcode in the memory build,
+or a ``GRANT`` outside the credit bootstrap is a protocol error.
+
+Request headers
+~~~~~~~~~~~~~~~
+
+Every request names the requester's tag, the source agent (the requester) and
+the destination agent (the completer). The remote address is 54 bits, taken
+from ``s_axi`` address bits 53 to 0. Reads and writes always move one whole
+256-byte aligned row of remote memory, so the header carries address bits 53
+to 8 only.
+
+Short form (``RD_S``, ``WR_S``), one unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode
+   * - 12:4
+     - tag
+   * - 22:13
+     - source agent
+   * - 32:23
+     - destination agent
+   * - 63:33
+     - address bits 38 to 8
+
+Long form (``RD_L``, ``WR_L``, ``ATOM``), two units. Unit 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode
+   * - 12:4
+     - tag
+   * - 22:13
+     - source agent
+   * - 32:23
+     - destination agent
+   * - 33
+     - coherent
+   * - 34
+     - byte enables present (``WR_L`` only)
+   * - 36:35
+     - atomic kind (``ATOM`` only): 0 store, 1 load, 2 swap, 3 compare
+   * - 39:37
+     - atomic operation (``ATOM`` store and load only): ``AWATOP[2:0]``, 0 ADD,
+       1 CLR, 2 EOR, 3 SET, 4 SMAX, 5 SMIN, 6 UMAX, 7 UMIN
+   * - 40
+     - atomic size (``ATOM`` only): 0 for 32 bits, 1 for 64 bits
+   * - 41
+     - atomic big-endian (``ATOM`` store and load only): ``AWATOP[3]``
+   * - 63:42
+     - zero
+
+Unit 1 holds the byte address in bits 53:0. For ``RD_L`` and ``WR_L`` bits
+7:0 are zero. For ``ATOM`` the address is aligned to the atomic size.
+
+The short form is used for a read or write that is not coherent, has address
+bits 53 to 39 zero and, for a write, has all 256 byte strobes set. Everything
+else uses the long form.
+
+Write data
+~~~~~~~~~~
+
+A write's data units follow its header. With byte enables present, four byte
+enable units come first: bit ``b`` of byte enable unit ``j`` enables byte
+``64*j+b`` of the row. Then 32 data units follow: data unit ``k`` holds bytes
+``8*k`` to ``8*k+7`` of the row. Without byte enables every byte is written.
+A long write whose byte enables are all zero is sent and completes with OKAY
+without a write to memory.
+
+Atomic operands
+~~~~~~~~~~~~~~~
+
+An ``ATOM`` message carries the outbound data of an AXI5 atomic transaction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind and size
+     - data units
+   * - store, load, swap; 32 bits
+     - one unit, operand in bits 31:0
+   * - store, load, swap; 64 bits
+     - one unit, operand in bits 63:0
+   * - compare; 32 bits
+     - one unit, compare value in bits 31:0, swap value in bits 63:32
+   * - compare; 64 bits
+     - unit 0 compare value, unit 1 swap value
+
+The compare value is the half of the outbound data at the addressed bytes and
+the swap value the other half, as AXI5 defines for AtomicCompare.
+
+Completion headers
+~~~~~~~~~~~~~~~~~~
+
+``CPL``, ``CPL_D`` and ``CPL_A`` have one header unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode
+   * - 12:4
+     - tag of the request
+   * - 22:13
+     - source agent (the completer)
+   * - 32:23
+     - destination agent (the requester)
+   * - 34:33
+     - status: 0 OKAY, 2 SLVERR, 3 DECERR (1 is not used)
+   * - 63:35
+     - zero
+
+``CPL_D`` is followed by the 32 data units of the row, in the order of write
+data. ``CPL_A`` is followed by one unit holding the original value at the
+atomic's address, in bits 63:0 for 64 bits, or for 32 bits in bits 31:0 and
+again in bits 63:32. A completion
+with status other than OKAY is always a ``CPL``.
+
+Completion of each request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - OKAY completion
+     - error completion
+   * - read
+     - ``CPL_D``
+     - ``CPL``
+   * - write
+     - ``CPL``
+     - ``CPL``
+   * - atomic store
+     - ``CPL``
+     - ``CPL``
+   * - atomic load, swap, compare
+     - ``CPL_A``
+     - ``CPL``
+
+Credit bootstrap grant
+~~~~~~~~~~~~~~~~~~~~~~
+
+``GRANT`` has two units and takes no credit. Unit 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode 13
+   * - 13:4
+     - agent ID assigned to the endpoint (root's grant only; zero in the
+       endpoint's)
+   * - 14
+     - sent by the root
+   * - 63:15
+     - zero
+
+Unit 1 holds the sender's initial credits, which are its ingress sizes: REQ in
+bits 8:0, RSP in 17:9, DAT in 26:18, MGT in 30:27 and SNP in 39:31 (zero in the
+memory build). Bits 63:40 are zero.
+
+Management messages
+~~~~~~~~~~~~~~~~~~~
+
+``MGT`` has one header unit followed by 0 to 3 payload units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode 12
+   * - 11:4
+     - management type
+   * - 13:12
+     - payload units
+   * - 14
+     - poisoned
+   * - 23:16
+     - index (capability messages) or exchange number (time sync)
+   * - 24
+     - last (capability response)
+   * - 25
+     - empty (capability response for an unsupported index)
+   * - 63:26
+     - zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - message
+     - payload
+   * - 0x01
+     - ``CAP_REQ``, request capability vector ``index``
+     - none
+   * - 0x02
+     - ``CAP_RSP``, capability vector ``index``
+     - one unit, the vector; none when empty
+   * - 0x03
+     - ``RSTPREP_REQ``, reset-prepare request
+     - none
+   * - 0x04
+     - ``RSTPREP_RSP``, reset-prepare response
+     - none
+   * - 0x10
+     - ``TSYNC_REQ``, time-sync request from the endpoint
+     - none
+   * - 0x11
+     - ``TSYNC_RSP``, time-sync response from the root
+     - three units: ``t2`` ns, ``t3`` ns, then ``{t3 fraction, t2 fraction}``
+
+Any other type is unknown.
+
+Capability vectors:
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - protocol version, 1
+   * - 0
+     - 8
+     - coherent-attach build
+   * - 0
+     - 12:9
+     - log2 of tags
+   * - 0
+     - 16:13
+     - log2 of replay buffer flits
+   * - 0
+     - 26:17
+     - the sender's agent ID
+   * - 1
+     - 0
+     - atomics supported
+   * - 1
+     - 1
+     - time sync supported
+   * - 1
+     - 2
+     - snoop channel present
+   * - 1
+     - 31:16
+     - completer response lifetime (``RESP_LIFETIME`` register)
+
+Index 1 is the last vector. A request for index 2 or more is answered with an
+empty response that has the last flag set.
+
+Coherence messages
+~~~~~~~~~~~~~~~~~~
+
+``SNP`` (two units), ``SRSP`` (one unit) and ``GO`` (two units). Unit 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - opcode
+   * - 15:4
+     - ``txn``
+   * - 25:16
+     - source agent
+   * - 35:26
+     - destination agent
+   * - 38:36
+     - ``type``
+   * - 63:39
+     - zero
+
+Unit 1 of ``SNP`` and ``GO`` holds the line address (address bits 53 to 6) in
+bits 53:6, with bits 5:0 and 63:54 zero.
+
+Per-flit caps
+~~~~~~~~~~~~~
+
+Counting messages whose header unit 0 is in the flit, one protocol flit holds
+at most 4 REQ headers, 4 RSP headers, 1 SNP header and 1 header of ``MGT``
+or ``GRANT``. Counting messages whose last unit is in the flit, at most one
+read request, one write or atomic request and one ``CPL_D`` or ``CPL_A``
+end in one flit. The receiver checks none of these caps.
+
+Channels and credits
+--------------------
+
+Each direction has the credited channels REQ, RSP, DAT and MGT, and SNP in the
+coherent build. One credit is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - one credit
+     - taken by
+   * - REQ
+     - one header entry
+     - ``RD_S``, ``RD_L``, ``WR_S``, ``WR_L``, ``ATOM``
+   * - DAT
+     - one 256-byte row with strobes
+     - ``WR_S``, ``WR_L``, ``ATOM``
+   * - RSP
+     - one header entry
+     - ``CPL``, ``CPL_D``, ``CPL_A``, ``SRSP``, ``GO``
+   * - MGT
+     - one entry
+     - ``MGT``
+   * - SNP
+     - one header entry
+     - ``SNP``
+
+Read-completion data takes no credit, because the requester holds a read
+buffer row for every outstanding tag. A message is scheduled only when its
+source holds every credit it needs, and the credits are taken when it is
+scheduled. The receiver frees a credit when the entry leaves its ingress
+buffer.
+
+After a link reset both sides hold zero credits. The root's first protocol
+flit has sequence number 0 and starts with its ``GRANT``. The endpoint sends
+no protocol flit before it has accepted that grant in sequence, and then sends
+its own ``GRANT`` as the first message of its first protocol flit. Each side
+sends its ``GRANT`` only once its ingress buffers are empty and no ``m_axi``
+write from before the link reset still needs their data. From then on credits
+come back only in credit units: a receiver adds the modular difference between
+each count and the last count it saw, from every flit that passes CRC, in or
+out of sequence, after the bootstrap stage has begun. Counts start at zero
+after each link reset.
+
+Conservation. For each channel and direction, at every moment after the
+bootstrap: the sender's credits, plus the messages scheduled and not yet freed
+at the receiver, plus the credits freed and not yet applied at the sender,
+equal the initial credits of the grant. A message received without a credit
+(its ingress buffer full) is a protocol error.
+
+Link state and link reset
+-------------------------
+
+The link state is in ``STATUS.LINK_STATE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - state
+     - what is sent
+   * - 0
+     - ``DOWN``: link disabled or ``pcs_link_up`` low
+     - nothing
+   * - 1
+     - ``INIT``: init handshake
+     - init flits in every slot
+   * - 2
+     - ``BOOT``: credit bootstrap
+     - ``GRANT``, idle flits
+   * - 3
+     - ``CAP``: capability exchange
+     - ``MGT``, idle flits
+   * - 4
+     - ``ACTIVE``
+     - all traffic
+   * - 5
+     - ``RSTPREP``: reset-prepare
+     - responses to earlier requests, ``MGT``, idle flits
+
+``DOWN`` is left for ``INIT`` when ``CTRL.LINK_EN`` is set and
+``pcs_link_up`` is high. In ``INIT`` the ``seen`` bit of the init flits sent
+is set once an init flit has been received. ``INIT`` is left for ``BOOT``
+once an init flit with ``seen`` set has been received and at least one init
+flit with ``seen`` set has been sent; eight more init flits with ``seen`` set
+follow. ``BOOT`` is left for ``CAP`` once both grants have been exchanged: the
+root on accepting the endpoint's grant, the endpoint on sending its own. In
+``CAP`` each side reads the peer's capability vectors from index 0 until the
+last flag, one request at a time, and then enters ``ACTIVE``. Capability
+requests are answered in ``CAP``, ``ACTIVE`` and ``RSTPREP``.
+
+The link layer takes no sequence or ack fields before ``BOOT``. Protocol
+flits received in ``INIT`` are dropped.
+
+A link reset lasts one cycle and returns the link to ``DOWN`` (and at once to
+``INIT`` if enabled and up). Its causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - error recorded
+   * - ``pcs_link_up`` low outside ``DOWN``
+     - uncorrectable ``LINK_DOWN``
+   * - ``CTRL.LINK_EN`` cleared outside ``DOWN``
+     - none
+   * - ``CTRL.LINK_RESET`` written with 1
+     - none
+   * - end of a reset-prepare handshake
+     - none
+   * - replay retry limit reached
+     - uncorrectable ``RETRY_LIMIT``
+   * - init flit with ``seen`` clear received after ``INIT`` was left (the
+     peer was reset)
+     - correctable ``PEER_RESET``
+   * - protocol error: reserved opcode, message without credit, unexpected
+     ``GRANT``
+     - uncorrectable ``PROTOCOL``
+   * - quarantined tags reach ``QUAR_THRESH``
+     - uncorrectable ``QUARANTINE``
+
+A link reset clears the link layer, sequence numbers, the replay buffer,
+credits, credit counts, unissued ingress entries and the capability vectors.
+It completes every outstanding tag with SLVERR (see the link-reset flush) and
+marks every completer operation in flight on ``m_axi`` dead, so its response
+is dropped. Operations already issued on ``m_axi`` run to completion there,
+with their write data. CSRs, the window table and the timebase keep their
+state.
+
+Reset-prepare
+~~~~~~~~~~~~~
+
+Either side starts it by writing ``CTRL.RSTPREP`` in ``ACTIVE``. That side
+enters ``RSTPREP`` and sends ``RSTPREP_REQ``. The peer enters ``RSTPREP`` on
+receiving it. In ``RSTPREP`` new requests from ``s_axi`` complete locally with
+SLVERR, outstanding requests complete or time out, and requests from the peer
+are still executed. A side that has received ``RSTPREP_REQ`` sends
+``RSTPREP_RSP`` once it has no outstanding tag. The starting side takes a link
+reset once it has no outstanding tag and has received ``RSTPREP_RSP``. The
+peer then sees init flits with ``seen`` clear and takes its own link reset.
+
+Replay
+------
+
+Protocol flits carry 12-bit sequence numbers, starting at 0 after each link
+reset and wrapping at 4,096. The ack field returns the sequence number of the
+last protocol flit accepted in order; it is 4,095 until one has been
+accepted. The sender frees every replay entry up to the acknowledged number.
+
+Receiver:
+
+* A flit that fails CRC, has ``pcs_rx_err`` on either beat, breaks framing
+  (a beat without ``sof`` where ``sof`` is expected, or ``sof`` where beat 1 is
+  expected) or has a reserved type is bad and is dropped. Its fields are not
+  used.
+* A good protocol flit with the expected number is accepted and passed on.
+* A good protocol flit with a number in the 2,048 below the expected one is a
+  duplicate. It is dropped and counted, and an ack is sent again.
+* A bad flit, or a good protocol flit with any other number (a gap), starts
+  discard. Exactly one NAK is sent (the NAK bit in the next flit sent, with the
+  ack field), and protocol flits are discarded until the expected number
+  arrives. If discard lasts ``NAK_TIMER`` cycles, the NAK is sent again and the
+  timer restarts. Bad flits during discard send no further NAK.
+* The ack, NAK and credit unit of every good flit are used, accepted or not,
+  once the bootstrap stage has begun.
+
+Ack coalescing: the ack is in every flit sent. When no flit is sent for
+other reasons, an idle flit is sent once ``ACK_CFG.N`` protocol flits have
+been accepted since the last ack sent, or ``ACK_CFG.T`` cycles have passed since
+the first accepted flit not yet acknowledged.
+
+Sender:
+
+* A protocol flit is stored in the replay buffer when it is sent. It counts
+  against the buffer from the cycle it is scheduled, so a flit is scheduled
+  only while unacknowledged plus scheduled flits stay within ``REPLAY_DEPTH``.
+* On a NAK (the NAK bit of a good flit, with its ack), no new flit is
+  scheduled. Flits already scheduled leave at their times. The replay sends
+  every unacknowledged flit, oldest first, with the replayed bit set, and its
+  first beat is on ``pcs_tx`` exactly ``T_REPLAY`` cycles after the last beat of
+  the NAK-carrying flit on ``pcs_rx``. Flits acknowledged during the replay are
+  still sent. New flits are scheduled again after the replay.
+* A NAK during a replay stops the replay after the flit in progress, and the
+  replay restarts from the oldest unacknowledged flit ``T_REPLAY`` cycles after
+  that NAK.
+* Replay timer: when the oldest unacknowledged flit has been waiting
+  ``REPLAY_TIMER`` cycles since it was last sent, a replay starts as for a
+  NAK, ``T_REPLAY - 3`` cycles after the timer expires.
+* Retry limit: a replay that starts with the same oldest unacknowledged
+  sequence number as the previous replay counts as a retry. ``RETRY_LIMIT``
+  consecutive retries raise a link reset and the uncorrectable error
+  ``RETRY_LIMIT``.
+
+``T_REPLAY`` is 24 cycles. It covers three cycles to check the NAK-carrying
+flit, the 14 cycles of flits already scheduled and the reading of the replay
+buffer.
+
+Slot calendar and latencies
+---------------------------
+
+Flits are scheduled in a calendar of the next 14 cycles of ``pcs_tx``. A flit
+may start in any cycle that the previous flit does not occupy; under load
+flits are back to back. A request of ``gsl_axi_tx`` is granted in cycle
+``t`` only by placing its header in the flit whose first beat is on ``pcs_tx``
+at ``t+14``, and its data in the units that follow, continuing into the next
+protocol flits. Responses, management and coherence messages are placed by the
+same calendar, in the flit starting 13 or 14 cycles after their grant. When
+several sources want the same flit the sources take turns, round robin. A
+source is considered only while it holds the credits its message needs, and
+only if the flit is within the replay buffer limit and the per-flit caps.
+
+Idle flits are placed only in calendar positions with no reservation: for an
+ack (coalescing above), a NAK, or a credit count not yet sent. In every 4,096
+flit slots one is left empty. On a NAK no new flit is scheduled.
+
+Measured figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - from
+     - to
+     - cycles
+   * - write latency
+     - the later of the AW handshake and the handshake of the last W beat of a
+       256-byte piece on ``s_axi`` (or the AR handshake of a read), with
+       credits available and no replay
+     - ``pcs_tx_valid`` with ``pcs_tx_sof`` of the flit holding its header
+     - exactly 14
+   * - issue latency
+     - the last beat on ``pcs_rx`` of the flit that holds the last unit of a
+       request
+     - ``m_axi_awvalid`` or ``m_axi_arvalid`` of that request, with ``m_axi``
+       ready, nothing ahead of it, and no hazard or atomic in progress
+     - exactly 16
+   * - replay latency
+     - the last beat on ``pcs_rx`` of a NAK-carrying flit
+     - the first beat of the first replayed flit on ``pcs_tx``
+     - exactly ``T_REPLAY`` = 24
+   * - credit return
+     - the cycle an ingress entry is freed (``u_credit.rx_free_*`` pulse)
+     - the first beat on ``pcs_tx`` of a flit whose credit unit counts it
+     - at most 32
+
+Requester
+---------
+
+Address. Address bits 63 to 54 of an ``s_axi`` request are the destination
+agent. Bits 53 to 0 are the remote address.
+
+Accepted bursts. INCR and WRAP bursts of any legal AXI4 length and size,
+narrow beats, unaligned starts and sparse strobes are carried. A burst is
+split at 256-byte boundaries of the remote address into pieces, in beat
+order; a WRAP burst that covers more than one row yields pieces in wrap
+order. Each piece takes one tag and travels as one request.
+
+Local completions. These requests complete on ``s_axi`` without a message:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - response
+   * - ``AxBURST`` FIXED or reserved
+     - SLVERR
+   * - ``AWATOP`` nonzero with size other than 32 or 64 bits, length other
+       than one beat, a burst other than INCR, or an unaligned address
+     - SLVERR
+   * - ``AWATOP`` with a reserved encoding
+     - SLVERR
+   * - ``AxUSER`` coherent in the memory build
+     - SLVERR
+   * - link not ``ACTIVE`` (and not in link reset)
+     - SLVERR
+   * - ``RSTPREP`` state
+     - SLVERR
+
+A locally completed read returns zero data with its full beat count. A locally
+completed write has its W beats taken and discarded. Exclusive accesses
+(``AxLOCK``) are carried as normal accesses and answered OKAY, never EXOKAY,
+which AXI defines as exclusive failure.
+
+Atomics. ``AWATOP`` selects AtomicStore (``0b01xxxx``), AtomicLoad
+(``0b10xxxx``), AtomicSwap (``0b110000``) or AtomicCompare (``0b110001``).
+AtomicStore and AtomicLoad carry all eight operations and the endianness bit.
+An AtomicStore completes on B only. AtomicLoad, AtomicSwap and AtomicCompare
+return one R beat with ``RID = AWID`` and ``RLAST`` set, holding the original
+value in the lanes of the address, and also a B. Sizes are 4 or 8 bytes
+(``AWSIZE`` 2 or 3), and for AtomicCompare 8 or 16 bytes of outbound data
+(``AWSIZE`` 3 or 4).
+
+Timing. ``s_axi`` takes one handshake per cycle on each of AW, W and AR. An
+AW is taken into a queue when there is room. W beats are taken only for an AW
+already taken, so the last W beat of a piece is always the later handshake.
+That handshake, and the AR handshake of a burst's first piece, completes only
+in the cycle the piece's reservation is granted, which makes the 14-cycle
+figure exact. Later pieces of a multi-piece read are reserved after the AR
+handshake, one per flit at most.
+
+Tags. Each piece takes a tag from a free list and stalls at the handshake
+when none is free. A tag returns to the free list when its completion has been
+applied, unless it is quarantined.
+
+Responses. R beats are rebuilt for the original burst, with the beat data in
+the lanes the AXI address gives and ``RLAST`` on the burst's last beat. A
+write burst gets one B with the worst status of its pieces (DECERR above
+SLVERR above OKAY). A read burst's beats carry each piece's own status.
+R bursts return in AR order per ``ARID`` and B in AW order per ``AWID``;
+different IDs complete in any order. The R beats of one burst are not
+interleaved with other bursts. An atomic's R beat and B may come in either
+order.
+
+Timeout and quarantine. A sweep visits one tag per cycle. A tag outstanding
+for more than ``TAG_TIMEOUT`` cycles completes with SLVERR and is counted.
+It is quarantined: it stays out of the free list until its late response
+arrives (dropped and counted as late) or a link reset. When
+``QUAR_THRESH`` tags are quarantined, a link reset is raised.
+
+Link-reset flush. Every outstanding tag completes with SLVERR in per-ID order,
+a read with its full beat count of zero data, a write with one B per burst.
+A write's B waits until its WLAST has been taken. W beats of AWs already taken
+are taken and discarded, during and after the link reset. While the link
+reset is being applied ``s_axi`` takes no new AW or AR.
+
+After a link reset, every tag that was outstanding or quarantined at that
+moment stays out of use for ``RESET_QUAR`` x 256 cycles, and a late response
+for such a tag is dropped. Completers drop any response older than their own
+response lifetime (``RESP_LIFETIME``), so no response to a request from
+before the link reset can complete a later request with the same tag, even
+when only this side's link was reset. ``RESET_QUAR`` must exceed the peer's
+``RESP_LIFETIME`` plus the transit time of the switch.
+
+A response for a tag that is neither outstanding nor quarantined is dropped
+and recorded as the uncorrectable error ``UNEXP_CPL``.
+
+Completer
+---------
+
+Requests are taken from REQ ingress in arrival order, the order of their last
+units in the unit stream. Each request is looked up in the window table:
+
+* Window ``i`` matches when it is valid and ``BASE_i <= A <= LIMIT_i``, where
+  ``A`` is the request's address with bits 7:0 cleared and both bounds are
+  compared on bits 53:8. Where several windows match, the lowest index wins.
+* No match: DECERR completion.
+* A read without R permission, a write without W permission, an atomic
+  without A permission, or a coherent request to a window with the
+  non-coherent flag: SLVERR completion.
+
+Write data of a refused write or atomic is discarded. An accepted read or write
+is issued on ``m_axi`` as described under the AXI master, with ``AxADDR =
+{10'b0, A}``, and its completion carries ``m_axi``'s response. Reads complete
+with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
+Responses to requests received before a link reset are dropped, and so is any
+response older than ``RESP_LIFETIME`` x 256 cycles from the request's
+arrival; both are counted as dropped responses.
+
+Atomics run as a locked read-modify-write: an exclusive single-beat read and an
+exclusive single-beat write with the same ID. A write answered OKAY (exclusive
+failure) restarts from the read. A slave that answers the exclusive read with
+OKAY has no exclusive support, and the write is then issued unlocked; in that
+case atomicity holds only among link requests. A hazard table holds the
+256-byte row of every atomic in flight. A later request of any source to a
+held row waits at issue, and an atomic waits until every earlier write to its
+row has returned B. The issue-latency figure does not apply while a request
+waits.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - two writes from one source to one address
+     - performed in arrival order (same ``AWID`` on ``m_axi``)
+   * - writes from different sources to one address
+     - order free; the memory system decides
+   * - a read and a write to one address, any sources
+     - order free
+   * - a write and a later atomic to one row
+     - the atomic waits for the write's B, so it sees the write
+   * - an atomic and a later request to its row, any source
+     - the request waits until the atomic is complete
+   * - two atomics (for example compare-and-swaps) to one address from two
+       agents
+     - executed one after the other in arrival order; the second sees the
+       first's result
+   * - two requests with the same ``s_axi`` ID
+     - responses return in request order; remote execution order is free
+       unless one of the rows above applies
+   * - a snoop and an earlier GO to the same line, one direction
+     - the snoop is never packed before the GO, and is delivered only after it
+
+Resets
+------
+
+``rst`` clears everything: CSRs to their reset values, the window table
+(every entry invalid), the timebase, all state. While ``rst`` is high every
+ready and valid output is low, ``pcs_tx_valid`` is low and ``irq``,
+``err_cor`` and ``err_uncor`` are low. In the first cycle after ``rst`` falls,
+``s_axi`` may take an AW or AR, which completes with SLVERR because the link
+is ``DOWN``, and APB accesses work.
+
+A link reset is described above. In its cycle ``s_axi_awready`` and
+``s_axi_arready`` are low. In the first cycle after it an access is taken and,
+the link not being ``ACTIVE``, completes with SLVERR. ``m_axi`` carries on with
+operations already issued. ``pcs_tx`` finishes a flit in progress and then sends
+init flits when the link is enabled and up.
+
+A reset of one instance alone is, for its peer, a link reset caused by an init
+flit with ``seen`` clear.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - class, status bit
+     - action
+     - counter
+   * - flit fails CRC, ``pcs_rx_err`` or framing
+     - correctable ``BAD_FLIT`` (bit 0)
+     - dropped, NAK
+     - ``CNT_CRC_ERR``
+   * - replay started (NAK or timer)
+     - correctable ``REPLAY`` (bit 1)
+     - replay
+     - ``CNT_REPLAY``
+   * - duplicate flit
+     - none
+     - dropped, ack
+     - ``CNT_DUP``
+   * - poisoned ``MGT`` received
+     - correctable ``MGT_POISON`` (bit 2), advisory non-fatal
+     - dropped
+     - ``CNT_MGT_POISON``
+   * - unknown ``MGT`` type received
+     - none
+     - dropped
+     - ``CNT_MGT_UNKNOWN``
+   * - tag timeout
+     - correctable ``TIMEOUT`` (bit 3)
+     - SLVERR to requester, quarantine
+     - ``CNT_TIMEOUT``
+   * - late response
+     - correctable ``LATE_RSP`` (bit 4)
+     - dropped, tag released
+     - ``CNT_LATE_RSP``
+   * - peer reset seen
+     - correctable ``PEER_RESET`` (bit 5)
+     - link reset
+     - ``CNT_LINK_RESET``
+   * - retry limit
+     - uncorrectable ``RETRY_LIMIT`` (bit 0)
+     - link reset
+     - ``CNT_LINK_RESET``
+   * - protocol error
+     - uncorrectable ``PROTOCOL`` (bit 1)
+     - link reset
+     - ``CNT_LINK_RESET``
+   * - unexpected completion
+     - uncorrectable ``UNEXP_CPL`` (bit 2)
+     - dropped
+     -
+   * - quarantine threshold
+     - uncorrectable ``QUARANTINE`` (bit 3)
+     - link reset
+     - ``CNT_LINK_RESET``
+   * - ``pcs_link_up`` lost
+     - uncorrectable ``LINK_DOWN`` (bit 4)
+     - link reset
+     - ``CNT_LINK_RESET``
+   * - completer response dropped (dead or too old)
+     - none
+     - dropped
+     - ``CNT_RSP_DROP``
+   * - window miss or permission refusal
+     - none at this side
+     - DECERR or SLVERR completion
+     - ``CNT_REFUSED``
+
+The first error recorded after both status registers were clear is kept in
+``FIRST_ERR`` until both are clear again.
+
+Registers
+---------
+
+All registers are 32 bits at word addresses. Access types: RO read only, RW
+read-write, W1C write 1 to clear, W1P write 1 for a one-cycle pulse (reads 0),
+WC any write clears. Unlisted bits read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x47534C01
+     -
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - by parameters
+     - [0] ``COHERENT``, [7:4] log2 ``TAGS``, [11:8] log2 ``REPLAY_DEPTH``,
+       [15:12] log2 ingress depth, [23:16] ``WINDOWS``
+   * - 0x008
+     - ``CTRL``
+     - RW, W1P
+     - 0
+     - [0] ``LINK_EN`` RW, [1] ``ROOT`` RW, [2] ``LINK_RESET`` W1P,
+       [3] ``RSTPREP`` W1P
+   * - 0x00C
+     - ``AGENT``
+     - RW
+     - 0
+     - [9:0] ``LOCAL``, this side's agent ID when root; [25:16] ``PEER``, the
+       ID the root assigns to the endpoint
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - [2:0] ``LINK_STATE``, [3] ``RSTPREP_RX`` (peer asked), [13:4]
+       ``AGENT_ID`` in use, [14] ``TB_LOCKED``, [24:16] ``QUARANTINED`` count
+   * - 0x014, 0x018
+     - ``PEER_CAP0_LO``, ``_HI``
+     - RO
+     - 0
+     - peer capability vector 0
+   * - 0x01C, 0x020
+     - ``PEER_CAP1_LO``, ``_HI``
+     - RO
+     - 0
+     - peer capability vector 1
+   * - 0x040
+     - ``TAG_TIMEOUT``
+     - RW
+     - 0x00100000
+     - cycles
+   * - 0x044
+     - ``QUAR_THRESH``
+     - RW
+     - 64
+     - [9:0] tags
+   * - 0x048
+     - ``REPLAY_TIMER``
+     - RW
+     - 2048
+     - [15:0] cycles
+   * - 0x04C
+     - ``RETRY_LIMIT``
+     - RW
+     - 4
+     - [3:0] retries
+   * - 0x050
+     - ``NAK_TIMER``
+     - RW
+     - 1024
+     - [15:0] cycles
+   * - 0x054
+     - ``ACK_CFG``
+     - RW
+     - 0x00002008
+     - [7:0] ``N`` flits, [23:8] ``T`` cycles
+   * - 0x058
+     - ``RESP_LIFETIME``
+     - RW
+     - 1024
+     - [15:0] units of 256 cycles
+   * - 0x05C
+     - ``RESET_QUAR``
+     - RW
+     - 2048
+     - [15:0] units of 256 cycles
+   * - 0x060
+     - ``TB_INCR_NS``
+     - RW
+     - 2
+     - [7:0] nanoseconds added per cycle
+   * - 0x064
+     - ``TB_INCR_FRAC``
+     - RW
+     - 0x80000000
+     - fraction added per cycle
+   * - 0x068
+     - ``TSYNC_CFG``
+     - RW
+     - 0x0000004E
+     - [4:0] ``K`` (exchange every 2^K cycles), [9:5] ``J`` (rate baseline
+       2^J exchanges), [10] ``EN``
+   * - 0x080
+     - ``ERR_COR_STATUS``
+     - W1C
+     - 0
+     - correctable errors, bits as in the error table
+   * - 0x084
+     - ``ERR_COR_MASK``
+     - RW
+     - 0
+     - 1 masks ``irq`` and ``err_cor`` for the bit
+   * - 0x088
+     - ``ERR_UNCOR_STATUS``
+     - W1C
+     - 0
+     - uncorrectable errors
+   * - 0x08C
+     - ``ERR_UNCOR_MASK``
+     - RW
+     - 0
+     - 1 masks ``irq`` and ``err_uncor`` for the bit
+   * - 0x090
+     - ``FIRST_ERR``
+     - RO
+     - 0
+     - [31] valid, [8] uncorrectable, [4:0] bit number
+   * - 0x100 to 0x134
+     - counters
+     - WC
+     - 0
+     - 32 bits, wrapping: 0x100 ``CNT_FLIT_TX``, 0x104 ``CNT_FLIT_RX``
+       (accepted), 0x108 ``CNT_CRC_ERR``, 0x10C ``CNT_NAK_TX``, 0x110
+       ``CNT_REPLAY``, 0x114 ``CNT_DUP``, 0x118 ``CNT_TIMEOUT``, 0x11C
+       ``CNT_LATE_RSP``, 0x120 ``CNT_MGT_POISON``, 0x124 ``CNT_MGT_UNKNOWN``,
+       0x128 ``CNT_CREDIT_STALL``, 0x12C ``CNT_LINK_RESET``, 0x130
+       ``CNT_RSP_DROP``, 0x134 ``CNT_REFUSED``
+   * - 0x200
+     - ``WIN_INDEX``
+     - RW
+     - 0
+     - [5:0] entry selected
+   * - 0x204, 0x208
+     - ``WIN_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - base address bits 31:8 in [31:8] of ``_LO``; bits 53:32 in [21:0] of
+       ``_HI``
+   * - 0x20C, 0x210
+     - ``WIN_LIMIT_LO``, ``_HI``
+     - RW
+     - 0
+     - limit address, as the base
+   * - 0x214
+     - ``WIN_CTRL``
+     - RW
+     - 0
+     - [0] valid, [1] R, [2] W, [3] A (atomics), [4] non-coherent. A write
+       stores base, limit and this word into entry ``WIN_INDEX``.
+
+Reads of ``WIN_BASE_*``, ``WIN_LIMIT_*`` and ``WIN_CTRL`` return the entry
+selected by ``WIN_INDEX`` once ``WIN_INDEX`` has been written; a write to
+``WIN_BASE_*`` or ``WIN_LIMIT_*`` changes only the staged value until
+``WIN_CTRL`` is written. ``CNT_CREDIT_STALL`` counts cycles in which a source
+waited only for a credit. ``CNT_FLIT_TX`` counts every flit sent, replays
+included.
+
+The C header ``include/gsl_regs.h`` gives these offsets and fields.
+
+Timebase
+--------
+
+The timebase is 64 bits of nanoseconds and 32 bits of fraction. Every cycle
+``{TB_INCR_NS, TB_INCR_FRAC}`` is added, so the default increment is 2.5 ns.
+The root is the time master, and its timebase runs free. The endpoint, when
+``TSYNC_CFG.EN`` is set and the link is ``ACTIVE``, sends a ``TSYNC_REQ``
+every 2^K of its own cycles:
+
+* ``t1``: the endpoint's time at the first beat of the request's flit on
+  ``pcs_tx``.
+* ``t2``: the root's time at the last beat of that flit on ``pcs_rx``.
+* ``t3``: the root's time at the first beat of its ``TSYNC_RSP``'s flit on
+  ``pcs_tx``, written into the message when the flit is built.
+* ``t4``: the endpoint's time at the last beat of that flit on ``pcs_rx``.
+
+The endpoint adds the offset ``((t2 - t1) - (t4 - t3)) / 2`` to its
+timebase. Over a baseline of 2^J exchanges it sets its increment to the root
+time elapsed divided by 2^(K+J), a shift. A message in a replayed flit is
+ignored and the exchange is retried at the next interval. ``tb_locked`` is
+set after three exchanges in a row whose offset was below one cycle, and
+cleared by a larger offset, a link reset or ``rst``. The exchange number
+matches each response to its request; a response with another number is
+ignored.
+
+The timebases of the two ends agree within one cycle (2.5 ns at the default
+increment) after three exchanges, with symmetric path delays of 100 to 5,000
+cycles and clocks 100 ppm apart. Agreement is measured against simulation
+time, interpolating each timebase linearly between its own clock edges.
+
+Coherent-attach build
+---------------------
+
+The coherence port's ``*_tx`` channels accept messages for the peer. Snoops
+ride the SNP channel with their own credits and ingress queue, so a snoop
+never waits behind requests that may themselves wait for snoops. GOs and
+snoop responses ride RSP.
+
+GO rules:
+
+* Every GO accepted on ``coh_go_tx`` is held in the transmit GO tracker until
+  it is packed into a flit. The tracker has 64 entries; ``coh_go_tx_ready``
+  is low while it is full.
+* A snoop accepted on ``coh_snp_tx`` is not packed while the tracker holds a
+  GO to the same line accepted before it. A GO and a snoop accepted in the
+  same cycle count the GO as earlier.
+* At the receiver each snoop records the number of GOs unpacked before it and
+  is delivered on ``coh_snp_rx`` only after that many GOs have been delivered
+  on ``coh_go_rx``.
+* The local agent must accept ``coh_go_rx`` and ``coh_srsp_rx`` without
+  waiting on link traffic.
+
+In the memory build a request with ``AxUSER`` set completes with SLVERR, and
+the coherence port is inactive. In both builds a coherent request to a window
+marked non-coherent gets an SLVERR completion.

@@ -1,0 +1,35 @@
+"""Clock, reset and cycle watchdog shared by the Gongola-SUL testbenches."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+CLOCK_NS = 2.5
+
+
+class CycleWatchdog:
+    """Fails the running test when it has not finished within a cycle budget."""
+
+    def __init__(self, clk, cycles, name="watchdog"):
+        self.clk = clk
+        self.cycles = cycles
+        self.name = name
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        await ClockCycles(self.clk, self.cycles)
+        raise AssertionError(f"{self.name}: no progress within {self.cycles} cycles")
+
+    def stop(self):
+        self.task.cancel()
+
+
+def start_clock(clk, period_ns=CLOCK_NS):
+    return cocotb.start_soon(Clock(clk, period_ns, unit="ns").start())
+
+
+async def reset(clk, rst, cycles=5):
+    rst.value = 1
+    await ClockCycles(clk, cycles)
+    rst.value = 0
+    await RisingEdge(clk)

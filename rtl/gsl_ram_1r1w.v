@@ -1,0 +1,35 @@
+// Register file with one write port and one read port, read data one cycle later.
+module gsl_ram_1r1w #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 64,
+    parameter AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire             clk,
+    input  wire             we,
+    input  wire [   AW-1:0] waddr,
+    input  wire [WIDTH-1:0] wdata,
+    input  wire             re,
+    input  wire [   AW-1:0] raddr,
+    output wire [WIDTH-1:0] rdata
+);
+
+  // BEHAVIOURAL MODEL
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
+
+  always @(posedge clk) begin
+    if (we) begin
+      mem[waddr] <= wdata;
+    end
+  end
+
+  // A read of the address written in the same cycle returns the old contents.
+  always @(posedge clk) begin
+    if (re) begin
+      rdata_reg <= mem[raddr];
+    end
+  end
+
+  assign rdata = rdata_reg;
+
+endmodule
