@@ -924,9 +924,9 @@ The link state is in ``STATUS.LINK_STATE``:
 ``DOWN`` is left for ``INIT`` when ``CTRL.LINK_EN`` is set and
 ``pcs_link_up`` is high. In ``INIT`` the ``seen`` bit of the init flits sent
 is set once an init flit has been received. ``INIT`` is left for ``BOOT``
-once an init flit with ``seen`` set has been received and at least one init
-flit with ``seen`` set has been sent; eight more init flits with ``seen`` set
-follow. ``BOOT`` is left for ``CAP`` once both grants have been exchanged: the
+once an init flit with ``seen`` set has been received and eight init flits
+with ``seen`` set have been sent after it, so the peer sees the handshake end
+even when some init flits are lost. ``BOOT`` is left for ``CAP`` once both grants have been exchanged: the
 root on accepting the endpoint's grant, the endpoint on sending its own. In
 ``CAP`` each side reads the peer's capability vectors from index 0 until the
 last flag, one request at a time, and then enters ``ACTIVE``. Capability
@@ -1328,7 +1328,10 @@ Errors
      - ``CNT_REFUSED``
 
 The first error recorded after both status registers were clear is kept in
-``FIRST_ERR`` until both are clear again.
+``FIRST_ERR`` until both are clear again. Of errors recorded in the same
+cycle, the uncorrectable one with the lowest bit number is kept, else the
+correctable one with the lowest bit number. Status bits record every error,
+masked or not; a mask affects only ``irq`` and the pulses.
 
 Registers
 ---------
@@ -1373,7 +1376,7 @@ WC any write clears. Unlisted bits read zero.
      - RO
      - 0
      - [2:0] ``LINK_STATE``, [3] ``RSTPREP_RX`` (peer asked), [13:4]
-       ``AGENT_ID`` in use, [14] ``TB_LOCKED``, [24:16] ``QUARANTINED`` count
+       ``AGENT_ID`` in use, [14] ``TB_LOCKED``, [25:16] ``QUARANTINED`` count
    * - 0x014, 0x018
      - ``PEER_CAP0_LO``, ``_HI``
      - RO
@@ -1498,10 +1501,12 @@ WC any write clears. Unlisted bits read zero.
      - [0] valid, [1] R, [2] W, [3] A (atomics), [4] non-coherent. A write
        stores base, limit and this word into entry ``WIN_INDEX``.
 
-Reads of ``WIN_BASE_*``, ``WIN_LIMIT_*`` and ``WIN_CTRL`` return the entry
-selected by ``WIN_INDEX`` once ``WIN_INDEX`` has been written; a write to
-``WIN_BASE_*`` or ``WIN_LIMIT_*`` changes only the staged value until
-``WIN_CTRL`` is written. ``CNT_CREDIT_STALL`` counts cycles in which a source
+Writes to ``WIN_BASE_*`` and ``WIN_LIMIT_*`` go to staging registers. A
+write to ``WIN_CTRL`` stores the staged base and limit with the written
+control bits into entry ``WIN_INDEX``; with ``WIN_INDEX`` beyond the table it
+returns ``pslverr`` and stores nothing. Reads of ``WIN_BASE_*``,
+``WIN_LIMIT_*`` and ``WIN_CTRL`` return the stored entry ``WIN_INDEX``, not the
+staging registers. ``CNT_CREDIT_STALL`` counts cycles in which a source
 waited only for a credit. ``CNT_FLIT_TX`` counts every flit sent, replays
 included.
 

@@ -1,0 +1,43 @@
+# Gongola-SUL build and check targets.
+
+PYTHON ?= python3
+YOSYS ?= yosys
+VERILATOR ?= verilator
+SLANG ?= slang
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export TMPDIR := /tmp
+
+MEM_F := rtl/gsl_mem.f
+COH_F := rtl/gsl_coh.f
+RTL_SRC = $(shell grep -v '^+' $(MEM_F))
+
+.PHONY: all ci lint test elab model clean
+
+all: ci
+
+ci: lint test elab
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(MEM_F) --top-module gsl_top -GCOHERENT=0
+	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(COH_F) --top-module gsl_top -GCOHERENT=1
+	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(MEM_F) --top-module gsl_top -GLAYOUT=1
+	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=0 $(RTL_SRC)
+	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=1 $(RTL_SRC)
+
+# TEST
+test:
+	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --junitxml=$(BUILD)/pytest.xml
+
+# ELAB
+elab:
+	mkdir -p $(BUILD)
+	$(YOSYS) -q -l $(BUILD)/elab_mem.log -p 'read_slang -I rtl -G COHERENT=0 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
+	$(YOSYS) -q -l $(BUILD)/elab_coh.log -p 'read_slang -I rtl -G COHERENT=1 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
+
+# MODEL
+-include model/model.mk
+
+clean:
+	rm -rf $(BUILD)
