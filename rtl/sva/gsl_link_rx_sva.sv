@@ -1,0 +1,104 @@
+// Assertions on gsl_link_rx, bound into every instance.
+module gsl_link_rx_sva (
+    input wire        clk,
+    input wire        rst,
+    input wire        link_rst,
+    input wire        linked,
+    input wire        flit_done,
+    input wire        check2_reg,
+    input wire        accept,
+    input wire        duplicate,
+    input wire        discard_start,
+    input wire        nak_again,
+    input wire [11:0] expected_reg,
+    input wire        lr_flit_valid,
+    input wire        lr_init_valid,
+    input wire        lr_cu_valid,
+    input wire        lr_peer_ack_valid,
+    input wire        lr_peer_nak,
+    input wire [11:0] lr_ack_seq,
+    input wire        lr_ack_due,
+    input wire        lr_nak_pend,
+    input wire        lt_ack_sent,
+    input wire        lr_bad_flit,
+    input wire        lr_dup
+);
+
+  // IN-ORDER DELIVERY
+  reg [11:0] last_ack_seq;
+
+  always @(posedge clk) begin
+    last_ack_seq <= lr_ack_seq;
+  end
+
+  ack_is_last_accepted :
+  assert property (@(posedge clk) disable iff (rst) lr_ack_seq + 12'd1 == expected_reg);
+
+  delivery_in_order :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      accept |=> lr_flit_valid && (lr_ack_seq == last_ack_seq + 12'd1));
+
+  ack_moves_only_on_delivery :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      !accept |=> lr_ack_seq == last_ack_seq);
+
+  // RESULTS THREE CYCLES AFTER THE LAST BEAT
+  check_two_cycles :
+  assert property (@(posedge clk) disable iff (rst) flit_done |-> ##2 check2_reg);
+
+  result_for_every_flit :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      check2_reg && linked |=> lr_bad_flit || lr_peer_ack_valid || lr_init_valid);
+
+  one_result :
+  assert property (@(posedge clk) disable iff (rst)
+      lr_bad_flit |-> !lr_peer_ack_valid && !lr_init_valid && !lr_flit_valid);
+
+  delivery_is_not_duplicate :
+  assert property (@(posedge clk) disable iff (rst) lr_flit_valid |-> !lr_dup && lr_peer_ack_valid);
+
+  link_fields_together :
+  assert property (@(posedge clk) disable iff (rst)
+      lr_peer_nak || lr_cu_valid |-> lr_peer_ack_valid);
+
+  // ACK AND NAK HANDSHAKE WITH GSL_LINK_TX
+  nak_on_discard :
+  assert property (@(posedge clk) disable iff (rst || link_rst) discard_start |=> lr_nak_pend);
+
+  nak_cleared_when_sent :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      lt_ack_sent && !discard_start && !nak_again |=> !lr_nak_pend);
+
+  ack_due_cleared_when_sent :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      lt_ack_sent && !accept && !duplicate |=> !lr_ack_due);
+
+  ack_after_duplicate :
+  assert property (@(posedge clk) disable iff (rst || link_rst) duplicate |=> lr_ack_due);
+
+endmodule
+
+bind gsl_link_rx gsl_link_rx_sva u_link_rx_sva (
+    .clk              (clk),
+    .rst              (rst),
+    .link_rst         (link_rst),
+    .linked           (linked),
+    .flit_done        (flit_done),
+    .check2_reg       (check2_reg),
+    .accept           (accept),
+    .duplicate        (duplicate),
+    .discard_start    (discard_start),
+    .nak_again        (nak_again),
+    .expected_reg     (expected_reg),
+    .lr_flit_valid    (lr_flit_valid),
+    .lr_init_valid    (lr_init_valid),
+    .lr_cu_valid      (lr_cu_valid),
+    .lr_peer_ack_valid(lr_peer_ack_valid),
+    .lr_peer_nak      (lr_peer_nak),
+    .lr_ack_seq       (lr_ack_seq),
+    .lr_ack_due       (lr_ack_due),
+    .lr_nak_pend      (lr_nak_pend),
+    .lt_ack_sent      (lt_ack_sent),
+    .lr_bad_flit      (lr_bad_flit),
+    .lr_dup           (lr_dup)
+);
