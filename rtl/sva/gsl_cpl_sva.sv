@@ -1,0 +1,183 @@
+// Concurrent assertions for the completion tracker.
+`include "gsl_defs.vh"
+module gsl_cpl_sva #(
+    parameter TAGS = 512,
+    parameter ENTRIES = TAGS + `GSL_LOCAL_ENTRIES,
+    parameter EW = $clog2(ENTRIES),
+    parameter TW = $clog2(TAGS)
+) (
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   link_rst,
+    input wire [            9:0] cfg_quar_thresh,
+    // PORTS
+    input wire                   cp_wtag_valid,
+    input wire                   cp_rtag_valid,
+    input wire                   cp_wloc_valid,
+    input wire                   cp_rloc_valid,
+    input wire                   at_wpc_valid,
+    input wire                   at_wpc_local,
+    input wire                   at_rpc_valid,
+    input wire                   at_rpc_local,
+    input wire [            8:0] at_rpc_beats,
+    input wire                   xr_rsp_valid,
+    input wire                   cp_rsp_pop,
+    input wire [  `GSL_ID_W-1:0] s_axi_bid,
+    input wire [            1:0] s_axi_bresp,
+    input wire                   s_axi_bvalid,
+    input wire                   s_axi_bready,
+    input wire [  `GSL_ID_W-1:0] s_axi_rid,
+    input wire [`GSL_DATA_W-1:0] s_axi_rdata,
+    input wire [            1:0] s_axi_rresp,
+    input wire                   s_axi_rlast,
+    input wire                   s_axi_rvalid,
+    input wire                   s_axi_rready,
+    input wire [            9:0] cp_quar_count,
+    input wire                   cp_quar_limit,
+    // INTERNAL STATE
+    input wire [       TAGS-1:0] outstanding,
+    input wire [       TAGS-1:0] quarantined,
+    input wire [       TAGS-1:0] held,
+    input wire [       TAGS-1:0] parked,
+    input wire [    ENTRIES-1:0] done,
+    input wire [    ENTRIES-1:0] head,
+    input wire [    ENTRIES-1:0] linked,
+    input wire                   write_stage2_valid,
+    input wire                   write_stage2_local,
+    input wire [         EW-1:0] write_stage2_entry,
+    input wire                   read_stage2_valid,
+    input wire                   read_stage2_local,
+    input wire [         EW-1:0] read_stage2_entry,
+    input wire                   read_release_valid,
+    input wire                   read_release_last,
+    input wire                   read_release_linked,
+    input wire                   write_return_tag,
+    input wire [         TW-1:0] write_release_tag
+);
+
+  // OFFERS
+  a_wtag_offered :
+  assert property (@(posedge clk) disable iff (rst) at_wpc_valid && !at_wpc_local |-> cp_wtag_valid);
+  a_rtag_offered :
+  assert property (@(posedge clk) disable iff (rst) at_rpc_valid && !at_rpc_local |-> cp_rtag_valid);
+  a_wloc_offered :
+  assert property (@(posedge clk) disable iff (rst) at_wpc_valid && at_wpc_local |-> cp_wloc_valid);
+  a_rloc_offered :
+  assert property (@(posedge clk) disable iff (rst) at_rpc_valid && at_rpc_local |-> cp_rloc_valid);
+  a_read_beats :
+  assert property (@(posedge clk) disable iff (rst) at_rpc_valid |-> (at_rpc_beats != 9'd0));
+
+  // A registered entry must be idle, and a remote one in no tag state.
+  a_write_entry_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      write_stage2_valid |-> !done[write_stage2_entry] && !head[write_stage2_entry] &&
+                             !linked[write_stage2_entry]);
+  a_read_entry_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      read_stage2_valid |-> !done[read_stage2_entry] && !head[read_stage2_entry] &&
+                            !linked[read_stage2_entry]);
+  a_write_tag_free :
+  assert property (@(posedge clk) disable iff (rst)
+      write_stage2_valid && !write_stage2_local |->
+      !outstanding[write_stage2_entry[TW-1:0]] && !quarantined[write_stage2_entry[TW-1:0]] &&
+      !held[write_stage2_entry[TW-1:0]] && !parked[write_stage2_entry[TW-1:0]]);
+  a_read_tag_free :
+  assert property (@(posedge clk) disable iff (rst)
+      read_stage2_valid && !read_stage2_local |->
+      !outstanding[read_stage2_entry[TW-1:0]] && !quarantined[read_stage2_entry[TW-1:0]] &&
+      !held[read_stage2_entry[TW-1:0]] && !parked[read_stage2_entry[TW-1:0]]);
+  a_write_return_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      write_return_tag |-> !outstanding[write_release_tag]);
+
+  // A burst is released only once every piece of it is linked.
+  a_read_burst_linked :
+  assert property (@(posedge clk) disable iff (rst)
+      read_release_valid && !read_release_last |-> read_release_linked);
+
+  // COMPLETIONS
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (rst) cp_rsp_pop |-> xr_rsp_valid);
+  a_pop_link_reset :
+  assert property (@(posedge clk) disable iff (rst) link_rst |-> !cp_rsp_pop);
+  localparam [9:0] TAG_COUNT = TAGS[9:0];
+
+  a_quar_bound :
+  assert property (@(posedge clk) disable iff (rst) cp_quar_count <= TAG_COUNT);
+  a_quar_limit :
+  assert property (@(posedge clk) disable iff (rst)
+      cp_quar_limit |-> (cp_quar_count == cfg_quar_thresh));
+
+  // AXI RESPONSES
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ));
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rid
+  ) && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ));
+  a_quiet_after_reset :
+  assert property (@(posedge clk) rst |=> !s_axi_bvalid && !s_axi_rvalid);
+
+endmodule
+
+bind gsl_cpl gsl_cpl_sva #(
+    .TAGS(TAGS)
+) u_cpl_sva (
+    .clk                (clk),
+    .rst                (rst),
+    .link_rst           (link_rst),
+    .cfg_quar_thresh    (cfg_quar_thresh),
+    .cp_wtag_valid      (cp_wtag_valid),
+    .cp_rtag_valid      (cp_rtag_valid),
+    .cp_wloc_valid      (cp_wloc_valid),
+    .cp_rloc_valid      (cp_rloc_valid),
+    .at_wpc_valid       (at_wpc_valid),
+    .at_wpc_local       (at_wpc_local),
+    .at_rpc_valid       (at_rpc_valid),
+    .at_rpc_local       (at_rpc_local),
+    .at_rpc_beats       (at_rpc_beats),
+    .xr_rsp_valid       (xr_rsp_valid),
+    .cp_rsp_pop         (cp_rsp_pop),
+    .s_axi_bid          (s_axi_bid),
+    .s_axi_bresp        (s_axi_bresp),
+    .s_axi_bvalid       (s_axi_bvalid),
+    .s_axi_bready       (s_axi_bready),
+    .s_axi_rid          (s_axi_rid),
+    .s_axi_rdata        (s_axi_rdata),
+    .s_axi_rresp        (s_axi_rresp),
+    .s_axi_rlast        (s_axi_rlast),
+    .s_axi_rvalid       (s_axi_rvalid),
+    .s_axi_rready       (s_axi_rready),
+    .cp_quar_count      (cp_quar_count),
+    .cp_quar_limit      (cp_quar_limit),
+    .outstanding        (outstanding_reg),
+    .quarantined        (quarantined_reg),
+    .held               (held_reg),
+    .parked             (parked_reg),
+    .done               (done_reg),
+    .head               (head_reg),
+    .linked             (linked_reg),
+    .write_stage2_valid (write_stage2_valid_reg),
+    .write_stage2_local (write_stage2_local_reg),
+    .write_stage2_entry (write_stage2_entry_reg),
+    .read_stage2_valid  (read_stage2_valid_reg),
+    .read_stage2_local  (read_stage2_local_reg),
+    .read_stage2_entry  (read_stage2_entry_reg),
+    .read_release_valid (read_release_valid),
+    .read_release_last  (u_rrel.release_last),
+    .read_release_linked(read_release_linked),
+    .write_return_tag   (write_return_tag),
+    .write_release_tag  (write_release_entry[TW-1:0])
+);
