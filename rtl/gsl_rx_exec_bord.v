@@ -1,0 +1,167 @@
+// Per-source lists of issued writes, so that each B finds its write without a search.
+`include "gsl_defs.vh"
+module gsl_rx_exec_bord #(
+    parameter SLOTS = 64,
+    parameter SW    = 6
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    // ISSUED WRITES
+    input  wire                          issue_valid,
+    input  wire [                SW-1:0] issue_slot,
+    input  wire [      `GSL_AGENT_W-1:0] issue_src,
+    input  wire [SLOTS*`GSL_AGENT_W-1:0] src_flat,
+    // AXI MASTER, WRITE RESPONSE
+    input  wire [        `GSL_MID_W-1:0] m_axi_bid,
+    input  wire [                   1:0] m_axi_bresp,
+    input  wire                          m_axi_bvalid,
+    output wire                          m_axi_bready,
+    // COMPLETED WRITES
+    output wire                          done_valid,
+    output wire [                SW-1:0] done_slot,
+    output wire [                   1:0] done_status
+);
+
+  localparam SOURCES = 1 << `GSL_AGENT_W;
+  localparam EW = 2 * SW;
+
+  // Each source's entry in the list table holds its head and tail slot. A list
+  // is empty when its tail slot is not linked or belongs to another source, so
+  // the table needs no reset.
+  reg  [       SLOTS-1:0] linked_reg;
+  reg  [          SW-1:0] next_reg                                  [0:SLOTS-1];
+
+  // EVENT ONE, TABLE READ
+  reg                     append_valid_reg;
+  reg  [          SW-1:0] append_slot_reg;
+  reg  [`GSL_AGENT_W-1:0] append_src_reg;
+  reg                     b_valid_reg;
+  reg  [`GSL_AGENT_W-1:0] b_src_reg;
+  reg  [             1:0] b_status_reg;
+
+  // EVENT TWO, LIST UPDATE
+  reg                     ev_valid_reg;
+  reg                     ev_append_reg;
+  reg  [`GSL_AGENT_W-1:0] ev_src_reg;
+  reg  [          SW-1:0] ev_slot_reg;
+  reg  [             1:0] ev_status_reg;
+
+  // LAST TABLE WRITE, FOR THE READ THAT MISSED IT
+  reg                     last_valid_reg;
+  reg  [`GSL_AGENT_W-1:0] last_src_reg;
+  reg  [          EW-1:0] last_entry_reg;
+
+  // B INPUT
+  // Appends go first. A B waits in its register while an append takes the table.
+  wire                    b_take = b_valid_reg && !append_valid_reg;
+
+  assign m_axi_bready = !rst && (!b_valid_reg || b_take);
+
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      append_valid_reg <= 1'b0;
+      b_valid_reg      <= 1'b0;
+    end else begin
+      append_valid_reg <= issue_valid;
+      if (b_fire) begin
+        b_valid_reg <= 1'b1;
+      end else if (b_take) begin
+        b_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      append_slot_reg <= issue_slot;
+      append_src_reg  <= issue_src;
+    end
+    if (b_fire) begin
+      b_src_reg    <= m_axi_bid[`GSL_AGENT_W-1:0];
+      b_status_reg <= m_axi_bresp[1] ? m_axi_bresp : `GSL_ST_OKAY;
+    end
+  end
+
+  // LIST TABLE
+  wire                    ev_start = append_valid_reg || b_take;
+  wire [`GSL_AGENT_W-1:0] read_src = append_valid_reg ? append_src_reg : b_src_reg;
+  wire [          EW-1:0] table_rdata;
+  wire [          EW-1:0] table_wdata;
+
+  gsl_ram_1r1w #(
+      .WIDTH(EW),
+      .DEPTH(SOURCES)
+  ) u_table (
+      .clk  (clk),
+      .we   (ev_valid_reg),
+      .waddr(ev_src_reg),
+      .wdata(table_wdata),
+      .re   (ev_start),
+      .raddr(read_src),
+      .rdata(table_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_valid_reg <= 1'b0;
+    end else begin
+      ev_valid_reg <= ev_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_start) begin
+      ev_append_reg <= append_valid_reg;
+      ev_src_reg    <= read_src;
+      ev_slot_reg   <= append_slot_reg;
+      ev_status_reg <= b_status_reg;
+    end
+  end
+
+  // LIST UPDATE
+  wire [EW-1:0] entry = (last_valid_reg && (last_src_reg == ev_src_reg)) ? last_entry_reg : table_rdata;
+  wire [SW-1:0] head = entry[SW-1:0];
+  wire [SW-1:0] tail = entry[EW-1:SW];
+  wire tail_owned = linked_reg[tail] && (src_flat[tail*`GSL_AGENT_W+:`GSL_AGENT_W] == ev_src_reg);
+  wire do_append = ev_valid_reg && ev_append_reg;
+  wire do_pop = ev_valid_reg && !ev_append_reg;
+
+  assign table_wdata = ev_append_reg ? (tail_owned ? {ev_slot_reg, head} : {ev_slot_reg, ev_slot_reg}) :
+      {tail, next_reg[head]};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      linked_reg     <= {SLOTS{1'b0}};
+      last_valid_reg <= 1'b0;
+    end else begin
+      if (do_append) begin
+        linked_reg[ev_slot_reg] <= 1'b1;
+      end
+      if (do_pop) begin
+        linked_reg[head] <= 1'b0;
+      end
+      last_valid_reg <= ev_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (do_append && tail_owned) begin
+      next_reg[tail] <= ev_slot_reg;
+    end
+    if (ev_valid_reg) begin
+      last_src_reg   <= ev_src_reg;
+      last_entry_reg <= table_wdata;
+    end
+  end
+
+  assign done_valid  = do_pop;
+  assign done_slot   = head;
+  assign done_status = ev_status_reg;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_bid = m_axi_bid[`GSL_MID_W-1];
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

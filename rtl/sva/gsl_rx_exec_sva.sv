@@ -1,0 +1,274 @@
+// Bound checker of the completer: m_axi handshakes, outstanding limits, one answer per request.
+module gsl_rx_exec_sva #(
+    parameter EXEC_OPS = 64,
+    parameter SW       = 6
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             link_rst,
+    // REQUESTS
+    input logic [      1:0] ex_req_pop,
+    input logic             pop_rd,
+    input logic             pop_wr,
+    input logic [   SW-1:0] rd_free_slot,
+    input logic [   SW-1:0] wr_free_slot,
+    input logic             ex_dat_free,
+    input logic [      3:0] wr_tok_reg,
+    // AXI MASTER
+    input logic [     10:0] m_axi_awid,
+    input logic [     63:0] m_axi_awaddr,
+    input logic             m_axi_awuser,
+    input logic             m_axi_awvalid,
+    input logic             m_axi_awready,
+    input logic [   1023:0] m_axi_wdata,
+    input logic [    127:0] m_axi_wstrb,
+    input logic             m_axi_wlast,
+    input logic             m_axi_wvalid,
+    input logic             m_axi_wready,
+    input logic             m_axi_bvalid,
+    input logic             m_axi_bready,
+    input logic [     10:0] m_axi_arid,
+    input logic [     63:0] m_axi_araddr,
+    input logic             m_axi_aruser,
+    input logic             m_axi_arvalid,
+    input logic             m_axi_arready,
+    input logic [     10:0] m_axi_rid,
+    input logic             m_axi_rlast,
+    input logic             m_axi_rvalid,
+    input logic             m_axi_rready,
+    // RESPONSES
+    input logic             rsp0_res_valid,
+    input logic [    127:0] rsp0_res_hdr,
+    input logic             rsp0_res_row_en,
+    input logic [      7:0] rsp0_res_row,
+    input logic             rsp0_res_grant,
+    input logic             rsp1_res_valid,
+    input logic             rsp1_res_grant,
+    input logic             grant0,
+    input logic             grant1,
+    input logic [SW+23-1:0] entry0,
+    input logic [SW+23-1:0] entry1,
+    input logic             p2_drop,
+    input logic             p2_write,
+    input logic [   SW-1:0] p2_slot,
+    // WRITE ORDER
+    input logic             bord_pop,
+    input logic             bord_head_linked,
+    input logic             bord_head_owned
+);
+
+  localparam E_WRITE = SW + 9 + 10 + 2 + 1;
+
+  // With random initial state a clock edge can fall at time zero, before the
+  // testbench drives rst, so checks start after it.
+  wire off = rst || ($time == 0);
+
+  // HANDSHAKE STABILITY
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (off)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_aruser}
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (off)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awuser}
+  ));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (off)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  a_rsp0_stable :
+  assert property (@(posedge clk) disable iff (off || link_rst)
+      rsp0_res_valid && !rsp0_res_grant |=> rsp0_res_valid && $stable(
+      {rsp0_res_hdr, rsp0_res_row_en, rsp0_res_row}
+  ));
+
+  a_rsp1_behind_rsp0 :
+  assert property (@(posedge clk) disable iff (off) rsp1_res_valid |-> rsp0_res_valid);
+
+  a_rsp1_grant_with_rsp0 :
+  assert property (@(posedge clk) disable iff (off) rsp1_res_valid && rsp1_res_grant |-> rsp0_res_grant);
+
+  // QUIET IN RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff ($time == 0)
+      rst |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_rready &&
+          !rsp0_res_valid && !rsp1_res_valid && (ex_req_pop == 2'd0) && !ex_dat_free);
+
+  a_no_pop_in_link_reset :
+  assert property (@(posedge clk) disable iff (off) link_rst |-> ex_req_pop == 2'd0);
+
+  a_pop_count :
+  assert property (@(posedge clk) disable iff (off) ex_req_pop != 2'd3);
+
+  a_row_free_owned :
+  assert property (@(posedge clk) disable iff (off) ex_dat_free |-> wr_tok_reg != 4'd0);
+
+  // OUTSTANDING ON M_AXI
+  logic [EXEC_OPS-1:0] rd_out;
+  logic [EXEC_OPS-1:0] rd_beat;
+  logic [        15:0] aw_count;
+  logic [        15:0] w_count;
+  logic [        15:0] b_count;
+
+  wire                 ar_fire = m_axi_arvalid && m_axi_arready;
+  wire                 r_fire = m_axi_rvalid && m_axi_rready;
+  wire                 aw_fire = m_axi_awvalid && m_axi_awready;
+  wire                 w_last = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+  wire                 b_fire = m_axi_bvalid && m_axi_bready;
+  wire  [      SW-1:0] ar_slot = m_axi_arid[SW-1:0];
+  wire  [      SW-1:0] r_slot = m_axi_rid[SW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_out   <= '0;
+      rd_beat  <= '0;
+      aw_count <= '0;
+      w_count  <= '0;
+      b_count  <= '0;
+    end else begin
+      if (ar_fire) rd_out[ar_slot] <= 1'b1;
+      if (r_fire && m_axi_rlast) rd_out[r_slot] <= 1'b0;
+      if (r_fire) rd_beat[r_slot] <= !m_axi_rlast;
+      aw_count <= aw_count + 16'(aw_fire);
+      w_count  <= w_count + 16'(w_last);
+      b_count  <= b_count + 16'(b_fire);
+    end
+  end
+
+  a_ar_slot_free :
+  assert property (@(posedge clk) disable iff (off) ar_fire |-> !rd_out[ar_slot]);
+
+  a_r_slot_issued :
+  assert property (@(posedge clk) disable iff (off) r_fire |-> rd_out[r_slot]);
+
+  a_r_id_local :
+  assert property (@(posedge clk) disable iff (off) r_fire |-> (m_axi_rid >> SW) == 11'd0);
+
+  a_r_beats_two :
+  assert property (@(posedge clk) disable iff (off) r_fire |-> (m_axi_rlast == rd_beat[r_slot]));
+
+  // W may be taken before its AW, but never before the AW is valid.
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (off) w_last |-> w_count < aw_count + 16'(m_axi_awvalid));
+
+  a_writes_outstanding :
+  assert property (@(posedge clk) disable iff (off) (aw_count - b_count) <= 16'(EXEC_OPS));
+
+  a_b_after_w :
+  assert property (@(posedge clk) disable iff (off) b_fire |-> b_count < w_count);
+
+  a_b_matches_write :
+  assert property (@(posedge clk) disable iff (off) bord_pop |-> bord_head_linked && bord_head_owned);
+
+  // ONE ANSWER PER REQUEST
+  // A slot opens when its request is popped and closes once, when its
+  // completion is granted or dropped.
+  logic [EXEC_OPS-1:0] rd_open;
+  logic [EXEC_OPS-1:0] wr_open;
+  logic [EXEC_OPS-1:0] rd_close;
+  logic [EXEC_OPS-1:0] wr_close;
+
+  always_comb begin
+    rd_close = '0;
+    wr_close = '0;
+    if (p2_drop) begin
+      if (p2_write) wr_close[p2_slot] = 1'b1;
+      else rd_close[p2_slot] = 1'b1;
+    end
+    if (grant0) begin
+      if (entry0[E_WRITE]) wr_close[entry0[SW-1:0]] = 1'b1;
+      else rd_close[entry0[SW-1:0]] = 1'b1;
+    end
+    if (grant1) begin
+      if (entry1[E_WRITE]) wr_close[entry1[SW-1:0]] = 1'b1;
+      else rd_close[entry1[SW-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_open <= '0;
+      wr_open <= '0;
+    end else begin
+      rd_open <= (rd_open & ~rd_close) | (pop_rd ? (EXEC_OPS'(1) << rd_free_slot) : '0);
+      wr_open <= (wr_open & ~wr_close) | (pop_wr ? (EXEC_OPS'(1) << wr_free_slot) : '0);
+    end
+  end
+
+  a_rd_alloc_closed :
+  assert property (@(posedge clk) disable iff (off) pop_rd |-> !rd_open[rd_free_slot]);
+
+  a_wr_alloc_closed :
+  assert property (@(posedge clk) disable iff (off) pop_wr |-> !wr_open[wr_free_slot]);
+
+  a_rd_answer_once :
+  assert property (@(posedge clk) disable iff (off) (rd_close & ~rd_open) == '0);
+
+  a_wr_answer_once :
+  assert property (@(posedge clk) disable iff (off) (wr_close & ~wr_open) == '0);
+
+  a_answers_differ :
+  assert property (@(posedge clk) disable iff (off)
+      grant1 |-> (entry0[E_WRITE] != entry1[E_WRITE]) || (entry0[SW-1:0] != entry1[SW-1:0]));
+
+endmodule
+
+bind gsl_rx_exec gsl_rx_exec_sva #(
+    .EXEC_OPS(EXEC_OPS),
+    .SW      (SW)
+) u_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .link_rst        (link_rst),
+    .ex_req_pop      (ex_req_pop),
+    .pop_rd          (pop_rd),
+    .pop_wr          (pop_wr),
+    .rd_free_slot    (rd_free_slot),
+    .wr_free_slot    (wr_free_slot),
+    .ex_dat_free     (ex_dat_free),
+    .wr_tok_reg      (wr_tok_reg),
+    .m_axi_awid      (m_axi_awid),
+    .m_axi_awaddr    (m_axi_awaddr),
+    .m_axi_awuser    (m_axi_awuser),
+    .m_axi_awvalid   (m_axi_awvalid),
+    .m_axi_awready   (m_axi_awready),
+    .m_axi_wdata     (m_axi_wdata),
+    .m_axi_wstrb     (m_axi_wstrb),
+    .m_axi_wlast     (m_axi_wlast),
+    .m_axi_wvalid    (m_axi_wvalid),
+    .m_axi_wready    (m_axi_wready),
+    .m_axi_bvalid    (m_axi_bvalid),
+    .m_axi_bready    (m_axi_bready),
+    .m_axi_arid      (m_axi_arid),
+    .m_axi_araddr    (m_axi_araddr),
+    .m_axi_aruser    (m_axi_aruser),
+    .m_axi_arvalid   (m_axi_arvalid),
+    .m_axi_arready   (m_axi_arready),
+    .m_axi_rid       (m_axi_rid),
+    .m_axi_rlast     (m_axi_rlast),
+    .m_axi_rvalid    (m_axi_rvalid),
+    .m_axi_rready    (m_axi_rready),
+    .rsp0_res_valid  (rsp0_res_valid),
+    .rsp0_res_hdr    (rsp0_res_hdr),
+    .rsp0_res_row_en (rsp0_res_row_en),
+    .rsp0_res_row    (rsp0_res_row),
+    .rsp0_res_grant  (rsp0_res_grant),
+    .rsp1_res_valid  (rsp1_res_valid),
+    .rsp1_res_grant  (rsp1_res_grant),
+    .grant0          (u_rsp.grant0),
+    .grant1          (u_rsp.grant1),
+    .entry0          (u_rsp.entry0),
+    .entry1          (u_rsp.entry1),
+    .p2_drop         (u_rsp.p2_drop),
+    .p2_write        (u_rsp.p2_write_reg),
+    .p2_slot         (u_rsp.p2_slot_reg),
+    .bord_pop        (u_bord.do_pop),
+    .bord_head_linked(u_bord.linked_reg[u_bord.head]),
+    .bord_head_owned (u_bord.src_flat[u_bord.head*10+:10] == u_bord.ev_src_reg)
+);
