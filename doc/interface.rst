@@ -1133,8 +1133,9 @@ value in the lanes of the address, and also a B. Sizes are 4 or 8 bytes
 (``AWSIZE`` 2 or 3), and for AtomicCompare 8 or 16 bytes of outbound data
 (``AWSIZE`` 3 or 4).
 
-Timing. ``s_axi`` takes one handshake per cycle on each of AW, W and AR. An
-AW is taken into a queue when there is room. W beats are taken only for an AW
+Timing. ``s_axi`` takes one handshake per cycle on AW and W, and one AR
+every two cycles, since at most one read request ends in a flit. An AW is
+taken into a queue when there is room. W beats are taken only for an AW
 already taken, so the last W beat of a piece is always the later handshake.
 That handshake, and the AR handshake of a burst's first piece, completes only
 in the cycle the piece's reservation is granted, which makes the 14-cycle
@@ -1248,8 +1249,8 @@ ready and valid output is low, ``pcs_tx_valid`` is low and ``irq``,
 is ``DOWN``, and APB accesses work.
 
 A link reset is described above. In its cycle ``s_axi_awready`` and
-``s_axi_arready`` are low. In the first cycle after it an access is taken and,
-the link not being ``ACTIVE``, completes with SLVERR. ``m_axi`` carries on with
+``s_axi_arready`` are low. An access presented in the first cycle after it is
+taken and, the link not being ``ACTIVE``, completes with SLVERR. ``m_axi`` carries on with
 operations already issued. ``pcs_tx`` finishes a flit in progress and then sends
 init flits when the link is enabled and up.
 

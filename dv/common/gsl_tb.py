@@ -25,7 +25,10 @@ class CycleWatchdog:
 
 
 def start_clock(clk, period_ns=CLOCK_NS):
-    return cocotb.start_soon(Clock(clk, period_ns, unit="ns").start())
+    # The first rising edge comes half a period in, after the test has driven
+    # reset, so checkers never sample the random initial state.
+    clk.value = 0
+    return cocotb.start_soon(Clock(clk, period_ns, unit="ns").start(start_high=False))
 
 
 async def reset(clk, rst, cycles=5):
