@@ -103,8 +103,9 @@ message takes (one each) and ``res_class`` its class for the per-flit caps.
 placed when ``res_valid`` and ``res_grant`` are both high. ``wr`` and ``rd``
 are granted only for the flit starting exactly 14 cycles later. ``rsp1`` is
 granted only together with ``rsp0``. A source keeps its offer stable until it
-is granted, except ``wr`` and ``rd``, whose offers follow the ``s_axi``
-inputs.
+is granted, with two exceptions: ``wr`` and ``rd`` follow the ``s_axi``
+inputs, and when ``rsp0`` alone is granted the ``rsp1`` offer moves up to
+``rsp0``.
 
 Row fetch. ``gsl_xfr_tx`` reads each row once, with ``xt_wrow_req`` (staging
 rows of ``gsl_axi_tx``) or ``xt_rrow_req`` (response rows of
@@ -130,9 +131,11 @@ credit counts not yet sent) and init flits only where it is low. On a NAK (or
 replay timer) ``gsl_link_tx`` raises ``lt_stop``. While it is high
 ``gsl_xfr_tx`` grants nothing. The replay starts on ``pcs_tx`` exactly
 ``T_REPLAY`` cycles after the NAK-carrying flit's last beat on ``pcs_rx``,
-which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` falls so that new
-flits start after the replay. ``lt_gap_req`` asks ``gsl_xfr_tx`` to leave the
-next flit slot empty, for the spacing the PCS needs. ``lt_acked_seq`` is the
+which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` rises in the cycle of ``lr_peer_nak`` or of the replay timer
+expiring, and falls so that the first new flit directly follows the last
+replayed flit. While ``lt_gap_req`` is high in cycle ``t``, ``gsl_xfr_tx``
+starts no flit at ``t+14``; it stays high until a two-cycle hole shows in
+``xt_busy_ahead``. ``lt_acked_seq`` is the
 last acknowledged sequence number. ``gsl_xfr_tx`` numbers protocol flits
 itself and grants a new flit only while the flits after ``lt_acked_seq``, up
 to and including the new one and every flit the new reservation continues

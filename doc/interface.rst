@@ -1038,6 +1038,34 @@ Sender:
 flit, the 14 cycles of flits already scheduled and the reading of the replay
 buffer.
 
+Further link-layer rules:
+
+* Ack, NAK and credit unit are taken from good idle and protocol flits only,
+  never from init flits.
+* A NAK is ignored when, after its own ack is applied, no flit is
+  unacknowledged.
+* The flits to replay are fixed when the first of them is read from the replay
+  buffer, 17 cycles after the NAK is checked: from the oldest unacknowledged
+  flit to the newest flit scheduled. If none is left then, nothing is sent and
+  no replay is counted.
+* Every NAK's replay starts exactly ``T_REPLAY`` cycles after it and sends at
+  least its first flit, even when NAKs come closer than that.
+* The replay timer counts from the first beat of the oldest unacknowledged
+  flit's last transmission and is held during a replay and for 8 cycles after
+  it.
+* The first replay with a given oldest flit is not a retry. Any ack progress
+  clears the retry count.
+* An idle flit is sent in every free slot while the credit counts differ from
+  those last sent, an ack is due, or a NAK is pending.
+* ``ACK_CFG.N`` of 0 acknowledges every accepted flit. ``ACK_CFG.T`` counts
+  from the cycle after the first accepted flit not yet acknowledged. During
+  discard the NAK is repeated every ``NAK_TIMER`` cycles.
+* On ``pcs_rx`` a beat with ``sof`` where beat 1 is expected makes the pending
+  flit bad and starts a new flit. Each beat without ``sof`` where beat 0 is
+  expected counts as one bad flit. Nothing is counted in ``DOWN``.
+* At a link reset a flit whose beat 0 is on ``pcs_tx`` is finished; other flits
+  still in the transmit pipeline are not sent.
+
 Slot calendar and latencies
 ---------------------------
 
@@ -1120,7 +1148,12 @@ Local completions. These requests complete on ``s_axi`` without a message:
      - SLVERR
 
 A locally completed read returns zero data with its full beat count. A locally
-completed write has its W beats taken and discarded. Exclusive accesses
+completed write has its W beats taken and discarded. A WRAP burst whose length
+is not 2, 4, 8 or 16 beats completes locally with SLVERR. The beat count of a
+write comes from ``AWLEN``; ``WLAST`` is not used to end a burst. Strobes
+outside a beat's byte lanes are ignored, and row bytes a piece does not write
+are sent as zero with their byte enables clear. A read piece whose status is
+not OKAY returns zero data. Exclusive accesses
 (``AxLOCK``) are carried as normal accesses and answered OKAY, never EXOKAY,
 which AXI defines as exclusive failure.
 
@@ -1156,7 +1189,9 @@ interleaved with other bursts. An atomic's R beat and B may come in either
 order.
 
 Timeout and quarantine. A sweep visits one tag per cycle. A tag outstanding
-for more than ``TAG_TIMEOUT`` cycles completes with SLVERR and is counted.
+for more than ``TAG_TIMEOUT`` cycles completes with SLVERR and is counted. The
+timeout is detected between ``TAG_TIMEOUT + 1`` and ``TAG_TIMEOUT + TAGS + 5``
+cycles after the piece was sent.
 It is quarantined: it stays out of the free list until its late response
 arrives (dropped and counted as late) or a link reset. When
 ``QUAR_THRESH`` tags are quarantined, a link reset is raised.
@@ -1198,7 +1233,11 @@ is issued on ``m_axi`` as described under the AXI master, with ``AxADDR =
 with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
 Responses to requests received before a link reset are dropped, and so is any
 response older than ``RESP_LIFETIME`` x 256 cycles from the request's
-arrival; both are counted as dropped responses.
+arrival; both are counted as dropped responses. The age is counted in steps of 256 cycles from
+the cycle the request leaves REQ ingress, so a response may be dropped up to
+256 cycles early. A read's status is the worse of its two R beats, and EXOKAY
+counts as OKAY. Until atomics are executed, an atomic gets DECERR on a window
+miss and SLVERR otherwise.
 
 Atomics run as a locked read-modify-write: an exclusive single-beat read and an
 exclusive single-beat write with the same ID. A write answered OKAY (exclusive
