@@ -81,8 +81,6 @@ Cycle numbers below are relative to ``c``, the cycle of beat 0 of a flit on
    * - ``c-14``
      - the flit's first reservation is granted (``*_res_grant``); for
        ``wr`` and ``rd`` this is the ``s_axi`` handshake
-   * - ``c-13``
-     - last cycle in which other sources may add headers to the flit
    * - ``c-13`` to ``c-5``
      - ``gsl_xfr_tx`` fetches rows and assembles the 31 units
    * - ``c-4``
@@ -106,6 +104,14 @@ granted only together with ``rsp0``. A source keeps its offer stable until it
 is granted, with two exceptions: ``wr`` and ``rd`` follow the ``s_axi``
 inputs, and when ``rsp0`` alone is granted the ``rsp1`` offer moves up to
 ``rsp0``.
+
+Offer limits. Header and inline units together are at most 4 on ``wr`` and
+``mgt`` and at most 2 on ``rd``, ``rsp0``, ``rsp1`` and ``cm``. Only ``wr``,
+``rsp0`` and ``rsp1`` carry rows. ``gsl_xfr_tx`` decides the placement of
+``rsp0``, ``rsp1``, ``mgt`` and ``cm`` one cycle before their grant from
+their offers, and grants ``wr`` and ``rd`` against that decision in the cycle
+of the handshake. ``tm_tx_time`` is ``{ns, fraction}`` for the beat 0 of the
+flit handed over in the same cycle.
 
 Row fetch. ``gsl_xfr_tx`` reads each row once, with ``xt_wrow_req`` (staging
 rows of ``gsl_axi_tx``) or ``xt_rrow_req`` (response rows of

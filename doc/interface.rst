@@ -1075,10 +1075,20 @@ flits are back to back. A request of ``gsl_axi_tx`` is granted in cycle
 ``t`` only by placing its header in the flit whose first beat is on ``pcs_tx``
 at ``t+14``, and its data in the units that follow, continuing into the next
 protocol flits. Responses, management and coherence messages are placed by the
-same calendar, in the flit starting 13 or 14 cycles after their grant. When
+same calendar, also 14 cycles after their grant. When
 several sources want the same flit the sources take turns, round robin. A
 source is considered only while it holds the credits its message needs, and
 only if the flit is within the replay buffer limit and the per-flit caps.
+
+Every message is placed in the flit that starts exactly 14 cycles after its
+grant. Within a flit the units come in this order: the continuation of the
+previous flit's data-carrying message, then messages without row data in the
+order ``MGT`` or ``GRANT``, coherence messages, completions without data,
+reads, atomics, and last at most one message with 32 data units (``WR_S``,
+``WR_L`` or ``CPL_D``). A message without row data lies wholly in one flit.
+The header of a row message lies in its first flit, and only its byte enable
+and data units continue, into the next one or two protocol flits, which follow
+back to back. When two sources want the last room in a flit they take turns.
 
 Idle flits are placed only in calendar positions with no reservation: for an
 ack (coalescing above), a NAK, or a credit count not yet sent. In every 4,096
