@@ -37,7 +37,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab_coh.log -p 'read_slang -I rtl -G COHERENT=1 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
 
 # MODEL
--include model/model.mk
+include model/model.mk
 
 clean:
 	rm -rf $(BUILD)
