@@ -935,8 +935,18 @@ requests are answered in ``CAP``, ``ACTIVE`` and ``RSTPREP``.
 The link layer takes no sequence or ack fields before ``BOOT``. Protocol
 flits received in ``INIT`` are dropped.
 
-A link reset lasts one cycle and returns the link to ``DOWN`` (and at once to
-``INIT`` if enabled and up). Its causes:
+``DOWN`` is left only after the link has been enabled and up for
+``LINK_HOLD`` cycles in a row. Nothing is sent in ``DOWN`` and everything
+received is dropped, so init flits of an earlier handshake still on the wire
+are not taken for new ones. ``LINK_HOLD`` must exceed the round trip of the
+link plus the peer's eight closing init flits.
+
+After a side has left ``INIT``, every init flit with ``seen`` set that arrives
+before the peer's first idle or protocol flit is answered with one more init
+flit with ``seen`` set, so a peer whose closing init flits were all lost still
+leaves ``INIT``.
+
+A link reset lasts one cycle and returns the link to ``DOWN``. Its causes:
 
 .. list-table::
    :header-rows: 1
@@ -1056,7 +1066,11 @@ Further link-layer rules:
 * The first replay with a given oldest flit is not a retry. Any ack progress
   clears the retry count.
 * An idle flit is sent in every free slot while the credit counts differ from
-  those last sent, an ack is due, or a NAK is pending.
+  those last sent, an ack is due, or a NAK is pending, and after 255 cycles
+  in which no flit was sent, so a credit unit lost on a quiet link is sent
+  again.
+* ``REPLAY_TIMER`` must exceed the round trip plus ``ACK_CFG.T``, and
+  ``NAK_TIMER`` the round trip.
 * ``ACK_CFG.N`` of 0 acknowledges every accepted flit. ``ACK_CFG.T`` counts
   from the cycle after the first accepted flit not yet acknowledged. During
   discard the NAK is repeated every ``NAK_TIMER`` cycles.
@@ -1493,6 +1507,11 @@ WC any write clears. Unlisted bits read zero.
      - 0x0000004E
      - [4:0] ``K`` (exchange every 2^K cycles), [9:5] ``J`` (rate baseline
        2^J exchanges), [10] ``EN``
+   * - 0x06C
+     - ``LINK_HOLD``
+     - RW
+     - 1024
+     - [15:0] cycles in ``DOWN`` before ``INIT``
    * - 0x080
      - ``ERR_COR_STATUS``
      - W1C

@@ -24,6 +24,7 @@
 #define GSL_TB_INCR_NS         0x060u
 #define GSL_TB_INCR_FRAC       0x064u
 #define GSL_TSYNC_CFG          0x068u
+#define GSL_LINK_HOLD          0x06Cu
 #define GSL_ERR_COR_STATUS     0x080u
 #define GSL_ERR_COR_MASK       0x084u
 #define GSL_ERR_UNCOR_STATUS   0x088u

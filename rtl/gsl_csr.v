@@ -39,6 +39,7 @@ module gsl_csr #(
     output wire [                 7:0] cfg_tb_incr_ns,
     output wire [                31:0] cfg_tb_incr_frac,
     output wire [                10:0] cfg_tsync,
+    output wire [                15:0] cfg_link_hold,
     // WINDOW TABLE
     output wire                        cs_win_we,
     output wire [                 5:0] cs_win_idx,
@@ -100,6 +101,7 @@ module gsl_csr #(
   localparam [11:0] A_TB_INCR_NS = 12'h060;
   localparam [11:0] A_TB_INCR_FRAC = 12'h064;
   localparam [11:0] A_TSYNC_CFG = 12'h068;
+  localparam [11:0] A_LINK_HOLD = 12'h06C;
   localparam [11:0] A_ERR_COR = 12'h080;
   localparam [11:0] A_ERR_COR_MASK = 12'h084;
   localparam [11:0] A_ERR_UNCOR = 12'h088;
@@ -157,6 +159,7 @@ module gsl_csr #(
   reg [ 7:0] tb_incr_ns_reg;
   reg [31:0] tb_incr_frac_reg;
   reg [10:0] tsync_reg;
+  reg [15:0] link_hold_reg;
   reg [ 5:0] win_index_reg;
   reg [`GSL_WIN_AW-1:0] win_base_reg;
   reg [`GSL_WIN_AW-1:0] win_limit_reg;
@@ -188,6 +191,7 @@ module gsl_csr #(
   wire [31:0] incr_ns_w = merge({24'd0, tb_incr_ns_reg}, wdata, wmask);
   wire [31:0] incr_frac_w = merge(tb_incr_frac_reg, wdata, wmask);
   wire [31:0] tsync_w = merge({21'd0, tsync_reg}, wdata, wmask);
+  wire [31:0] link_hold_w = merge({16'd0, link_hold_reg}, wdata, wmask);
   wire [31:0] index_w = merge({26'd0, win_index_reg}, wdata, wmask);
   wire        index_ok = ({26'd0, win_index_reg} < WINDOWS);
 
@@ -208,6 +212,7 @@ module gsl_csr #(
       tb_incr_ns_reg <= 8'd2;
       tb_incr_frac_reg <= 32'h8000_0000;
       tsync_reg <= 11'h04E;
+      link_hold_reg <= 16'd1024;
       win_index_reg <= 6'd0;
       win_base_reg <= {`GSL_WIN_AW{1'b0}};
       win_limit_reg <= {`GSL_WIN_AW{1'b0}};
@@ -229,6 +234,7 @@ module gsl_csr #(
           A_TB_INCR_NS: tb_incr_ns_reg <= incr_ns_w[7:0];
           A_TB_INCR_FRAC: tb_incr_frac_reg <= incr_frac_w;
           A_TSYNC_CFG: tsync_reg <= tsync_w[10:0];
+          A_LINK_HOLD: link_hold_reg <= link_hold_w[15:0];
           A_WIN_INDEX: win_index_reg <= index_w[5:0];
           A_WIN_BASE_LO: win_base_reg[23:0] <= base_lo_w[31:8];
           A_WIN_BASE_HI: win_base_reg[45:24] <= base_hi_w[21:0];
@@ -393,6 +399,7 @@ module gsl_csr #(
       A_TB_INCR_NS: rdata = {24'd0, tb_incr_ns_reg};
       A_TB_INCR_FRAC: rdata = tb_incr_frac_reg;
       A_TSYNC_CFG: rdata = {21'd0, tsync_reg};
+      A_LINK_HOLD: rdata = {16'd0, link_hold_reg};
       A_ERR_COR: rdata = {{(32 - `GSL_ERRC_W) {1'b0}}, cor_status_reg};
       A_ERR_COR_MASK: rdata = {{(32 - `GSL_ERRC_W) {1'b0}}, cor_mask_reg};
       A_ERR_UNCOR: rdata = {{(32 - `GSL_ERRU_W) {1'b0}}, uncor_status_reg};
@@ -449,6 +456,7 @@ module gsl_csr #(
   assign cfg_tb_incr_ns = tb_incr_ns_reg;
   assign cfg_tb_incr_frac = tb_incr_frac_reg;
   assign cfg_tsync = tsync_reg;
+  assign cfg_link_hold = link_hold_reg;
 
   assign cs_win_we = win_we_reg;
   assign cs_win_idx = win_index_reg;
@@ -479,6 +487,7 @@ module gsl_csr #(
     hold_w[31:16],
     incr_ns_w[31:8],
     tsync_w[31:11],
+    link_hold_w[31:16],
     index_w[31:6]
   };
 

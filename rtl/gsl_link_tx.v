@@ -8,6 +8,7 @@ module gsl_link_tx #(
     input  wire                    link_rst,
     input  wire [   `GSL_LS_W-1:0] ls_state,
     input  wire                    mg_init_seen,
+    input  wire                    mg_init_echo,
     input  wire                    cfg_root,
     // PROTOCOL FLITS FROM THE PACKER
     input  wire                    xt_flit_valid,
@@ -63,6 +64,9 @@ module gsl_link_tx #(
   localparam GAP_REQUEST = GAP_LIMIT - 1024;
   localparam GAP_W = $clog2(GAP_LIMIT) + 1;
 
+  localparam KEEP_W = 8;
+  localparam [KEEP_W-1:0] KEEPALIVE = 8'd255;
+
   localparam [1:0] KIND_NEW = 2'd0;
   localparam [1:0] KIND_REPLAY = 2'd1;
   localparam [1:0] KIND_IDLE = 2'd2;
@@ -102,15 +106,21 @@ module gsl_link_tx #(
   assign lt_acked_seq = acked_reg;
 
   // REPLAY TRIGGER
-  // A NAK one cycle after a trigger joins that replay, so starts stay two
-  // cycles apart like the flits they begin.
+  // Starts stay two cycles apart like the flits they begin. A NAK one cycle
+  // after a timer trigger takes that trigger's place, so the NAK keeps its
+  // exact replay latency and the timer's replay starts one cycle later.
   reg [START_LEAD-1:0] start_line_reg;  // one bit per replay still to start
   reg timer_fire_reg;
+  reg timer_last_reg;  // start_line_reg[START_LEAD-1] came from the timer
 
   wire acked_all = (newest_reg == acked_reg);
   wire acking_all = lr_peer_ack_valid && (newest_reg == lr_peer_ack);
-  wire nak_trigger = lr_peer_nak && !acked_all && !acking_all && !start_line_reg[START_LEAD-1];
+  wire nak_trigger = lr_peer_nak && !acked_all && !acking_all &&
+      (!start_line_reg[START_LEAD-1] || timer_last_reg);
+  wire nak_replaces = nak_trigger && start_line_reg[START_LEAD-1];
   wire trigger = linked && (nak_trigger || timer_fire_reg);
+  wire [START_LEAD-1:0] start_line_shift = nak_replaces ?
+      {1'b0, 1'b0, start_line_reg[START_LEAD-2:1]} : {1'b0, start_line_reg[START_LEAD-1:1]};
 
   wire start_now = start_line_reg[0];
   wire start_soon = start_line_reg[1];
@@ -140,13 +150,37 @@ module gsl_link_tx #(
   wire replay_owns = replay_run_reg && !start_pending;
   wire own_slot = slot_free && !start_now && !start_soon && !gap_due_reg && !replay_owns;
 
-  wire idle_wanted = lr_ack_due || lr_nak_pend || (cr_cu != cu_sent_reg);
+  // An idle flit also goes out after KEEPALIVE quiet cycles, so a credit unit
+  // lost on a quiet link is sent again.
+  reg [KEEP_W-1:0] quiet_reg;
+  reg echo_pend_reg;  // one init flit owed to a peer still in INIT
+
+  wire keepalive = (quiet_reg == KEEPALIVE);
+  wire idle_wanted = lr_ack_due || lr_nak_pend || (cr_cu != cu_sent_reg) || keepalive;
 
   wire launch_new = xt_flit_valid && !link_rst;
   wire launch_replay = (start_flits || replay_more) && !link_rst;
-  wire launch_init = in_init && own_slot && !link_rst;
+  wire launch_init = (in_init || (linked && echo_pend_reg)) && own_slot && !link_rst;
   wire launch_idle = linked && idle_wanted && own_slot && !launch_replay && !link_rst;
   wire launch = launch_new || launch_replay || launch_init || launch_idle;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      quiet_reg <= {KEEP_W{1'b0}};
+      echo_pend_reg <= 1'b0;
+    end else begin
+      if (launch) begin
+        quiet_reg <= {KEEP_W{1'b0}};
+      end else if (!keepalive) begin
+        quiet_reg <= quiet_reg + 1'b1;
+      end
+      if (mg_init_echo) begin
+        echo_pend_reg <= 1'b1;
+      end else if (launch_init && !in_init) begin
+        echo_pend_reg <= 1'b0;
+      end
+    end
+  end
 
   reg [1:0] launch_kind;
 
@@ -196,11 +230,13 @@ module gsl_link_tx #(
   always @(posedge clk) begin
     if (rst || link_rst) begin
       start_line_reg  <= {START_LEAD{1'b0}};
+      timer_last_reg  <= 1'b0;
       replay_run_reg  <= 1'b0;
       replay_left_reg <= {SEQ_W{1'b0}};
       stop_reg        <= 1'b0;
     end else begin
-      start_line_reg <= {trigger, start_line_reg[START_LEAD-1:1]};
+      start_line_reg <= start_line_shift | {trigger, {(START_LEAD - 1) {1'b0}}};
+      timer_last_reg <= linked && timer_fire_reg && !nak_trigger;
       replay_run_reg <= replay_run_next;
       if (launch_replay) begin
         replay_left_reg <= replay_left_next;

@@ -14,15 +14,18 @@ module gsl_mgmt #(
     input  wire                        cfg_rstprep,
     input  wire [  `GSL_AGENT_W-1:0]  cfg_peer_agent,
     input  wire [                15:0] cfg_resp_lifetime,
+    input  wire [                15:0] cfg_link_hold,
     input  wire                        pcs_link_up,
     // LINK STATE
     output wire                        link_rst,
     output wire [     `GSL_LS_W-1:0]  ls_state,
     output wire                        mg_init_seen,
+    output wire                        mg_init_echo,
     input  wire                        lr_init_valid,
     input  wire                        lr_init_seen,
     input  wire                        lr_init_root,
     input  wire                        lt_init_sent,
+    input  wire                        lr_peer_ack_valid,
     // LINK RESET CAUSES
     input  wire                        lt_retry_limit,
     input  wire                        xr_proto_err,
@@ -101,6 +104,9 @@ module gsl_mgmt #(
   reg                 seen_reg;
   reg                 peer_seen_reg;
   reg [          3:0] tail_reg;
+  reg [         15:0] hold_reg;  // cycles in DOWN with the link enabled and up
+  reg                 peer_linked_reg;  // an idle or protocol flit came after INIT
+  reg                 echo_reg;
   reg                 grant_sent_reg;
   reg                 grant_rx_reg;
   reg [          7:0] cap_index_reg;
@@ -261,7 +267,7 @@ module gsl_mgmt #(
     state_next = state_reg;
     case (state_reg)
       `GSL_LS_DOWN: begin
-        if (cfg_link_en && pcs_link_up) begin
+        if (cfg_link_en && pcs_link_up && (hold_reg >= cfg_link_hold)) begin
           state_next = `GSL_LS_INIT;
         end
       end
@@ -410,6 +416,31 @@ module gsl_mgmt #(
     end
   end
 
+  // DOWN HOLD AND INIT ECHO
+  // Every entry to DOWN waits cfg_link_hold cycles, sending nothing, so init
+  // flits of the previous handshake still on the wire are not taken as new.
+  // After INIT, each init flit with seen set is answered with one more until
+  // the peer's first idle or protocol flit shows that it has left INIT too.
+  wire down_waiting = (state_reg == `GSL_LS_DOWN) && cfg_link_en && pcs_link_up;
+
+  always @(posedge clk) begin
+    if (rst || link_rst_now) begin
+      hold_reg <= 16'd0;
+      peer_linked_reg <= 1'b0;
+      echo_reg <= 1'b0;
+    end else begin
+      if (!down_waiting) begin
+        hold_reg <= 16'd0;
+      end else if (hold_reg != 16'hFFFF) begin
+        hold_reg <= hold_reg + 16'd1;
+      end
+      if (after_init && lr_peer_ack_valid) begin
+        peer_linked_reg <= 1'b1;
+      end
+      echo_reg <= after_init && !peer_linked_reg && lr_init_valid && lr_init_seen;
+    end
+  end
+
   // EVENTS
   always @(posedge clk) begin
     if (rst) begin
@@ -442,6 +473,7 @@ module gsl_mgmt #(
   assign link_rst = link_rst_reg;
   assign ls_state = state_reg;
   assign mg_init_seen = seen_reg;
+  assign mg_init_echo = echo_reg;
   assign mg_mgt_pop = rx_take;
 
   assign mgt_res_valid = (offer_reg != MSG_NONE);

@@ -185,11 +185,13 @@ module gsl_top #(
   wire [                 7:0] cfg_tb_incr_ns;
   wire [                31:0] cfg_tb_incr_frac;
   wire [                10:0] cfg_tsync;
+  wire [                15:0] cfg_link_hold;
 
   // LINK STATE
   wire                        link_rst;
   wire [     `GSL_LS_W-1:0]  ls_state;
   wire                        mg_init_seen;
+  wire                        mg_init_echo;
 
   // LINK RX
   wire                        lr_flit_valid;
@@ -505,6 +507,7 @@ module gsl_top #(
       .cfg_tb_incr_ns   (cfg_tb_incr_ns),
       .cfg_tb_incr_frac (cfg_tb_incr_frac),
       .cfg_tsync        (cfg_tsync),
+      .cfg_link_hold    (cfg_link_hold),
       .cs_win_we        (cs_win_we),
       .cs_win_idx       (cs_win_idx),
       .cs_win_base      (cs_win_base),
@@ -557,14 +560,17 @@ module gsl_top #(
       .cfg_rstprep       (cfg_rstprep),
       .cfg_peer_agent    (cfg_peer_agent),
       .cfg_resp_lifetime (cfg_resp_lifetime),
+      .cfg_link_hold     (cfg_link_hold),
       .pcs_link_up       (pcs_link_up),
       .link_rst          (link_rst),
       .ls_state          (ls_state),
       .mg_init_seen      (mg_init_seen),
+      .mg_init_echo      (mg_init_echo),
       .lr_init_valid     (lr_init_valid),
       .lr_init_seen      (lr_init_seen),
       .lr_init_root      (lr_init_root),
       .lt_init_sent      (lt_init_sent),
+      .lr_peer_ack_valid (lr_peer_ack_valid),
       .lt_retry_limit    (lt_retry_limit),
       .xr_proto_err      (xr_proto_err),
       .cr_proto_err      (cr_proto_err),
@@ -662,6 +668,7 @@ module gsl_top #(
       .link_rst         (link_rst),
       .ls_state         (ls_state),
       .mg_init_seen     (mg_init_seen),
+      .mg_init_echo     (mg_init_echo),
       .cfg_root         (cfg_root),
       .xt_flit_valid    (xt_flit_valid),
       .xt_flit_seq      (xt_flit_seq),

@@ -1,12 +1,15 @@
 """Build and run cocotb tests on Verilator for the Gongola-SUL testbenches."""
 
+import fcntl
 import os
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+# GSL_RTL points the tests at a copy of rtl/ (mutant runs). File lists name
+# rtl/... and resolve against its parent, so the copy keeps the folder name.
+RTL = Path(os.environ.get("GSL_RTL", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("GSL_BUILD", ROOT / "build"))
 
 VERILATOR_ARGS = [
@@ -29,7 +32,7 @@ def file_list(name):
     for line in (RTL / name).read_text().splitlines():
         line = line.split("//")[0].strip()
         if line and not line.startswith("+") and not line.startswith("-"):
-            paths.append(ROOT / line)
+            paths.append(RTL.parent / line)
     return paths
 
 
@@ -52,6 +55,15 @@ def run(
     """Build (once per build_name) and run one cocotb test module; fail on any failure."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    # Parallel pytest workers share a build; the first one builds it.
+    with open(build_dir.parent / f".{build_name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        _build(runner, build_dir, toplevel, sources, parameters, includes)
+    _test(runner, build_dir, toplevel, test_module, testcase, seed, test_dir, extra_env)
+
+
+def _build(runner, build_dir, toplevel, sources, parameters, includes):
     runner.build(
         sources=[str(s) for s in sources],
         includes=[str(RTL)] + [str(i) for i in (includes or [])],
@@ -61,6 +73,9 @@ def run(
         parameters=parameters or {},
         always=False,
     )
+
+
+def _test(runner, build_dir, toplevel, test_module, testcase, seed, test_dir, extra_env):
     tag = testcase if isinstance(testcase, str) else "all"
     results = build_dir / f"results_{test_module}_{tag}_{seed}.xml"
     runner.test(
