@@ -6,39 +6,220 @@ module gsl_credit #(
     parameter MGT_DEPTH = 4,
     parameter SNP_DEPTH = 64
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
-    input  wire                       link_rst,
-    input  wire [    `GSL_LS_W-1:0]  ls_state,
-    input  wire                       cfg_root,
-    input  wire [ `GSL_AGENT_W-1:0]  cfg_local_agent,
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    link_rst,
+    input  wire [   `GSL_LS_W-1:0] ls_state,
+    input  wire                    cfg_root,
+    input  wire [`GSL_AGENT_W-1:0] cfg_local_agent,
     // PEER GRANT AND CREDIT UNITS
-    input  wire                       xr_grant_valid,
-    input  wire [              127:0] xr_grant,
-    input  wire                       lr_cu_valid,
-    input  wire [  `GSL_UNIT_W-1:0]  lr_cu,
+    input  wire                    xr_grant_valid,
+    // Only the agent ID and the credit fields of a grant are used here, and bits
+    // 63:60 of a credit unit are zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [           127:0] xr_grant,
+    input  wire                    lr_cu_valid,
+    input  wire [ `GSL_UNIT_W-1:0] lr_cu,
+    /* verilator lint_on UNUSEDSIGNAL */
     // TRANSMIT CREDITS
-    input  wire [                1:0] xt_take_req,
-    input  wire [                1:0] xt_take_rsp,
-    input  wire [                1:0] xt_take_dat,
-    input  wire                       xt_take_mgt,
-    input  wire                       xt_take_snp,
-    output wire [  `GSL_CRED_W-1:0]  cr_req,
-    output wire [  `GSL_CRED_W-1:0]  cr_rsp,
-    output wire [  `GSL_CRED_W-1:0]  cr_dat,
-    output wire [                3:0] cr_mgt,
-    output wire [  `GSL_CRED_W-1:0]  cr_snp,
+    input  wire [             1:0] xt_take_req,
+    input  wire [             1:0] xt_take_rsp,
+    input  wire [             1:0] xt_take_dat,
+    input  wire                    xt_take_mgt,
+    input  wire                    xt_take_snp,
+    output wire [ `GSL_CRED_W-1:0] cr_req,
+    output wire [ `GSL_CRED_W-1:0] cr_rsp,
+    output wire [ `GSL_CRED_W-1:0] cr_dat,
+    output wire [             3:0] cr_mgt,
+    output wire [ `GSL_CRED_W-1:0] cr_snp,
     // RECEIVE FREES
-    input  wire [                1:0] rx_free_req,
-    input  wire                       rx_free_rsp,
-    input  wire                       rx_free_dat,
-    input  wire                       rx_free_mgt,
-    input  wire                       rx_free_snp,
-    output wire [  `GSL_UNIT_W-1:0]  cr_cu,
+    input  wire [             1:0] rx_free_req,
+    input  wire                    rx_free_rsp,
+    input  wire                    rx_free_dat,
+    input  wire                    rx_free_mgt,
+    input  wire                    rx_free_snp,
+    output wire [ `GSL_UNIT_W-1:0] cr_cu,
     // BOOTSTRAP
-    output wire [  `GSL_UNIT_W-1:0]  cr_grant_cred,
-    output wire                       cr_grant_rx,
-    output wire [ `GSL_AGENT_W-1:0]  cr_agent_id,
-    output wire                       cr_proto_err
+    output wire [ `GSL_UNIT_W-1:0] cr_grant_cred,
+    output wire                    cr_grant_rx,
+    output wire [`GSL_AGENT_W-1:0] cr_agent_id,
+    output wire                    cr_proto_err
 );
+  localparam CNT_W = `GSL_CU_CNT_W;
+  localparam [`GSL_CRED_W-1:0] OWN_ING = ING_DEPTH[`GSL_CRED_W-1:0];
+  localparam [3:0] OWN_MGT = MGT_DEPTH[3:0];
+  localparam [`GSL_CRED_W-1:0] OWN_SNP = (COHERENT != 0) ? SNP_DEPTH[`GSL_CRED_W-1:0] : 0;
+
+  wire booted = (ls_state == `GSL_LS_BOOT) || (ls_state == `GSL_LS_CAP) ||
+      (ls_state == `GSL_LS_ACTIVE) || (ls_state == `GSL_LS_RSTPREP);
+
+  // PEER GRANT
+  // Only the first grant after a link reset is applied. A later one is left to
+  // gsl_mgmt, which treats it as a protocol error.
+  reg granted_reg;
+  reg grant_rx_reg;
+  reg [`GSL_AGENT_W-1:0] agent_reg;
+  wire [`GSL_AGENT_W-1:0] grant_agent = xr_grant[`GSL_GR_AGENT];
+  wire [39:0] grant_unit1 = xr_grant[`GSL_UNIT_W+:40];
+  wire grant_apply = xr_grant_valid && !granted_reg && (ls_state == `GSL_LS_BOOT);
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      granted_reg  <= 1'b0;
+      grant_rx_reg <= 1'b0;
+    end else begin
+      granted_reg  <= granted_reg || grant_apply;
+      grant_rx_reg <= grant_apply;
+    end
+  end
+
+  // The endpoint keeps the agent ID of its last grant through a link reset, until
+  // the next grant replaces it.
+  always @(posedge clk) begin
+    if (rst) begin
+      agent_reg <= {`GSL_AGENT_W{1'b0}};
+    end else if (grant_apply && !cfg_root) begin
+      agent_reg <= grant_agent;
+    end
+  end
+
+  assign cr_grant_rx   = grant_rx_reg;
+  assign cr_agent_id   = cfg_root ? cfg_local_agent : agent_reg;
+  assign cr_grant_cred = {24'd0, OWN_SNP, OWN_MGT, OWN_ING, OWN_ING, OWN_ING};
+
+  // RETURNED COUNTS
+  reg              return_valid_reg;
+  reg  [CNT_W-1:0] seen_req_reg;
+  reg  [CNT_W-1:0] seen_rsp_reg;
+  reg  [CNT_W-1:0] seen_dat_reg;
+  reg  [CNT_W-1:0] seen_mgt_reg;
+  reg  [CNT_W-1:0] seen_snp_reg;
+  reg  [CNT_W-1:0] back_req_reg;
+  reg  [CNT_W-1:0] back_rsp_reg;
+  reg  [CNT_W-1:0] back_dat_reg;
+  reg  [CNT_W-1:0] back_mgt_reg;
+  reg  [CNT_W-1:0] back_snp_reg;
+  wire             cu_apply = lr_cu_valid && booted;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      return_valid_reg <= 1'b0;
+      seen_req_reg <= {CNT_W{1'b0}};
+      seen_rsp_reg <= {CNT_W{1'b0}};
+      seen_dat_reg <= {CNT_W{1'b0}};
+      seen_mgt_reg <= {CNT_W{1'b0}};
+      seen_snp_reg <= {CNT_W{1'b0}};
+    end else begin
+      return_valid_reg <= cu_apply;
+      if (cu_apply) begin
+        seen_req_reg <= lr_cu[`GSL_CU_REQ];
+        seen_rsp_reg <= lr_cu[`GSL_CU_RSP];
+        seen_dat_reg <= lr_cu[`GSL_CU_DAT];
+        seen_mgt_reg <= lr_cu[`GSL_CU_MGT];
+        seen_snp_reg <= lr_cu[`GSL_CU_SNP];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    back_req_reg <= lr_cu[`GSL_CU_REQ] - seen_req_reg;
+    back_rsp_reg <= lr_cu[`GSL_CU_RSP] - seen_rsp_reg;
+    back_dat_reg <= lr_cu[`GSL_CU_DAT] - seen_dat_reg;
+    back_mgt_reg <= lr_cu[`GSL_CU_MGT] - seen_mgt_reg;
+    back_snp_reg <= lr_cu[`GSL_CU_SNP] - seen_snp_reg;
+  end
+
+  // TRANSMIT CREDITS
+  // A grant only ever meets zero credits, so it sets them. A return that would
+  // lift the credits above the granted value is clamped and reported.
+  localparam CH = 5;
+  localparam W = `GSL_CRED_W;
+
+  wire [CH*W-1:0] grant_init = {
+    grant_unit1[`GSL_GR_SNP],
+    {5'd0, grant_unit1[`GSL_GR_MGT]},
+    grant_unit1[`GSL_GR_DAT],
+    grant_unit1[`GSL_GR_RSP],
+    grant_unit1[`GSL_GR_REQ]
+  };
+  wire [CH*CNT_W-1:0] back = {back_snp_reg, back_mgt_reg, back_dat_reg, back_rsp_reg, back_req_reg};
+  wire [CH*2-1:0] take = {
+    1'b0, xt_take_snp, 1'b0, xt_take_mgt, xt_take_dat, xt_take_rsp, xt_take_req
+  };
+  wire [CH-1:0] over;
+  // MGT credits never exceed the four-bit granted count, so their upper bits stay zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CH*W-1:0] credits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar c;
+  generate
+    for (c = 0; c < CH; c = c + 1) begin : g_chan
+      reg [W-1:0] credit_reg;
+      reg [W-1:0] init_reg;
+      wire [W-1:0] base = credit_reg - {{W - 2{1'b0}}, take[2*c+:2]};
+      wire [CNT_W:0] sum = {{CNT_W + 1 - W{1'b0}}, base} +
+          (return_valid_reg ? {1'b0, back[CNT_W*c+:CNT_W]} : {CNT_W + 1{1'b0}});
+      wire high = (sum > {{CNT_W + 1 - W{1'b0}}, init_reg});
+
+      always @(posedge clk) begin
+        if (rst || link_rst) begin
+          credit_reg <= {W{1'b0}};
+          init_reg   <= {W{1'b0}};
+        end else if (grant_apply) begin
+          credit_reg <= grant_init[W*c+:W];
+          init_reg   <= grant_init[W*c+:W];
+        end else begin
+          credit_reg <= high ? init_reg : sum[W-1:0];
+        end
+      end
+
+      assign over[c] = high && !grant_apply;
+      assign credits[W*c+:W] = credit_reg;
+    end
+  endgenerate
+
+  assign cr_req = credits[0*W+:W];
+  assign cr_rsp = credits[1*W+:W];
+  assign cr_dat = credits[2*W+:W];
+  assign cr_mgt = credits[3*W+:4];
+  assign cr_snp = credits[4*W+:W];
+
+  reg proto_err_reg;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      proto_err_reg <= 1'b0;
+    end else begin
+      proto_err_reg <= |over;
+    end
+  end
+
+  assign cr_proto_err = proto_err_reg;
+
+  // FREED COUNTS
+  reg [CNT_W-1:0] freed_req_reg;
+  reg [CNT_W-1:0] freed_rsp_reg;
+  reg [CNT_W-1:0] freed_dat_reg;
+  reg [CNT_W-1:0] freed_mgt_reg;
+  reg [CNT_W-1:0] freed_snp_reg;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      freed_req_reg <= {CNT_W{1'b0}};
+      freed_rsp_reg <= {CNT_W{1'b0}};
+      freed_dat_reg <= {CNT_W{1'b0}};
+      freed_mgt_reg <= {CNT_W{1'b0}};
+      freed_snp_reg <= {CNT_W{1'b0}};
+    end else begin
+      freed_req_reg <= freed_req_reg + {{CNT_W - 2{1'b0}}, rx_free_req};
+      freed_rsp_reg <= freed_rsp_reg + {{CNT_W - 1{1'b0}}, rx_free_rsp};
+      freed_dat_reg <= freed_dat_reg + {{CNT_W - 1{1'b0}}, rx_free_dat};
+      freed_mgt_reg <= freed_mgt_reg + {{CNT_W - 1{1'b0}}, rx_free_mgt};
+      freed_snp_reg <= freed_snp_reg + {{CNT_W - 1{1'b0}}, rx_free_snp && (COHERENT != 0)};
+    end
+  end
+
+  assign cr_cu = {4'd0, freed_snp_reg, freed_mgt_reg, freed_dat_reg, freed_rsp_reg, freed_req_reg};
+
 endmodule

@@ -1,0 +1,551 @@
+// Messages that end in a flit, taken apart into ingress entries, rows and grants.
+`include "gsl_defs.vh"
+module gsl_xfr_rx_msg #(
+    parameter COHERENT = 0,
+    parameter ING_DEPTH = 256,
+    parameter CW = $clog2(ING_DEPTH + 1)
+) (
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       link_rst,
+    input  wire                       msg_en,
+    input  wire                       out_en,
+    input  wire                       late_en,
+    // FLIT AND ITS STARTS
+    input  wire [   `GSL_UNITS_W-1:0] flit,
+    input  wire                       full,
+    input  wire                       replayed,
+    input  wire [               30:0] st_read,
+    input  wire [               30:0] st_atom,
+    input  wire [               30:0] st_rsp,
+    input  wire [               30:0] st_cpla,
+    input  wire [               30:0] st_mgmt,
+    input  wire [               30:0] st_snp,
+    input  wire [               30:0] st_carry,
+    input  wire [           31*6-1:0] st_carry_rem,
+    input  wire [               30:0] st_err,
+    output wire [                5:0] scan_rem,
+    output wire                       busy,
+    // REQ INGRESS
+    input  wire [             CW-1:0] req_count,
+    output wire [                1:0] req_push_count,
+    output wire [    2*`GSL_RQ_W-1:0] req_push_data,
+    // DAT INGRESS
+    input  wire                       row_full,
+    input  wire [                7:0] row_index,
+    output wire                       row_push,
+    output wire [     `GSL_ROW_W-1:0] row_data,
+    output wire [`GSL_ROW_STRB_W-1:0] row_strb,
+    // RSP INGRESS AND READ BUFFER
+    output wire [                2:0] rsp_push_count,
+    output wire [    4*`GSL_RS_W-1:0] rsp_push_data,
+    output wire                       rbuf_we,
+    output wire [     `GSL_TAG_W-1:0] rbuf_tag,
+    output wire [     `GSL_ROW_W-1:0] rbuf_data,
+    // MGT AND GRANT
+    output wire                       mgt_push,
+    output wire [    `GSL_UNIT_W-1:0] mgt_hdr,
+    output wire [              191:0] mgt_pay,
+    output wire                       mgt_replayed,
+    output wire                       grant_valid,
+    output wire [              127:0] grant,
+    output wire                       snp_free,
+    output wire                       proto_err
+);
+
+  localparam UW = `GSL_UNIT_W;
+  localparam TAIL = 37;  // longest message less one unit
+
+  // ENTRY FORMATS
+  function automatic [`GSL_RQ_W-1:0] request_entry;
+    input [64+`GSL_RADDR_W-1:0] header;
+    input [7:0] row;
+    input operand_ok;
+    reg [3:0] op;
+    reg       short_form;
+    reg       atom;
+    begin
+      op = header[`GSL_HDR_OP];
+      short_form = (op == `GSL_OP_RD_S) || (op == `GSL_OP_WR_S);
+      atom = (op == `GSL_OP_ATOM);
+      request_entry = {`GSL_RQ_W{1'b0}};
+      request_entry[`GSL_RQ_OP] = op;
+      request_entry[`GSL_RQ_TAG] = header[`GSL_HDR_TAG];
+      request_entry[`GSL_RQ_SRC] = header[`GSL_HDR_SRC];
+      request_entry[`GSL_RQ_DST] = header[`GSL_HDR_DST];
+      request_entry[`GSL_RQ_COH] = !short_form && header[`GSL_HDR_COH];
+      request_entry[`GSL_RQ_BE] = (op == `GSL_OP_WR_L) && header[`GSL_HDR_BE];
+      if (atom) begin
+        request_entry[`GSL_RQ_AKIND] = header[`GSL_HDR_AKIND];
+        request_entry[`GSL_RQ_AOP] = header[`GSL_HDR_AOP];
+        request_entry[`GSL_RQ_ASIZE] = header[`GSL_HDR_ASIZE];
+        request_entry[`GSL_RQ_AENDIAN] = header[`GSL_HDR_AENDIAN];
+        request_entry[`GSL_RQ_ADDR] = header[64+:`GSL_RADDR_W];
+      end else if (short_form) begin
+        request_entry[`GSL_RQ_ADDR] = {15'd0, header[`GSL_HDR_SADDR], 8'd0};
+      end else begin
+        request_entry[`GSL_RQ_ADDR] = {header[64+8+:`GSL_RADDR_W-8], 8'd0};
+      end
+      request_entry[`GSL_RQ_ROW] = row;
+      request_entry[`GSL_RQ_OPERAND_OK] = operand_ok;
+    end
+  endfunction
+
+  // SRSP and GO keep their low header bits in the data field.
+  function automatic [`GSL_RS_W-1:0] response_entry;
+    input [38:0] header;
+    input [63:0] data;
+    reg [3:0] op;
+    begin
+      op = header[`GSL_HDR_OP];
+      response_entry = {`GSL_RS_W{1'b0}};
+      response_entry[`GSL_RS_OP] = op;
+      response_entry[`GSL_RS_TAG] = header[`GSL_HDR_TAG];
+      response_entry[`GSL_RS_SRC] = header[`GSL_HDR_SRC];
+      response_entry[`GSL_RS_STATUS] = header[`GSL_HDR_STATUS];
+      if (op == `GSL_OP_CPL_A) begin
+        response_entry[`GSL_RS_DATA] = data;
+      end else if (op == `GSL_OP_SRSP || op == `GSL_OP_GO) begin
+        response_entry[`GSL_RS_DATA] = {25'd0, header};
+      end
+    end
+  endfunction
+
+  function automatic [191:0] payload_mask;
+    input [191:0] payload;
+    input [1:0] length;
+    begin
+      payload_mask = payload;
+      if (length < 2'd3) payload_mask[191:128] = {UW{1'b0}};
+      if (length < 2'd2) payload_mask[127:64] = {UW{1'b0}};
+      if (length < 2'd1) payload_mask[63:0] = {UW{1'b0}};
+    end
+  endfunction
+
+  function automatic [4:0] encode;
+    input [30:0] one_hot;
+    integer        b;
+    integer        n;
+    reg     [30:0] mask;
+    begin
+      for (b = 0; b < 5; b = b + 1) begin
+        for (n = 0; n < 31; n = n + 1) begin
+          mask[n] = ((n >> b) & 1) == 1;
+        end
+        encode[b] = |(one_hot & mask);
+      end
+    end
+  endfunction
+
+  function automatic several;
+    input [30:0] bits;
+    integer        n;
+    reg     [30:0] both;
+    begin
+      both[0] = 1'b0;
+      for (n = 1; n < 31; n = n + 1) begin
+        both[n] = bits[n] && |(bits & ((31'd1 << n) - 31'd1));
+      end
+      several = |both;
+    end
+  endfunction
+
+  wire [6:0] flit_units = full ? 7'd31 : 7'd30;
+
+  // CONTINUING MESSAGE
+  // The message crossing into the next flit keeps its header units and the raw
+  // tail of the stream, placed so that the next flit's units follow it directly.
+  reg carry_reg;
+  reg [5:0] carry_rem_reg;  // units still to come
+  reg [5:0] carry_got_reg;  // units already received
+  reg [UW-1:0] carry_hdr0_reg;
+  reg [UW-1:0] carry_hdr1_reg;
+  reg carry_hdr1_ok_reg;
+  reg carry_rep_reg;
+  reg [TAIL*UW-1:0] tail_reg;
+  reg [5:0] carry_shift_reg;
+
+  wire [3:0] carry_op = carry_hdr0_reg[`GSL_HDR_OP];
+  wire carry_be = (carry_op == `GSL_OP_WR_L) && carry_hdr0_reg[`GSL_HDR_BE];
+  wire carry_atom = (carry_op == `GSL_OP_ATOM);
+  wire                carry_two = carry_atom &&
+      (carry_hdr0_reg[`GSL_HDR_AKIND] == `GSL_AK_COMPARE) && carry_hdr0_reg[`GSL_HDR_ASIZE];
+  wire carry_write = (carry_op == `GSL_OP_WR_S) || (carry_op == `GSL_OP_WR_L) || carry_atom;
+  wire carry_read = (carry_op == `GSL_OP_RD_L);
+  wire carry_cpld = (carry_op == `GSL_OP_CPL_D);
+  wire carry_cpla = (carry_op == `GSL_OP_CPL_A);
+  wire carry_rsp = carry_cpld || carry_cpla || ((COHERENT != 0) && (carry_op == `GSL_OP_GO));
+  wire carry_mgt = (carry_op == `GSL_OP_MGT);
+  wire carry_grant = (carry_op == `GSL_OP_GRANT);
+  wire carry_snp = (COHERENT != 0) && (carry_op == `GSL_OP_SNP);
+
+  wire carry_end = carry_reg && ({1'b0, carry_rem_reg} <= flit_units);
+  wire carry_mid = carry_reg && !carry_end;
+  wire carry_new = |st_carry;
+  wire [4:0] carry_pos = encode(st_carry);
+  wire [5:0] carry_new_rem = st_carry_rem[carry_pos*6+:6];
+  wire [5:0] carry_new_got = flit_units[5:0] - {1'b0, carry_pos};
+
+  // padded flit
+  wire [34*UW-1:0] units_pad = {{3 * UW{1'b0}}, flit};
+  wire [2*UW-1:0] carry_new_hdr = units_pad[carry_pos*UW+:2*UW];
+
+  // stream tail
+  wire [(TAIL+31)*UW-1:0] stream = {flit, tail_reg};
+  wire [TAIL*UW-1:0] tail_next = full ? stream[31*UW+:TAIL*UW] : stream[30*UW+:TAIL*UW];
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      carry_reg <= 1'b0;
+      carry_rem_reg <= 6'd0;
+    end else if (msg_en) begin
+      if (carry_mid) begin
+        carry_rem_reg <= carry_rem_reg - flit_units[5:0];
+      end else if (carry_new) begin
+        carry_reg <= 1'b1;
+        carry_rem_reg <= carry_new_rem;
+      end else begin
+        carry_reg <= 1'b0;
+        carry_rem_reg <= 6'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msg_en) begin
+      tail_reg <= tail_next;
+      if (carry_mid) begin
+        carry_got_reg <= carry_got_reg + flit_units[5:0];
+        carry_rep_reg <= carry_rep_reg || replayed;
+        if (!carry_hdr1_ok_reg) begin
+          carry_hdr1_reg <= flit[UW-1:0];
+          carry_hdr1_ok_reg <= 1'b1;
+        end
+      end else begin
+        carry_got_reg <= carry_new_got;
+        carry_rep_reg <= replayed;
+        carry_hdr0_reg <= carry_new_hdr[UW-1:0];
+        carry_hdr1_reg <= carry_new_hdr[2*UW-1:UW];
+        carry_hdr1_ok_reg <= (carry_new_got > 6'd1);
+      end
+    end
+  end
+
+  // Row unit 4 is always the first data unit, with the byte enables of a long
+  // write ahead of it in units 0 to 3.
+  always @(posedge clk) begin
+    if (carry_be) begin
+      carry_shift_reg <= 6'd42 - carry_got_reg;
+    end else if (carry_op == `GSL_OP_WR_S || carry_cpld || carry_cpla || carry_mgt) begin
+      carry_shift_reg <= 6'd37 - carry_got_reg;
+    end else begin
+      carry_shift_reg <= 6'd38 - carry_got_reg;
+    end
+  end
+
+  assign scan_rem = carry_rem_reg;
+  assign busy = carry_reg;
+
+  // ROW ALIGNMENT
+  wire [77*UW-1:0] row_stream = {{6 * UW{1'b0}}, stream, {3 * UW{1'b0}}};
+  wire [36*UW-1:0] row_units = row_stream[carry_shift_reg*UW+:36*UW];
+  wire [4*UW-1:0] carry_enables = row_units[4*UW-1:0];
+  wire [UW-1:0] carry_first = row_units[4*UW+:UW];
+  wire [UW-1:0] carry_second = row_units[5*UW+:UW];
+  wire [UW-1:0] carry_third = row_units[6*UW+:UW];
+  wire [127:0] carry_header = {carry_hdr1_ok_reg ? carry_hdr1_reg : flit[UW-1:0], carry_hdr0_reg};
+
+  // CONTAINED MESSAGES
+  wire [4:0] read_pos = encode(st_read);
+  wire [4:0] atom_pos = encode(st_atom);
+  wire [4:0] mgmt_pos = encode(st_mgmt);
+  wire [4:0] cpla_pos = encode(st_cpla);
+  wire [2*UW-1:0] read_units = units_pad[read_pos*UW+:2*UW];
+  wire [4*UW-1:0] atom_units = units_pad[atom_pos*UW+:4*UW];
+  wire [4*UW-1:0] mgmt_units = units_pad[mgmt_pos*UW+:4*UW];
+  wire [`GSL_TAG_W-1:0] cpla_tag = units_pad[cpla_pos*UW+4+:`GSL_TAG_W];
+  wire [UW-1:0] cpla_data = units_pad[cpla_pos*UW+UW+:UW];
+  wire atom_two = (atom_units[`GSL_HDR_AKIND] == `GSL_AK_COMPARE) && atom_units[`GSL_HDR_ASIZE];
+
+  // REQUESTS ENDING IN THE FLIT
+  wire carry_req_end = carry_end && (carry_read || carry_write);
+  wire carry_write_end = carry_end && carry_write;
+  wire read_here = |st_read;
+  wire atom_here = |st_atom;
+  reg [30:0] read_after;
+  integer ra;
+
+  always @(*) begin
+    for (ra = 0; ra < 31; ra = ra + 1) begin
+      read_after[ra] = |(st_read >> (ra + 1));
+    end
+  end
+
+  wire atom_first = |(st_atom & read_after) || !read_here;
+  wire have_carry = carry_req_end && !(carry_write_end && row_full);
+  wire have_read = read_here;
+  wire have_atom = atom_here && !carry_write_end && !row_full;
+  wire [2:0] cand_valid = {
+    atom_first ? have_read : have_atom, atom_first ? have_atom : have_read, have_carry
+  };
+  wire [2:0] cand_write = {!atom_first, atom_first, carry_write};
+  wire [3*128-1:0] cand_header = {
+    atom_first ? read_units : atom_units[127:0],
+    atom_first ? atom_units[127:0] : read_units,
+    carry_header
+  };
+
+  // A flit whose requests do not all fit in REQ ingress pushes none of them.
+  wire [1:0] first_sel = cand_valid[0] ? 2'd0 : cand_valid[1] ? 2'd1 : 2'd2;
+  wire [1:0] second_sel = (cand_valid[0] && cand_valid[1]) ? 2'd1 : 2'd2;
+  wire one_cand = (cand_valid == 3'd1) || (cand_valid == 3'd2) || (cand_valid == 3'd4);
+  wire [1:0] cand_count = (cand_valid == 3'd0) ? 2'd0 : one_cand ? 2'd1 : 2'd2;
+  wire room_one = (req_count < ING_DEPTH[CW-1:0]);
+  wire room_two = (req_count < ING_DEPTH[CW-1:0] - 1'b1);
+  wire req_fit = (cand_valid == 3'd0) || room_two || (one_cand && room_one);
+  wire [1:0] req_take = req_fit ? cand_count : 2'd0;
+  wire take_write = req_fit && !row_full && (carry_write_end || atom_here);
+
+  // Byte enables of a long write all clear mean nothing is written to memory.
+  wire enables_zero = carry_be && (carry_enables == {4 * UW{1'b0}});
+
+  reg [1:0] req_count_reg;
+  reg [2*118-1:0] req_header_reg;
+  reg [1:0] req_row_reg;
+  reg [7:0] req_index_reg;
+  reg [1:0] req_ok_reg;
+
+  always @(posedge clk) begin
+    if (msg_en) begin
+      req_count_reg <= req_take;
+      req_header_reg <= {cand_header[second_sel*128+:118], cand_header[first_sel*128+:118]};
+      req_row_reg <= {cand_write[second_sel], cand_write[first_sel]};
+      req_index_reg <= row_index;
+      req_ok_reg <= {!(second_sel == 2'd0 && enables_zero), !(first_sel == 2'd0 && enables_zero)};
+    end
+  end
+
+  assign req_push_count = (out_en && !link_rst) ? req_count_reg : 2'd0;
+  assign req_push_data = {
+    request_entry(req_header_reg[118+:118], req_row_reg[1] ? req_index_reg : 8'd0, req_ok_reg[1]),
+    request_entry(req_header_reg[0+:118], req_row_reg[0] ? req_index_reg : 8'd0, req_ok_reg[0])
+  };
+
+  // DAT ROW
+  wire [`GSL_ROW_W-1:0] carry_row = carry_atom ?
+      {{30 * UW{1'b0}}, carry_two ? carry_second : {UW{1'b0}}, carry_first} :
+      row_units[36*UW-1:4*UW];
+  wire [`GSL_ROW_STRB_W-1:0] carry_strb = carry_be ? carry_enables :
+      carry_atom ? {240'd0, carry_two ? 8'hFF : 8'h00, 8'hFF} : {`GSL_ROW_STRB_W{1'b1}};
+  wire [`GSL_ROW_W-1:0] atom_row = {
+    {30 * UW{1'b0}}, atom_two ? atom_units[3*UW+:UW] : {UW{1'b0}}, atom_units[2*UW+:UW]
+  };
+  wire [`GSL_ROW_STRB_W-1:0] atom_strb = {240'd0, atom_two ? 8'hFF : 8'h00, 8'hFF};
+
+  assign row_push = msg_en && !link_rst && take_write;
+  assign row_data = carry_write_end ? carry_row : atom_row;
+  assign row_strb = carry_write_end ? carry_strb : atom_strb;
+
+  // READ BUFFER ROW
+  reg                   rbuf_valid_reg;
+  reg  [`GSL_TAG_W-1:0] rbuf_tag_reg;
+  reg  [`GSL_ROW_W-1:0] rbuf_data_reg;
+  wire                  carry_data_end = carry_end && (carry_cpld || carry_cpla);
+  wire                  cpla_here = |st_cpla;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      rbuf_valid_reg <= 1'b0;
+    end else begin
+      rbuf_valid_reg <= msg_en && (carry_data_end || cpla_here);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msg_en) begin
+      if (carry_data_end) begin
+        rbuf_tag_reg  <= carry_hdr0_reg[`GSL_HDR_TAG];
+        rbuf_data_reg <= carry_cpld ? row_units[36*UW-1:4*UW] : {32{carry_first}};
+      end else begin
+        rbuf_tag_reg  <= cpla_tag;
+        rbuf_data_reg <= {32{cpla_data}};
+      end
+    end
+  end
+
+  assign rbuf_we   = rbuf_valid_reg;
+  assign rbuf_tag  = rbuf_tag_reg;
+  assign rbuf_data = rbuf_data_reg;
+
+  // RESPONSE RANKS
+  // Only the group prefix counts are registered with the flit. Each position's rank
+  // is finished in the next cycle, where the responses are taken out.
+  function automatic [2:0] sat_add;
+    input [2:0] a;
+    input [2:0] b;
+    reg [3:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      sat_add = sum[3] ? 3'd7 : sum[2:0];
+    end
+  endfunction
+
+  reg     [8*3-1:0] group_count;
+  reg     [8*3-1:0] prefix_1;
+  reg     [8*3-1:0] prefix_2;
+  reg     [8*3-1:0] prefix_3;
+  integer           g;
+
+  always @(*) begin
+    for (g = 0; g < 8; g = g + 1) begin
+      group_count[3*g+:3] = {2'd0, st_rsp[4*g]} + {2'd0, st_rsp[4*g+1]} + {2'd0, st_rsp[4*g+2]} +
+          ((g < 7) ? {2'd0, st_rsp[(4*g+3)%31]} : 3'd0);
+    end
+    for (g = 0; g < 8; g = g + 1) begin
+      prefix_1[3*g+:3] = (g >= 1) ? sat_add(group_count[3*g+:3], group_count[3*(g-1)+:3]) :
+          group_count[3*g+:3];
+    end
+    for (g = 0; g < 8; g = g + 1) begin
+      prefix_2[3*g+:3] = (g >= 2) ? sat_add(prefix_1[3*g+:3], prefix_1[3*(g-2)+:3]) :
+          prefix_1[3*g+:3];
+    end
+    for (g = 0; g < 8; g = g + 1) begin
+      prefix_3[3*g+:3] = (g >= 4) ? sat_add(prefix_2[3*g+:3], prefix_2[3*(g-4)+:3]) :
+          prefix_2[3*g+:3];
+    end
+  end
+
+  // RESPONSES
+  reg                 rsp_carry_valid_reg;
+  reg [`GSL_RS_W-1:0] rsp_carry_reg;
+  reg [         30:0] rsp_sel_reg;
+  reg [      8*3-1:0] prefix_reg;
+  reg [       UW-1:0] cpla_data_reg;
+
+  always @(posedge clk) begin
+    if (msg_en) begin
+      rsp_carry_valid_reg <= carry_end && carry_rsp;
+      rsp_carry_reg <= response_entry(carry_hdr0_reg[38:0], carry_first);
+      rsp_sel_reg <= st_rsp;
+      prefix_reg <= prefix_3;
+      cpla_data_reg <= cpla_data;
+    end
+  end
+
+  wire    [            2:0] rsp_total = prefix_reg[21+:3];
+  reg     [       31*3-1:0] rank;
+  reg     [            2:0] group_base;
+  reg     [            2:0] in_group;
+  reg     [4*`GSL_RS_W-1:0] rsp_late_reg;
+  reg     [4*`GSL_RS_W-1:0] rsp_late_next;
+  reg     [            2:0] rsp_late_count_reg;
+  reg     [           30:0] rank_sel;
+  reg     [           38:0] rank_header;
+  integer                   k;
+  integer                   rn;
+
+  always @(*) begin
+    for (rn = 0; rn < 31; rn = rn + 1) begin
+      group_base = (rn >= 4) ? prefix_reg[3*(rn/4-1)+:3] : 3'd0;
+      in_group   = 3'd0;
+      if (rn % 4 >= 1) in_group = in_group + {2'd0, rsp_sel_reg[rn-1]};
+      if (rn % 4 >= 2) in_group = in_group + {2'd0, rsp_sel_reg[rn-2]};
+      if (rn % 4 == 3) in_group = in_group + {2'd0, rsp_sel_reg[rn-3]};
+      rank[3*rn+:3] = sat_add(group_base, in_group);
+    end
+    rank_sel = 31'd0;
+    rank_header = 39'd0;
+    for (k = 0; k < 4; k = k + 1) begin
+      for (rn = 0; rn < 31; rn = rn + 1) begin
+        rank_sel[rn] = rsp_sel_reg[rn] && (rank[3*rn+:3] == k[2:0]);
+      end
+      rank_header = units_pad[encode(rank_sel)*UW+:39];
+      rsp_late_next[k*`GSL_RS_W+:`GSL_RS_W] = response_entry(rank_header, cpla_data_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_en) begin
+      rsp_late_reg <= rsp_late_next;
+      rsp_late_count_reg <= (rsp_total > 3'd4) ? 3'd4 : rsp_total;
+    end
+  end
+
+  assign rsp_push_count = link_rst ? 3'd0 : out_en ? {2'd0, rsp_carry_valid_reg} :
+                          late_en ? rsp_late_count_reg : 3'd0;
+  assign rsp_push_data = out_en ? {{3 * `GSL_RS_W{1'b0}}, rsp_carry_reg} : rsp_late_reg;
+
+  // MANAGEMENT AND GRANT
+  reg            mgmt_carry_valid_reg;
+  reg            mgmt_carry_grant_reg;
+  reg [  UW-1:0] mgmt_carry_hdr1_reg;
+  reg [   191:0] mgmt_carry_pay_reg;
+  reg            mgmt_carry_rep_reg;
+  reg [  UW-1:0] mgmt_carry_hdr0_reg;
+  reg            mgmt_here_valid_reg;
+  reg [4*UW-1:0] mgmt_here_reg;
+  reg            mgmt_here_rep_reg;
+  reg            snp_carry_reg;
+  reg            snp_here_reg;
+
+  always @(posedge clk) begin
+    if (msg_en) begin
+      mgmt_carry_valid_reg <= carry_end && (carry_mgt || carry_grant);
+      mgmt_carry_grant_reg <= carry_grant;
+      mgmt_carry_hdr0_reg <= carry_hdr0_reg;
+      mgmt_carry_hdr1_reg <= carry_header[127:64];
+      mgmt_carry_pay_reg <= payload_mask(
+          {carry_third, carry_second, carry_first}, carry_hdr0_reg[`GSL_MH_PLEN]
+      );
+      mgmt_carry_rep_reg <= carry_rep_reg || replayed;
+      mgmt_here_valid_reg <= |st_mgmt;
+      mgmt_here_reg <= mgmt_units[4*UW-1:0];
+      mgmt_here_rep_reg <= replayed;
+      snp_carry_reg <= carry_end && carry_snp;
+      snp_here_reg <= |st_snp;
+    end
+  end
+
+  wire mgmt_here_grant = (mgmt_here_reg[`GSL_HDR_OP] == `GSL_OP_GRANT);
+  wire mgmt_now = (out_en && mgmt_carry_valid_reg) || (late_en && mgmt_here_valid_reg);
+  wire mgmt_now_grant = out_en ? mgmt_carry_grant_reg : mgmt_here_grant;
+
+  assign mgt_push = !link_rst && mgmt_now && !mgmt_now_grant;
+  assign mgt_hdr = out_en ? mgmt_carry_hdr0_reg : mgmt_here_reg[UW-1:0];
+  assign mgt_pay = out_en ? mgmt_carry_pay_reg : payload_mask(
+      mgmt_here_reg[4*UW-1:UW], mgmt_here_reg[`GSL_MH_PLEN]
+  );
+  assign mgt_replayed = out_en ? mgmt_carry_rep_reg : mgmt_here_rep_reg;
+  assign grant_valid = !link_rst && mgmt_now && mgmt_now_grant;
+  assign grant = out_en ? {mgmt_carry_hdr1_reg, mgmt_carry_hdr0_reg} : mgmt_here_reg[2*UW-1:0];
+  assign snp_free = (COHERENT != 0) && !link_rst &&
+      ((out_en && snp_carry_reg) || (late_en && snp_here_reg));
+
+  // PROTOCOL ERRORS
+  // A flit that breaks a per-flit cap this unit relies on is also an error.
+  wire [5:0] flit_err = {
+    |st_err,
+    several(st_read) || several(st_atom) || several(st_cpla),
+    several(st_mgmt) || several(st_snp),
+    (carry_end && carry_read && read_here) || (carry_write_end && atom_here) ||
+        (carry_data_end && cpla_here),
+    (carry_write_end || atom_here) && row_full,
+    !req_fit
+  };
+  reg [5:0] flit_err_reg;
+  reg err_reg;
+
+  // Causes are registered apart and joined a cycle later, off the entry path.
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      flit_err_reg <= 6'd0;
+      err_reg <= 1'b0;
+    end else begin
+      flit_err_reg <= msg_en ? flit_err : 6'd0;
+      err_reg <= (|flit_err_reg) || (out_en && rsp_total > 3'd4);
+    end
+  end
+
+  assign proto_err = err_reg;
+
+endmodule

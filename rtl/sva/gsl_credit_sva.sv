@@ -1,0 +1,75 @@
+// Assertions for the credit counters.
+`include "gsl_defs.vh"
+
+module gsl_credit_sva (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   link_rst,
+    input logic [            1:0] xt_take_req,
+    input logic [            1:0] xt_take_rsp,
+    input logic [            1:0] xt_take_dat,
+    input logic                   xt_take_mgt,
+    input logic                   xt_take_snp,
+    input logic [`GSL_CRED_W-1:0] cr_req,
+    input logic [`GSL_CRED_W-1:0] cr_rsp,
+    input logic [`GSL_CRED_W-1:0] cr_dat,
+    input logic [            3:0] cr_mgt,
+    input logic [`GSL_CRED_W-1:0] cr_snp,
+    input logic [`GSL_CRED_W-1:0] init_req,
+    input logic [`GSL_CRED_W-1:0] init_rsp,
+    input logic [`GSL_CRED_W-1:0] init_dat,
+    input logic [`GSL_CRED_W-1:0] init_mgt,
+    input logic [`GSL_CRED_W-1:0] init_snp,
+    input logic                   cr_grant_rx
+);
+
+  // CREDITS WITHIN THE GRANT
+  a_req_max :
+  assert property (@(posedge clk) disable iff (rst) cr_req <= init_req);
+  a_rsp_max :
+  assert property (@(posedge clk) disable iff (rst) cr_rsp <= init_rsp);
+  a_dat_max :
+  assert property (@(posedge clk) disable iff (rst) cr_dat <= init_dat);
+  a_mgt_max :
+  assert property (@(posedge clk) disable iff (rst) {5'd0, cr_mgt} <= init_mgt);
+  a_snp_max :
+  assert property (@(posedge clk) disable iff (rst) cr_snp <= init_snp);
+
+  // TAKES WITHIN THE CREDITS
+  a_req_take :
+  assert property (@(posedge clk) disable iff (rst || link_rst) {7'd0, xt_take_req} <= cr_req);
+  a_rsp_take :
+  assert property (@(posedge clk) disable iff (rst || link_rst) {7'd0, xt_take_rsp} <= cr_rsp);
+  a_dat_take :
+  assert property (@(posedge clk) disable iff (rst || link_rst) {7'd0, xt_take_dat} <= cr_dat);
+  a_mgt_take :
+  assert property (@(posedge clk) disable iff (rst || link_rst) {3'd0, xt_take_mgt} <= cr_mgt);
+  a_snp_take :
+  assert property (@(posedge clk) disable iff (rst || link_rst) {8'd0, xt_take_snp} <= cr_snp);
+
+  a_grant_pulse :
+  assert property (@(posedge clk) disable iff (rst) cr_grant_rx |=> !cr_grant_rx);
+
+endmodule
+
+bind gsl_credit gsl_credit_sva u_credit_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .link_rst   (link_rst),
+    .xt_take_req(xt_take_req),
+    .xt_take_rsp(xt_take_rsp),
+    .xt_take_dat(xt_take_dat),
+    .xt_take_mgt(xt_take_mgt),
+    .xt_take_snp(xt_take_snp),
+    .cr_req     (cr_req),
+    .cr_rsp     (cr_rsp),
+    .cr_dat     (cr_dat),
+    .cr_mgt     (cr_mgt),
+    .cr_snp     (cr_snp),
+    .init_req   (g_chan[0].init_reg),
+    .init_rsp   (g_chan[1].init_reg),
+    .init_dat   (g_chan[2].init_reg),
+    .init_mgt   (g_chan[3].init_reg),
+    .init_snp   (g_chan[4].init_reg),
+    .cr_grant_rx(cr_grant_rx)
+);
