@@ -50,7 +50,9 @@ Units
      - RAM wrappers
 
 ``gsl_atomic``, ``gsl_time`` and ``gsl_coh`` are not built yet. Their inputs
-to other units are tied off in ``gsl_top``.
+to other units are tied off in ``gsl_top``. ``gsl_xfr_rx`` has no output
+ports for snoops, snoop responses and GOs yet; they are added with
+``gsl_coh``.
 
 Link reset and link state
 -------------------------
@@ -175,7 +177,11 @@ in ``gsl_defs.vh``. Its ``ROW`` field names the DAT row.
 
 DAT ingress. Rows are filled and freed in arrival order. ``gsl_rx_exec`` reads
 a row with ``ex_dat_req`` and ``ex_dat_row`` and gets ``xr_dat_valid`` with
-data and strobes one or two cycles later, in request order. ``ex_dat_free``
+data and strobes one or two cycles later, in request order. Requests are at
+least two cycles apart, since the single RAM port needs the cycle between
+them for a completed row. Atomic operands are in row units 0 and 1. The
+entry's ``OPERAND_OK`` bit is clear only for a ``WR_L`` whose byte enables
+are all zero. ``ex_dat_free``
 frees the oldest row. A refused write frees its row without reading it.
 
 RSP ingress and the read buffer. ``gsl_xfr_rx`` writes the 32 data units of a

@@ -838,7 +838,11 @@ Counting messages whose header unit 0 is in the flit, one protocol flit holds
 at most 4 REQ headers, 4 RSP headers, 1 SNP header and 1 header of ``MGT``
 or ``GRANT``. Counting messages whose last unit is in the flit, at most one
 read request, one write or atomic request and one ``CPL_D`` or ``CPL_A``
-end in one flit. The receiver checks none of these caps.
+end in one flit. A flit that breaks one of the caps on messages ending in it,
+or carries more than one ``MGT`` or ``GRANT``, is a protocol error at the
+receiver. A flit whose requests do not all fit in REQ ingress, or a write
+that finds DAT ingress full, is a protocol error too, and none of that flit's
+requests are taken.
 
 Channels and credits
 --------------------

@@ -117,8 +117,19 @@ module gsl_rx_exec_wr #(
   wire                       dat_has = (dat_ptr_reg != tail_reg);
   wire                       dat_accept = tok_accept_reg[dat_tok];
   wire                       dat_room = (rows_used_reg < ROWS);
-  wire                       dat_read = dat_has && dat_accept && dat_room;
-  wire                       dat_step = dat_has && (!dat_accept || dat_room);
+  // DAT reads are two cycles apart: the DAT ingress port needs the cycle
+  // between them to write a completed row.
+  reg                        dat_gap_reg;
+  wire                       dat_read = dat_has && dat_accept && dat_room && !dat_gap_reg;
+  wire                       dat_step = dat_has && (!dat_accept || (dat_room && !dat_gap_reg));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dat_gap_reg <= 1'b0;
+    end else begin
+      dat_gap_reg <= dat_read;
+    end
+  end
 
   assign ex_dat_req = dat_read && !rst;
   assign ex_dat_row = tok_row_reg[dat_tok];

@@ -1,0 +1,209 @@
+Gongola-SUL verification plan
+=============================
+
+We verify the memory build at the top level with two ``gsl_top`` instances, A
+and B, joined back to back through a Python link model, and ``gsl_xfr`` with a
+testbench of its own. Every expected value comes from a transaction-level
+model written from the interface specification, or from zlib for the CRC.
+Nothing is taken from the RTL.
+
+Environment
+-----------
+
+The top-level testbench ``dv/top/tb_pair.v`` exposes both instances with the
+prefixes ``a_`` and ``b_``, each with its own ``clk`` and ``rst``. The Python
+side is built from these parts:
+
+* ``dv/model/gsl_codec.py`` encodes and decodes flits, credit units, init units
+  and every message, and parses the unit stream across protocol flits.
+* ``dv/model/gsl_model.py`` splits AXI bursts into pieces, looks them up in the
+  peer's window table and gives the expected B and R responses, the local
+  SLVERR cases and the remote memory contents.
+* ``dv/model/gsl_linkmodel.py`` carries flits between the PCS ports with a
+  delay, corrupts, drops or rewrites chosen flits, runs the two clocks 100 ppm
+  apart through a bounded elastic buffer and checks the CRC of every flit with
+  zlib. It also follows each receiver's sequence state, so the tests know when
+  a flit is accepted.
+* ``dv/top/gsl_env.py`` drives ``s_axi`` with cocotbext-axi channel sources and
+  sinks, serves ``m_axi`` from a cocotbext-axi slave over sparse memory,
+  programs the registers with cocotbext-apb and scores everything it sees.
+
+AxiMaster is not used on ``s_axi`` because it has no ``AWATOP`` and stops on a
+response whose ID it did not issue. The remote memory is an AXI slave over
+sparse memory rather than AxiRam, because the long-form tests use remote
+address bits 53 to 39.
+
+Checks in every test
+--------------------
+
+* Every accepted burst completes exactly once, with the status and data the
+  model gives, B in AW order and R in AR order per ID, and the R beats of one
+  burst not interleaved with another.
+* Remote memory equals the model at the end of the test.
+* Every flit leaves with a good CRC, init and idle flits are well formed, the
+  per-flit caps hold and new protocol flits are numbered in order.
+* Credits are conserved per channel and direction: messages sent less credits
+  returned never exceed the grant and never go negative, and they balance at
+  rest.
+* The header of every remote piece is on ``pcs_tx`` exactly 14 cycles after
+  its ``s_axi`` handshake.
+* A request reaches ``m_axi`` exactly 16 cycles after the last beat of its flit
+  on ``pcs_rx`` whenever nothing is ahead of it: no earlier request waiting, no
+  refused request still in the completer, ``m_axi`` ready, and read and write
+  slots free. Otherwise it must not come earlier.
+* Every NAK that leaves flits unacknowledged is followed by a replayed flit
+  ``T_REPLAY`` = 24 cycles after its last beat, starting at the oldest
+  unacknowledged flit.
+* Every credit freed at ``u_credit.rx_free_*`` is in a credit unit on
+  ``pcs_tx`` within 32 cycles.
+* ``m_axi`` bursts follow the master rules (two aligned 128-byte beats,
+  ``AxCACHE`` 0011, ``AWID`` the source agent, ``ARID`` a read slot).
+* While ``rst`` is high, from its second cycle on, no ready or valid output is
+  high.
+* Every test has a cycle watchdog and starts from a random initial state.
+
+Around a reset the scoreboard also accepts SLVERR, or the status the request
+would have had on the other side of the state change, for requests in flight.
+Rows that such requests may have written are read back from memory into the
+model once the link is up again.
+
+Top-level tests
+---------------
+
+Tests run at ``LAYOUT=1`` unless marked full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - covers
+   * - ``bring_up``
+     - register reset values, ``ID``, ``BUILD``, an unmapped APB address,
+       init flits, both grants and their credits, capability exchange,
+       ``STATUS.AGENT_ID``, no error or link reset, window entries read back
+     - credit bootstrap, DR-07
+   * - ``peer_cap``
+     - ``PEER_CAP`` registers against the peer's vectors and its
+       ``RESP_LIFETIME``
+     - capability exchange
+   * - ``peer_cap_features``
+     - the atomics and time-sync bits of vector 1 (expected to fail until both
+       are built)
+     - capability exchange
+   * - ``directed``
+     - INCR, WRAP, narrow, unaligned, sparse and empty strobes, FIXED,
+       exclusive, coherent flag, window miss, each permission, overlapping
+       windows, long-form addresses, both directions
+     - requester and completer rules
+   * - ``random_traffic`` (two seeds)
+     - random mixes both ways with backpressure on every ``s_axi`` and
+       ``m_axi`` channel
+     - per-ID order, exactly once
+   * - ``latency_figures``
+     - full-row streams and random bursts without ``m_axi`` backpressure
+     - 14 and 16 cycles, DR-12
+   * - ``local_errors``
+     - FIXED and reserved bursts, atomics with a bad size, length, burst,
+       alignment or encoding
+     - local completions
+   * - ``atomics``
+     - every AtomicStore and AtomicLoad operation, both endians, swap and
+       compare at both sizes (expected to fail until ``gsl_atomic`` is built)
+     - atomics, DR-05
+   * - ``tag_exhaustion``
+     - twice as many reads as tags with ``s_axi`` R held back
+     - read buffer reuse
+   * - ``replay_under_load``
+     - 1% corruption, ``pcs_rx_err`` and dropped flits both ways under load
+     - replay latency, credits within 32 cycles, DR-11
+   * - ``crc_on_credit_unit``
+     - CRC errors on protocol and idle flits that carry credit units
+     - corner case, DR-02, DR-11
+   * - ``seq_wrap_mid_replay``
+     - a corrupted flit at sequence 4092 and a replay across 0
+     - corner case
+   * - ``throughput`` (full size)
+     - sustained 256-byte writes over 10,000 flit times with one corrupted
+       flit and 150 cycles of delay each way, at least 0.90 writes per flit
+       time
+     - throughput target, DR-09, DR-10
+   * - ``clock_ppm``
+     - A 100 ppm slower than B with B's transmitter fully loaded, an elastic
+       buffer of two beats that never overflows, and an empty flit slot in
+       every 4,096
+     - PCS gap rule
+   * - ``mgt_poison_unknown``
+     - a poisoned and an unknown management message written into A's flits;
+       B drops and counts them, frees their entries and stays active
+     - management errors
+   * - ``tag_timeout``
+     - a read held at the completer times out with SLVERR within the stated
+       window and is quarantined, and its late response is dropped and
+       releases the tag
+     - DR-08
+   * - ``rst_one_side``
+     - ``rst`` of B alone in mid traffic, an access in the first cycle after
+       it, A's link reset as ``PEER_RESET``
+     - resets, DR-06, DR-07
+   * - ``link_reset_one_side``
+     - ``CTRL.LINK_RESET`` of A alone in mid traffic, ready low in its cycle,
+       an access taken in the next cycle, B's ``PEER_RESET``
+     - resets, DR-06, DR-07
+   * - ``reset_prepare``
+     - reset-prepare in mid traffic, SLVERR for new requests on both sides,
+       one link reset each
+     - reset-prepare
+   * - ``link_reset_all_tags`` (full size)
+     - a link reset with all 512 tags out of the free list (448 quarantined by
+       timeouts, 64 held on B's ``m_axi``), the flush with SLVERR, and dead
+       responses dropped at B
+     - corner case, DR-08
+
+Credits cap the requests that one peer can hold below 512 (REQ ingress plus
+completer slots), so ``link_reset_all_tags`` first takes 448 tags out of use by
+timeouts. The link model removes the completions of those reads and adds them
+back to the freed RSP count in A's credit units, so credits stay conserved.
+``mgt_poison_unknown`` does the same for the management credits of the two
+messages it writes in.
+
+Unit testbench for gsl_xfr
+--------------------------
+
+``dv/xfr`` joins ``gsl_xfr_tx`` and ``gsl_xfr_rx``. Python plays the
+reservation sources, the row owners, ``gsl_credit`` and ``gsl_link_tx``, which
+checks every flit with the codec and hands it back as an accepted flit three
+cycles after its last beat. The sinks pop the ingress buffers at random and
+return freed credits after 12 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``packed_mix`` (two seeds)
+     - every source offering each cycle, messages packed back to back
+   * - ``sparse_mix``
+     - offers with gaps, part-empty flits
+   * - ``stop_gap_replay_limit``
+     - ``lt_stop`` windows, ``lt_gap_req`` and withheld acks against
+       ``REPLAY_DEPTH``
+   * - ``few_credits``
+     - one to three credits per channel
+
+Each test checks that every granted message appears unit for unit with its
+header in the flit on ``xt_flit_valid`` exactly 10 cycles after the grant
+(beat 0 at 14), the placement order within a flit, messages without row data
+inside one flit, the per-flit caps, ``xt_flit_cu`` on every sequence number
+that is a multiple of 8, continuation across flits, ``xt_busy_ahead``, no flit
+14 cycles after ``lt_gap_req``, the replay-depth limit and the credits taken.
+On the receive side it checks REQ entries on ``xr_req0`` and ``xr_req1`` at
+``r+8``, DAT rows and strobes, read-buffer rows before their RSP entries, MGT
+and grant outputs, and one free per entry removed.
+
+Running
+-------
+
+``make test`` runs everything with pytest on all cores, with builds in
+``$GSL_BUILD``, one per parameter set. ``dv/model/test_gsl_codec.py`` checks the
+codec against itself, a bitwise CRC and zlib without a simulator.
