@@ -141,9 +141,10 @@ replay timer) ``gsl_link_tx`` raises ``lt_stop``. While it is high
 ``T_REPLAY`` cycles after the NAK-carrying flit's last beat on ``pcs_rx``,
 which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` rises in the cycle of ``lr_peer_nak`` or of the replay timer
 expiring, and falls so that the first new flit directly follows the last
-replayed flit. While ``lt_gap_req`` is high in cycle ``t``, ``gsl_xfr_tx``
-starts no flit at ``t+14``; it stays high until a two-cycle hole shows in
-``xt_busy_ahead``. ``lt_acked_seq`` is the
+replayed flit. On a rising edge of ``lt_gap_req``, ``gsl_xfr_tx`` stops granting
+and leaves its next free flit slot empty, both cycles of it, after any
+continuation flits already owed. ``lt_gap_req`` stays high until that hole
+shows in ``xt_busy_ahead``. ``lt_acked_seq`` is the
 last acknowledged sequence number. ``gsl_xfr_tx`` numbers protocol flits
 itself and grants a new flit only while the flits after ``lt_acked_seq``, up
 to and including the new one and every flit the new reservation continues

@@ -609,8 +609,9 @@ else uses the long form.
 Write data
 ~~~~~~~~~~
 
-A write's data units follow its header. With byte enables present, four byte
-enable units come first: bit ``b`` of byte enable unit ``j`` enables byte
+A write's data units follow its header. Byte enables are present exactly
+when not every byte strobe of the row is set. With byte enables present, four
+byte enable units come first: bit ``b`` of byte enable unit ``j`` enables byte
 ``64*j+b`` of the row. Then 32 data units follow: data unit ``k`` holds bytes
 ``8*k`` to ``8*k+7`` of the row. Without byte enables every byte is written.
 A long write whose byte enables are all zero is sent and completes with OKAY
@@ -878,8 +879,11 @@ source holds every credit it needs, and the credits are taken when it is
 scheduled. The receiver frees a credit when the entry leaves its ingress
 buffer.
 
-After a link reset both sides hold zero credits. The root's first protocol
-flit has sequence number 0 and starts with its ``GRANT``. The endpoint sends
+After a link reset both sides hold zero credits. Each side sends an idle
+flit as soon as it has left ``INIT``. The root sends its ``GRANT`` once it has
+received an idle or protocol flit from the endpoint, so the endpoint is past
+``INIT`` and takes it. The root's first protocol flit has sequence number 0
+and starts with its ``GRANT``. The endpoint sends
 no protocol flit before it has accepted that grant in sequence, and then sends
 its own ``GRANT`` as the first message of its first protocol flit. Each side
 sends its ``GRANT`` only once its ingress buffers are empty and no ``m_axi``
@@ -893,7 +897,9 @@ Conservation. For each channel and direction, at every moment after the
 bootstrap: the sender's credits, plus the messages scheduled and not yet freed
 at the receiver, plus the credits freed and not yet applied at the sender,
 equal the initial credits of the grant. A message received without a credit
-(its ingress buffer full) is a protocol error.
+(its ingress buffer full) is a protocol error, and so is a credit unit that
+returns more credits than were taken. Dropped ``MGT`` messages (poisoned or
+unknown) free their entry like any other.
 
 Link state and link reset
 -------------------------
@@ -1131,7 +1137,8 @@ Measured figures:
      - the last beat on ``pcs_rx`` of the flit that holds the last unit of a
        request
      - ``m_axi_awvalid`` or ``m_axi_arvalid`` of that request, with ``m_axi``
-       ready, nothing ahead of it, and no hazard or atomic in progress
+       ready, no earlier request waiting to issue, a free completer slot, and
+       no hazard or atomic in progress
      - exactly 16
    * - replay latency
      - the last beat on ``pcs_rx`` of a NAK-carrying flit
@@ -1152,7 +1159,9 @@ Accepted bursts. INCR and WRAP bursts of any legal AXI4 length and size,
 narrow beats, unaligned starts and sparse strobes are carried. A burst is
 split at 256-byte boundaries of the remote address into pieces, in beat
 order; a WRAP burst that covers more than one row yields pieces in wrap
-order. Each piece takes one tag and travels as one request.
+order. A WRAP read whose wrap boundary lies inside one row is split at the
+wrap point into two pieces of that row, so each piece's beats have rising
+addresses. Each piece takes one tag and travels as one request.
 
 Local completions. These requests complete on ``s_axi`` without a message:
 
@@ -1175,7 +1184,10 @@ Local completions. These requests complete on ``s_axi`` without a message:
    * - ``RSTPREP`` state
      - SLVERR
 
-A locally completed read returns zero data with its full beat count. A locally
+A locally completed read returns zero data with its full beat count. A
+locally completed write whose ``AWATOP`` is in the ``0b10xxxx`` or
+``0b11xxxx`` group returns one R beat of zero data with ``RLAST`` besides its
+B. A locally
 completed write has its W beats taken and discarded. A WRAP burst whose length
 is not 2, 4, 8 or 16 beats completes locally with SLVERR. The beat count of a
 write comes from ``AWLEN``; ``WLAST`` is not used to end a burst. Strobes
@@ -1219,7 +1231,7 @@ order.
 Timeout and quarantine. A sweep visits one tag per cycle. A tag outstanding
 for more than ``TAG_TIMEOUT`` cycles completes with SLVERR and is counted. The
 timeout is detected between ``TAG_TIMEOUT + 1`` and ``TAG_TIMEOUT + TAGS + 5``
-cycles after the piece was sent.
+cycles after the piece's handshake on ``s_axi``.
 It is quarantined: it stays out of the free list until its late response
 arrives (dropped and counted as late) or a link reset. When
 ``QUAR_THRESH`` tags are quarantined, a link reset is raised.
@@ -1309,8 +1321,8 @@ Resets
 ------
 
 ``rst`` clears everything: CSRs to their reset values, the window table
-(every entry invalid), the timebase, all state. While ``rst`` is high every
-ready and valid output is low, ``pcs_tx_valid`` is low and ``irq``,
+(every entry invalid), the timebase, all state. From the second cycle of
+``rst`` on, and until it falls, every ready and valid output is low, ``pcs_tx_valid`` is low and ``irq``,
 ``err_cor`` and ``err_uncor`` are low. In the first cycle after ``rst`` falls,
 ``s_axi`` may take an AW or AR, which completes with SLVERR because the link
 is ``DOWN``, and APB accesses work.

@@ -154,9 +154,11 @@ module gsl_link_tx #(
   // lost on a quiet link is sent again.
   reg [KEEP_W-1:0] quiet_reg;
   reg echo_pend_reg;  // one init flit owed to a peer still in INIT
+  reg hello_reg;  // an idle flit has left since INIT, telling the peer so
 
   wire keepalive = (quiet_reg == KEEPALIVE);
-  wire idle_wanted = lr_ack_due || lr_nak_pend || (cr_cu != cu_sent_reg) || keepalive;
+  wire idle_wanted = lr_ack_due || lr_nak_pend || (cr_cu != cu_sent_reg) || keepalive ||
+      !hello_reg;
 
   wire launch_new = xt_flit_valid && !link_rst;
   wire launch_replay = (start_flits || replay_more) && !link_rst;
@@ -168,7 +170,11 @@ module gsl_link_tx #(
     if (rst || link_rst) begin
       quiet_reg <= {KEEP_W{1'b0}};
       echo_pend_reg <= 1'b0;
+      hello_reg <= 1'b0;
     end else begin
+      if (launch_idle && !launch_init) begin
+        hello_reg <= 1'b1;
+      end
       if (launch) begin
         quiet_reg <= {KEEP_W{1'b0}};
       end else if (!keepalive) begin

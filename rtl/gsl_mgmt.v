@@ -183,7 +183,7 @@ module gsl_mgmt #(
   always @(*) begin
     pick = MSG_NONE;
     if (state_reg == `GSL_LS_BOOT && !grant_sent_reg && xr_empty && ex_drained &&
-        (cfg_root || grant_rx_reg)) begin
+        (cfg_root ? peer_linked_reg : grant_rx_reg)) begin
       pick = MSG_GRANT;
     end else if (serving && cap_rsp_pend_reg) begin
       pick = MSG_CAP_RSP;

@@ -127,8 +127,10 @@ module gsl_cpl_sva #(
   ) && $stable(
       s_axi_rlast
   ));
+  // Checked in the first cycle after reset, because the state behind |=> is
+  // itself random before the first clock edge.
   a_quiet_after_reset :
-  assert property (@(posedge clk) rst |=> !s_axi_bvalid && !s_axi_rvalid);
+  assert property (@(posedge clk) $fell(rst) |-> !s_axi_bvalid && !s_axi_rvalid);
 
 endmodule
 

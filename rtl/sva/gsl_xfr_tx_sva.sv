@@ -140,9 +140,10 @@ module gsl_xfr_tx_sva (
   assert property (@(posedge clk) disable iff (rst || link_rst)
       rsp0_res_valid && !rsp0_res_grant |=> link_rst ||
       (rsp0_res_valid && (rsp0_offer == rsp0_offer_q)));
+  // rsp1 moves up to rsp0 when rsp0 alone is granted.
   a_rsp1_hold :
   assert property (@(posedge clk) disable iff (rst || link_rst)
-      rsp1_res_valid && !rsp1_res_grant |=> link_rst ||
+      rsp1_res_valid && !rsp1_res_grant && !rsp0_res_grant |=> link_rst ||
       (rsp1_res_valid && (rsp1_offer == rsp1_offer_q)));
   a_mgt_hold :
   assert property (@(posedge clk) disable iff (rst || link_rst)
