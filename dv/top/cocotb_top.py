@@ -1,0 +1,953 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import gsl_codec as codec
+from gsl_env import (
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP,
+    ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, ERRC_TIMEOUT, MAP, R_BUILD, R_CNT,
+    R_CTRL, R_ERR_COR_STATUS, R_ID, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI,
+    R_PEER_CAP1_LO, R_QUAR_THRESH, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
+    R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Env, clog2,
+)
+from gsl_linkmodel import PEER
+from gsl_model import (
+    BURST_FIXED, BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP, ST_DECERR, ST_OKAY,
+    ST_SLVERR,
+)
+from gsl_traffic import Traffic
+
+LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
+
+RESET_VALUES = {
+    0x040: 0x00100000, 0x044: 64, 0x048: 2048, 0x04C: 4, 0x050: 1024, 0x054: 0x00002008,
+    0x058: 1024, 0x05C: 2048, 0x060: 2, 0x064: 0x80000000, 0x068: 0x0000004E,
+}
+
+
+async def setup(dut, **kwargs):
+    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    await env.start()
+    return env
+
+
+def full_row(rng):
+    return [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(2)]
+
+
+async def expect_counter(env, side, name, low, high=None):
+    value = await env.csr_read(side, R_CNT[name])
+    high = low if high is None else high
+    if not low <= value <= high:
+        env.error(f"{side}: CNT_{name} is {value}, expected {low}..{high}")
+    return value
+
+
+async def expect_bit(env, side, addr, bit, value, what):
+    word = await env.csr_read(side, addr)
+    if (word >> bit & 1) != value:
+        env.error(f"{side}: {what} bit {bit} of {addr:#x} is {word >> bit & 1}, expected {value}")
+
+
+# BRING-UP AND REGISTERS
+
+@cocotb.test()
+async def bring_up(dut):
+    env = await setup(dut)
+    for side in ("a", "b"):
+        ident = await env.csr_read(side, R_ID)
+        if ident != 0x47534C01:
+            env.error(f"{side}: ID {ident:#x}")
+        build = await env.csr_read(side, R_BUILD)
+        want = (0 | clog2(env.tags) << 4 | clog2(env.replay_depth) << 8 | clog2(env.ingress) << 12
+                | (16 if LAYOUT else 64) << 16)
+        if build != want:
+            env.error(f"{side}: BUILD {build:#x}, expected {want:#x}")
+        for addr, value in RESET_VALUES.items():
+            got = await env.csr_read(side, addr)
+            if got != value:
+                env.error(f"{side}: register {addr:#x} resets to {got:#x}, expected {value:#x}")
+        status = await env.csr_read(side, R_STATUS)
+        if status & 7 != LINK_DOWN:
+            env.error(f"{side}: link state {status & 7} before LINK_EN")
+    # an address with no register
+    apb = env.apb["a"]
+    try:
+        await apb.read(0x300, error_expected=True)
+    except Exception as exc:
+        env.error(f"APB read of an unmapped address: {exc}")
+    await env.bring_up()
+    check_bring_up_wire(env)
+    for side in ("a", "b"):
+        cor = await env.csr_read(side, R_ERR_COR_STATUS)
+        uncor = await env.csr_read(side, 0x088)
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        first = await env.csr_read(side, 0x090)
+        if cor or uncor or resets:
+            env.error(f"{side}: bring-up left correctable {cor:#x}, uncorrectable {uncor:#x}, "
+                      f"{resets} link resets, FIRST_ERR {first:#x}")
+    # stored window entries read back; an index beyond the table is refused
+    for index in (0, 7):
+        window = env.model.windows["a"][index]
+        await env.csr_write("a", R_WIN_INDEX, index)
+        got = [await env.csr_read("a", addr) for addr in (R_WIN_BASE_LO, R_WIN_BASE_HI, R_WIN_LIMIT_LO,
+                                                            R_WIN_LIMIT_HI, R_WIN_CTRL)]
+        want = [window.base & 0xFFFFFF00, window.base >> 32 & 0x3FFFFF, window.limit & 0xFFFFFF00,
+                window.limit >> 32 & 0x3FFFFF, window.ctrl]
+        if got != want:
+            env.error(f"a: window {index} reads back {[hex(v) for v in got]}, expected {[hex(v) for v in want]}")
+    await env.csr_write("a", R_WIN_BASE_LO, 0x12345600)
+    await env.csr_write("a", R_WIN_INDEX, 0)
+    if await env.csr_read("a", R_WIN_BASE_LO) != 0:
+        env.error("a: WIN_BASE_LO returns the staging register, not the stored entry")
+    await env.csr_write("a", R_WIN_INDEX, 16 if LAYOUT else 64)
+    try:
+        await env.apb["a"].write(R_WIN_CTRL, (0x1F).to_bytes(4, "little"), error_expected=True)
+    except Exception as exc:
+        env.error(f"a: WIN_CTRL write with WIN_INDEX beyond the table: {exc}")
+    rng = random.Random(1)
+    for side in ("a", "b"):
+        env.req[side].write(env.remote(side, 0x1000), full_row(rng), awid=1)
+        env.req[side].read(env.remote(side, 0x1000), length=1, arid=2)
+    await env.finish()
+
+
+def check_bring_up_wire(env):
+    credits = {"req": env.ingress, "rsp": env.ingress, "dat": env.ingress, "mgt": 4, "snp": 0}
+    for side in ("a", "b"):
+        protocol = [r for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT]
+        if not protocol:
+            env.error(f"{side}: no protocol flit sent")
+            continue
+        first = protocol[0]
+        if first.flit.seq != 0 or not first.messages or first.messages[0].op != codec.OP_GRANT:
+            env.error(f"{side}: first protocol flit (seq {first.flit.seq}) does not start with GRANT")
+            continue
+        grant = first.messages[0]
+        root = side == "a"
+        if grant["root"] != int(root) or grant["agent"] != (AGENT["b"] if root else 0):
+            env.error(f"{side}: GRANT root {grant['root']} agent {grant['agent']:#x}")
+        for name, value in credits.items():
+            if grant[name] != value:
+                env.error(f"{side}: GRANT grants {grant[name]} {name} credits, expected {value}")
+        inits = [r for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_INIT]
+        if not inits or codec.unpack_init_unit(inits[0].flit.units[0])["root"] != int(root):
+            env.error(f"{side}: init flits missing or with the wrong root bit")
+        if inits and first.cycle < inits[-1].cycle:
+            env.log.info(f"{side}: init flits at {[r.cycle for r in inits][-12:]}, first protocol flit at "
+                         f"{first.cycle}, peer init flits at "
+                         f"{[r.cycle for r in env.link.tx_log[PEER[side]] if r.flit.ftype == codec.FT_INIT][-12:]}")
+            env.error(f"{side}: protocol flit before the last init flit")
+        caps = [m for r in protocol for m in r.messages if m.op == codec.OP_MGT]
+        requests = [m["index"] for m in caps if m["mtype"] == codec.MT_CAP_REQ]
+        if requests[:2] != [0, 1]:
+            env.error(f"{side}: capability requests for indexes {requests}")
+        answers = [m for m in caps if m["mtype"] == codec.MT_CAP_RSP]
+        if len(answers) < 2 or answers[1]["last"] != 1 or answers[0]["last"] != 0:
+            env.error(f"{side}: capability responses {answers}")
+
+
+def cap_vectors(env, side, lifetime):
+    vec0 = 1 | 0 << 8 | clog2(env.tags) << 9 | clog2(env.replay_depth) << 13 | AGENT[side] << 17
+    vec1 = lifetime << 16
+    return vec0, vec1
+
+
+@cocotb.test()
+async def peer_cap(dut):
+    env = await setup(dut)
+    await env.csr_write("b", R_RESP_LIFETIME, 700)
+    await env.bring_up()
+    for side in ("a", "b"):
+        peer = PEER[side]
+        vec0, vec1 = cap_vectors(env, peer, 700 if peer == "b" else 1024)
+        got0 = await env.csr_read(side, R_PEER_CAP0_LO) | await env.csr_read(side, R_PEER_CAP0_HI) << 32
+        got1 = await env.csr_read(side, R_PEER_CAP1_LO) | await env.csr_read(side, R_PEER_CAP1_HI) << 32
+        if got0 != vec0:
+            env.error(f"{side}: PEER_CAP0 {got0:#x}, expected {vec0:#x}")
+        if got1 & ~3 != vec1:
+            env.error(f"{side}: PEER_CAP1 {got1:#x}, expected {vec1:#x} in bits other than 1:0")
+    # the wire form of the vectors
+    for side in ("a", "b"):
+        for record in env.link.tx_log[side]:
+            for message in record.messages:
+                if message.op == codec.OP_MGT and message["mtype"] == codec.MT_CAP_RSP:
+                    if message["index"] == 0 and message["payload"] != [cap_vectors(env, side, 0)[0]]:
+                        env.error(f"{side}: CAP_RSP 0 carries {message['payload']}")
+    await env.finish()
+
+
+@cocotb.test()
+async def peer_cap_features(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    for side in ("a", "b"):
+        got1 = await env.csr_read(side, R_PEER_CAP1_LO)
+        if got1 & 7 != 3:
+            env.error(f"{side}: PEER_CAP1 bits 2:0 are {got1 & 7:#b}, expected atomics and time sync "
+                      f"supported and no snoop channel")
+    await env.finish()
+
+
+# TRAFFIC
+
+@cocotb.test()
+async def directed(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(7)
+    for side in ("a", "b"):
+        req = env.req[side]
+
+        def at(raddr):
+            return env.remote(side, raddr)
+        base = 0x2000
+        req.write(at(base), full_row(rng), awid=1)
+        req.write(at(base + 0x140), [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(16)], awid=1)
+        req.write(at(base + 0x903), [(rng.getrandbits(1024), ((1 << 128) - 1) & ~7) for _ in range(5)],
+                  awid=2)
+        req.write(at(base + 0xA40), [(rng.getrandbits(1024), 0xFFFFFFFFFFFFFFFF << 64) for _ in range(4)],
+                  awid=3, burst=BURST_WRAP, size=6)
+        req.write(at(base + 0xC80), [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(16)],
+                  awid=3, burst=BURST_WRAP)
+        req.write(at(base + 0xE06), [(rng.getrandbits(1024), 0xF << ((6 + 4 * k) % 128 & ~3))
+                                     for k in range(8)], awid=4, size=2)
+        req.write(at(base + 0xF11), [(rng.getrandbits(1024), 1 << 0x11)], awid=4, size=0)
+        req.write(at(base + 0x1200), [(rng.getrandbits(1024), rng.getrandbits(128)) for _ in range(2)], awid=5)
+        req.write(at(base + 0x1400), [(rng.getrandbits(1024), 0) for _ in range(2)], awid=5)
+        req.write(at(base + 0x1600), full_row(rng), awid=6, lock=1)
+        req.write(at(base + 0x1800), full_row(rng), awid=6, burst=BURST_FIXED)
+        req.write(at(base + 0x1A00), full_row(rng), awid=7, user=1)
+        req.write(at(MAP["ro"][0] + 0x100), full_row(rng), awid=7)
+        req.write(at(MAP["wo"][0] + 0x100), full_row(rng), awid=7)
+        req.write(at(MAP["hole"][0] + 0x100), full_row(rng), awid=7)
+        req.write(at(MAP["shadow"][0] + 0x100), full_row(rng), awid=7)
+        req.write(at(MAP["under"][0] + 0x100), full_row(rng), awid=7)
+        req.write(at(MAP["high"][0] + 0x300), full_row(rng), awid=8)
+        req.write(at(MAP["rw"][0] + 0x7E00), [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(4)],
+                  awid=8)
+        await env.drain()
+        req.read(at(base), length=1, arid=1)
+        req.read(at(base + 0x140), length=15, arid=1)
+        req.read(at(base + 0x903), length=4, arid=2)
+        req.read(at(base + 0xA40), length=3, arid=3, burst=BURST_WRAP, size=6)
+        req.read(at(base + 0xC80), length=15, arid=3, burst=BURST_WRAP)
+        req.read(at(base + 0xE06), length=7, arid=4, size=2)
+        req.read(at(base + 0xF11), length=0, arid=4, size=0)
+        req.read(at(base + 0x1200), length=1, arid=5)
+        req.read(at(base + 0x1400), length=1, arid=5)
+        req.read(at(base + 0x1600), length=1, arid=6, lock=1)
+        req.read(at(base + 0x1800), length=1, arid=6, burst=BURST_FIXED)
+        req.read(at(base + 0x1A00), length=1, arid=7, user=1)
+        req.read(at(MAP["ro"][0] + 0x100), length=1, arid=7)
+        req.read(at(MAP["wo"][0] + 0x100), length=1, arid=7)
+        req.read(at(MAP["none"][0] + 0x100), length=1, arid=7)
+        req.read(at(MAP["hole"][0] + 0x100), length=1, arid=7)
+        req.read(at(MAP["shadow"][0] + 0x100), length=1, arid=7)
+        req.read(at(MAP["high"][0] + 0x300), length=1, arid=8)
+        req.read(at(base + 0x3000), length=255, arid=9, size=4)
+        await env.drain()
+    statuses = [t.status for t in env.completed["a"]]
+    for wanted in (ST_OKAY, ST_SLVERR, ST_DECERR):
+        if wanted not in statuses:
+            env.error(f"no burst completed with status {wanted}")
+    await env.finish()
+
+
+async def traffic_both(env, count, backpressure, **kwargs):
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        if backpressure:
+            env.req[side].backpressure(rng, valid_gap=0.2, ready_gap=0.3)
+            env.memory_backpressure(side, rng, 0.3)
+        traffic = Traffic(env, side, rng, **kwargs)
+        tasks.append(cocotb.start_soon(traffic.run(count)))
+    for task in tasks:
+        await task
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    await traffic_both(env, 250, backpressure=True)
+    await env.finish()
+
+
+@cocotb.test()
+async def latency_figures(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        tasks.append(cocotb.start_soon(Traffic(env, side, rng, full_rows=True).run(150, outstanding=24)))
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        tasks.append(cocotb.start_soon(Traffic(env, side, rng).run(100)))
+    for task in tasks:
+        await task
+    await env.finish()
+    if len(env.lat["write"]) < 100 or len(env.lat["issue"]) < 100:
+        raise AssertionError(f"too few exact measurements: {len(env.lat['write'])} write, "
+                             f"{len(env.lat['issue'])} issue")
+
+
+@cocotb.test()
+async def local_errors(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(5)
+    req = env.req["a"]
+
+    def at(raddr):
+        return env.remote("a", raddr)
+    req.write(at(0x4000), full_row(rng), awid=1, burst=3)
+    req.read(at(0x4000), length=1, arid=1, burst=3)
+    req.read(at(0x4000), length=1, arid=1, burst=BURST_FIXED)
+    one = [(rng.getrandbits(1024), 0xFF)]
+    req.write(at(0x4000), one, awid=2, size=1, atop=0b100000)
+    req.write(at(0x4000), one, awid=2, size=5, atop=0b010000)
+    req.write(at(0x4004), one, awid=2, size=3, atop=0b110000)
+    req.write(at(0x4000), [(0, 0xFF), (0, 0xFF)], awid=2, size=3, atop=0b100001)
+    req.write(at(0x4000), one, awid=3, size=3, atop=0b100010, burst=BURST_WRAP)
+    req.write(at(0x4000), one, awid=3, size=2, atop=0b110001)
+    req.write(at(0x4000), one, awid=3, size=3, atop=0b110010)
+    req.write(at(0x4000), one, awid=3, size=3, atop=0b111000)
+    req.write(at(0x4000), one, awid=3, size=3, atop=0b000001)
+    await env.drain()
+    for txn in env.completed["a"]:
+        env.log.info(f"local case {txn.kind} {txn.addr:#x} id {txn.axid} atop {txn.atop:#08b} "
+                     f"size {txn.size} status {txn.status} cycle {txn.cycle}")
+        if txn.status != ST_SLVERR:
+            env.error(f"local error case {txn.addr:#x} atop {txn.atop:#x} completed with {txn.status}")
+    refused = await env.csr_read("b", R_CNT["REFUSED"])
+    if refused:
+        env.error(f"b: CNT_REFUSED is {refused} though every case should complete at the requester")
+    await env.finish()
+
+
+ATOMIC_CASES = [
+    # atop, size, offset, operand bytes
+    (0b010000, 2, 0x00, 4), (0b010001, 3, 0x08, 8), (0b010010, 2, 0x14, 4), (0b010011, 3, 0x18, 8),
+    (0b010100, 2, 0x20, 4), (0b010101, 3, 0x28, 8), (0b010110, 2, 0x34, 4), (0b010111, 3, 0x38, 8),
+    (0b011000, 2, 0x40, 4), (0b011100, 3, 0x48, 8),
+    (0b100000, 3, 0x50, 8), (0b100001, 2, 0x5C, 4), (0b100010, 3, 0x60, 8), (0b100011, 2, 0x6C, 4),
+    (0b100100, 3, 0x70, 8), (0b100101, 2, 0x78, 4), (0b100110, 3, 0x80, 8), (0b100111, 2, 0x8C, 4),
+    (0b101000, 3, 0x90, 8), (0b101101, 2, 0x9C, 4),
+    (0b110000, 2, 0xA0, 4), (0b110000, 3, 0xA8, 8),
+    (0b110001, 3, 0xB0, 4), (0b110001, 3, 0xBC, 4), (0b110001, 4, 0xC0, 8), (0b110001, 4, 0xD8, 8),
+]
+
+
+@cocotb.test()
+async def atomics(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(3)
+    for side in ("a", "b"):
+        for index, (atop, size, offset, operand) in enumerate(ATOMIC_CASES):
+            raddr = 0x6000 + (index // 8) * 0x100 + offset
+            data = rng.getrandbits(1024)
+            if atop == 0b110001 and index % 2 == 0:
+                # the compare value equals memory, so the swap happens
+                current = env.model.memory[PEER[side]].read(raddr, operand)
+                lane = raddr % 128
+                data &= ~(((1 << (8 * operand)) - 1) << (8 * lane))
+                data |= int.from_bytes(current, "little") << (8 * lane)
+            env.req[side].write(env.remote(side, raddr), [(data, (1 << 128) - 1)], awid=0x40 + index,
+                                size=size, atop=atop)
+            await env.drain()
+    await env.finish()
+
+
+# LINK LAYER
+
+@cocotb.test()
+async def replay_under_load(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0.01)
+        env.link.err_when(side, lambda record: random.Random(record.cycle).random() < 0.003)
+        env.link.drop_when(side, lambda record: random.Random(record.cycle + 7).random() < 0.003
+                           and record.flit.ftype != codec.FT_INIT)
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        tasks.append(cocotb.start_soon(Traffic(env, side, rng, full_rows=True).run(300, outstanding=24)))
+        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(100)))
+    for task in tasks:
+        await task
+    await env.drain()
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0)
+        env.link.err_when(side, None)
+        env.link.drop_when(side, None)
+    await env.finish()
+    if not env.lat["replay"]:
+        raise AssertionError("no replay was measured")
+    for side in ("a", "b"):
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        if resets:
+            raise AssertionError(f"{side}: {resets} link resets under corruption")
+
+
+@cocotb.test()
+async def crc_on_credit_unit(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    hits = {"a": [], "b": []}
+
+    def pick(side):
+        def select(record):
+            flit = record.flit
+            if len(hits[side]) >= 3 or not flit.cu or flit.replayed:
+                return False
+            if flit.ftype == codec.FT_PROT and flit.seq >= 16 or flit.ftype == codec.FT_IDLE and side == "b":
+                hits[side].append((record.cycle, flit.ftype, flit.seq))
+                return True
+            return False
+        return select
+    for side in ("a", "b"):
+        env.link.corrupt_when(side, pick(side))
+    await traffic_both(env, 120, backpressure=False)
+    await env.drain()
+    await env.finish()
+    for side in ("a", "b"):
+        if not hits[side]:
+            raise AssertionError(f"{side}: no flit with a credit unit was corrupted")
+        peer = PEER[side]
+        await expect_counter(env, peer, "CRC_ERR", len(hits[side]))
+        await expect_bit(env, peer, R_ERR_COR_STATUS, ERRC_BAD_FLIT, 1, "BAD_FLIT")
+    if not any(ftype == codec.FT_PROT for _, ftype, _ in hits["a"]):
+        raise AssertionError("no protocol flit with a credit unit was corrupted")
+    await expect_bit(env, "a", R_ERR_COR_STATUS, ERRC_REPLAY, 1, "REPLAY")
+    if env.errors:
+        raise AssertionError(env.errors[0])
+
+
+@cocotb.test()
+async def seq_wrap_mid_replay(dut):
+    env = await setup(dut, watchdog=400000)
+    await env.bring_up()
+    env.link.keep_log = False
+    target = {"done": False}
+
+    def select(record):
+        flit = record.flit
+        if not target["done"] and flit.ftype == codec.FT_PROT and not flit.replayed and flit.seq == 4092:
+            target["done"] = True
+            target["cycle"] = record.cycle
+            return True
+        return False
+    env.link.corrupt_when("a", select)
+    replayed = set()
+    env.link.tx_listeners.append(
+        lambda record: replayed.add(record.flit.seq) if record.side == "a" and record.flit.replayed else None)
+    rng = random.Random(env.rng.getrandbits(32))
+    traffic = Traffic(env, "a", rng, full_rows=True)
+    while not target["done"]:
+        await traffic.run(200, outstanding=32, write=True)
+    await traffic.run(100, outstanding=32, write=True)
+    await env.drain()
+    await env.finish()
+    if not env.lat["replay"]:
+        raise AssertionError("no replay measured after the corrupted flit")
+    if not {4092, 4095, 0} <= replayed:
+        raise AssertionError(f"the replay did not wrap: replayed flits {sorted(replayed)[:12]}")
+    env.log.info(f"replayed flits {sorted(replayed, key=lambda q: (q < 2048, q))}")
+
+
+@cocotb.test()
+async def throughput(dut):
+    env = await setup(dut, delay=150, watchdog=400000)
+    await env.bring_up()
+    env.link.keep_log = False
+    window = 20000
+    corrupt_at = {"count": 0}
+
+    def select(record):
+        if record.flit.ftype == codec.FT_PROT and not record.flit.replayed:
+            corrupt_at["count"] += 1
+            return corrupt_at["count"] == 5000
+        return False
+    env.link.corrupt_when("a", select)
+    rng = random.Random(env.rng.getrandbits(32))
+    traffic = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)])
+    task = cocotb.start_soon(traffic.run(12000, outstanding=400, write=True))
+    await env.cycles(3000)
+    start_cycle = env.now()
+    start_count = env.write_pieces["a"]
+    await env.cycles(window)
+    writes = env.write_pieces["a"] - start_count
+    rate = writes / (window / 2)
+    env.log.info(f"figure throughput: {writes} writes in {window} cycles from cycle {start_cycle}, "
+                 f"{rate:.3f} of flit bandwidth, replays {len(env.lat['replay'])}")
+    task.cancel()
+    await env.drain()
+    await env.finish()
+    if rate < 0.9:
+        raise AssertionError(f"sustained write rate {rate:.3f} of flit bandwidth, below 0.90")
+
+
+@cocotb.test()
+async def clock_ppm(dut):
+    # a runs 100 ppm slower than b and receives b's read completions at line rate
+    env = await setup(dut, periods=(20002, 20000), elastic_depth=2, watchdog=400000, delay=2)
+    await env.bring_up()
+    env.link.keep_log = False
+    rng = random.Random(env.rng.getrandbits(32))
+    reads = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)])
+    writes = Traffic(env, "a", random.Random(rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("wo", 1)])
+    back = Traffic(env, "b", random.Random(rng.getrandbits(32)), full_rows=True, sequential=True,
+                   regions=[("rw", 1)])
+    start = env.now()
+    beats = env.link.beats["b"]
+    tasks = [cocotb.start_soon(reads.run(100000, outstanding=60, write=False)),
+             cocotb.start_soon(writes.run(100000, outstanding=4, write=True)),
+             cocotb.start_soon(back.run(100000, outstanding=30, write=True))]
+    await env.cycles(20000)
+    for task in tasks:
+        task.cancel()
+    gap = env.link.gap_max["b"]
+    load = (env.link.beats["b"] - beats) / (env.now("b") - start)
+    env.log.info(f"figure ppm: b's pcs_tx {load:.3f} busy, longest run without an empty flit slot {gap} "
+                 f"cycles, elastic max {env.link.dirs['b'].elastic_max}")
+    if gap > 8192:
+        env.error(f"b: {gap} cycles of pcs_tx without an empty flit slot, over 4,096 flit slots")
+    if load < 0.85:
+        env.error(f"b: pcs_tx only {load:.3f} busy, too light to test the elastic buffer")
+    await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def mgt_poison_unknown(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    plan = [("poison", 0x01), ("unknown", 0x7E)]
+    done = []
+
+    def mutate(record):
+        flit = record.flit
+        parser = env.link.tx_parser["a"]
+        if "mgt" not in base or not plan or flit.ftype != codec.FT_PROT or flit.replayed or parser.open:
+            return None
+        if any(m.op == codec.OP_MGT for m in record.messages) or not record.messages:
+            return None
+        used = parser.last_end
+        if used is None or used >= codec.UNITS - 1:
+            return None
+        kind, mtype = plan.pop(0)
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        changed.units[used + 1] = codec.encode_mgt(mtype, poisoned=kind == "poison")[0]
+        done.append((kind, record.cycle, flit.seq))
+        env.log.info(f"injected a {kind} management message in flit {flit.seq} unit {used + 1}, cycle {record.cycle}")
+        return changed.reseal()
+    base = {}
+    env.link.mutate_when("a", mutate)
+    # a never took credits for the injected messages, so b's returns of them are kept from it
+
+    def hide_returns(record):
+        flit = record.flit
+        if not flit.cu or flit.ftype == codec.FT_INIT:
+            return None
+        counts = codec.unpack_credit_unit(flit.units[0])
+        if not done:
+            base["mgt"] = counts["mgt"]
+            return None
+        if "mgt" not in base:
+            return None
+        base["seen"] = max(base.get("seen", 0), (counts["mgt"] - base["mgt"]) % codec.SEQ_MOD)
+        if counts["mgt"] == base["mgt"]:
+            return None
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        counts["mgt"] = base["mgt"]
+        changed.units[0] = codec.pack_credit_unit(counts)
+        return changed.reseal()
+    env.link.mutate_when("b", hide_returns)
+    rng = random.Random(2)
+    task = cocotb.start_soon(Traffic(env, "a", rng, regions=[("rw", 1)]).run(60, write=False))
+    await task
+    await env.drain()
+    await env.cycles(200)
+    if len(done) != 2:
+        env.error(f"only {len(done)} management messages injected")
+    await expect_counter(env, "b", "MGT_POISON", 1)
+    await expect_counter(env, "b", "MGT_UNKNOWN", 1)
+    await expect_bit(env, "b", R_ERR_COR_STATUS, ERRC_MGT_POISON, 1, "MGT_POISON")
+    if env.pulses["b"]["err_cor"] < 1:
+        env.error("b: no err_cor pulse for the poisoned message")
+    for side in ("a", "b"):
+        status = await env.csr_read(side, R_STATUS)
+        env.log.info(f"{side}: STATUS {status:#x}, correctable {await env.csr_read(side, R_ERR_COR_STATUS):#x}, "
+                     f"uncorrectable {await env.csr_read(side, 0x088):#x}")
+    for record in env.link.tx_log["b"]:
+        for message in record.messages:
+            if message.op == codec.OP_MGT and done and record.cycle > done[0][1]:
+                env.error(f"b: answered a dropped management message with {message}")
+    if await env.link_state_of("b") != LINK_ACTIVE:
+        env.error("b: link left ACTIVE after the management messages")
+    env.log.info(f"b freed {base.get('seen', 0)} management entries for the injected messages")
+    if base.get("seen", 0) != 2:
+        env.error(f"b: freed {base.get('seen', 0)} MGT entries for the two injected messages")
+    await env.finish()
+
+
+# RESETS AND TIMEOUTS
+
+@cocotb.test()
+async def tag_timeout(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    timeout = 3000
+    await env.csr_write("a", R_TAG_TIMEOUT, timeout)
+    slave = env.slave["b"]
+    slave.read_if.r_channel.pause = True
+    env.fuzzy["a"] = True
+    env.req["a"].read(env.remote("a", 0x8000), length=1, arid=3)
+    await env.cycles(200)
+    env.fuzzy["a"] = False
+    txn = env.r_expect["a"][3][0] if env.r_expect["a"][3] else None
+    env.req["a"].write(env.remote("a", 0x8200), full_row(random.Random(1)), awid=4)
+    await env.cycles(timeout + env.tags + 200)
+    if txn is None or not txn.done or txn.status != ST_SLVERR:
+        env.error("a: the read did not time out with SLVERR")
+    else:
+        # the tag is taken in the cycle of the AR handshake
+        waited = txn.r_cycle - txn.cycle
+        env.log.info(f"figure timeout: SLVERR R beat {waited} cycles after the AR handshake, "
+                     f"TAG_TIMEOUT {timeout}")
+        if not timeout + 1 <= waited <= timeout + env.tags + 5 + 16:
+            env.error(f"a: timeout answered {waited} cycles after the AR handshake")
+    status = await env.csr_read("a", R_STATUS)
+    if status >> 16 & 0x3FF != 1:
+        env.error(f"a: STATUS.QUARANTINED is {status >> 16 & 0x3FF} while the tag waits")
+    await expect_counter(env, "a", "TIMEOUT", 1)
+    await expect_bit(env, "a", R_ERR_COR_STATUS, ERRC_TIMEOUT, 1, "TIMEOUT")
+    slave.read_if.r_channel.pause = False
+    await env.cycles(300)
+    await expect_counter(env, "a", "LATE_RSP", 1)
+    await expect_bit(env, "a", R_ERR_COR_STATUS, ERRC_LATE_RSP, 1, "LATE_RSP")
+    status = await env.csr_read("a", R_STATUS)
+    if status >> 16 & 0x3FF:
+        env.error(f"a: STATUS.QUARANTINED is {status >> 16 & 0x3FF} after the late response")
+    uncor = await env.csr_read("a", 0x088)
+    if uncor:
+        env.error(f"a: uncorrectable status {uncor:#x} after a late response")
+    await traffic_both(env, 30, backpressure=False)
+    await env.finish()
+
+
+async def first_cycle_read(env, side, raddr, arid):
+    """Drive AR from the current cycle on; returns the cycle of its handshake."""
+    sig = env.ports[side].sig
+    sig("s_axi_arid").value = arid
+    sig("s_axi_araddr").value = env.remote(side, raddr)
+    sig("s_axi_arlen").value = 1
+    sig("s_axi_arsize").value = 7
+    sig("s_axi_arburst").value = BURST_INCR
+    sig("s_axi_arlock").value = 0
+    sig("s_axi_aruser").value = 0
+    sig("s_axi_arvalid").value = 1
+    env.req[side].infos["read"].append(None)
+    first = env.now(side) + 1
+    while True:
+        await ReadOnly()
+        taken = int(sig("s_axi_arready").value)
+        cycle = env.now(side)
+        await RisingEdge(env.ports[side].clk)
+        if taken:
+            sig("s_axi_arvalid").value = 0
+            return cycle, first
+
+
+@cocotb.test()
+async def rst_one_side(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    traffic_a = Traffic(env, "a", random.Random(rng.getrandbits(32)))
+    traffic_b = Traffic(env, "b", random.Random(rng.getrandbits(32)))
+    task_a = cocotb.start_soon(traffic_a.run(60))
+    task_b = cocotb.start_soon(traffic_b.run(30))
+    await task_b
+    await env.cycles(40)
+    # rst of b alone
+    env.mark_outstanding_fuzzy("a")
+    env.void_requester("b")
+    port = env.ports["b"]
+    await RisingEdge(port.clk)
+    port.rst.value = 1
+    env.link_state["b"] = LINK_DOWN
+    await env.cycles(6, "b")
+    await RisingEdge(port.clk)
+    port.rst.value = 0
+    cycle, first = await first_cycle_read(env, "b", 0x9000, 5)
+    env.log.info(f"figure rst: the read offered in the first cycle after rst was taken {cycle - first} "
+                 f"cycles later")
+    raw = env.r_expect["b"][5][-1] if env.r_expect["b"][5] else None
+    ident = await env.csr_read("b", R_ID)
+    if ident != 0x47534C01:
+        env.error("b: APB does not answer after rst")
+    # software brings b back; a then sees init flits with seen clear
+    await env.program_windows("b")
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN)
+    await task_a
+    await env.drain(limit=20000)
+    if raw is None or not raw.done or raw.status != ST_SLVERR:
+        env.error("b: the read taken after rst did not complete with SLVERR")
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    env.fuzzy["a"] = False
+    env.resync_unknown()
+    await expect_bit(env, "a", R_ERR_COR_STATUS, ERRC_PEER_RESET, 1, "PEER_RESET")
+    await expect_counter(env, "a", "LINK_RESET", 1)
+    await traffic_both(env, 40, backpressure=False)
+    await env.finish()
+
+
+@cocotb.test()
+async def link_reset_one_side(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    if env.ports["a"].link_rst is None:
+        env.error("a: no link_rst inside gsl_top to time the first access after a link reset")
+    rng = random.Random(env.rng.getrandbits(32))
+    task_b = cocotb.start_soon(Traffic(env, "b", random.Random(rng.getrandbits(32))).run(40))
+    task_a = cocotb.start_soon(Traffic(env, "a", random.Random(rng.getrandbits(32))).run(30))
+    await task_a
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    watcher = cocotb.start_soon(watch_link_reset(env, "a"))
+    for index in range(48):
+        env.req["a"].read(env.remote("a", 0xA000 + 0x100 * (index % 16)), length=1, arid=9)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    await task_b
+    reset_cycle = await watcher
+    await env.drain(limit=30000)
+    if reset_cycle is not None:
+        taken = [t for t in env.completed["a"] if t.kind == "read" and t.cycle == reset_cycle + 1]
+        if not taken:
+            env.error(f"a: no read taken in the cycle after the link reset (cycle {reset_cycle})")
+        elif taken[0].status != ST_SLVERR:
+            env.error("a: the read taken after the link reset did not complete with SLVERR")
+        if any(t.cycle == reset_cycle for t in env.completed["a"]):
+            env.error("a: a request was taken in the link reset cycle")
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    env.fuzzy["a"] = False
+    env.fuzzy["b"] = False
+    env.resync_unknown()
+    await expect_bit(env, "b", R_ERR_COR_STATUS, ERRC_PEER_RESET, 1, "PEER_RESET")
+    await traffic_both(env, 40, backpressure=False)
+    await env.finish()
+
+
+async def watch_link_reset(env, side, limit=400):
+    port = env.ports[side]
+    if port.link_rst is None:
+        return None
+    for _ in range(limit):
+        await RisingEdge(port.clk)
+        await ReadOnly()
+        if int(port.link_rst.value):
+            flags = int(port.mon.value)
+            if flags >> 14 & 3:
+                env.error(f"{side}: s_axi awready or arready high in the link reset cycle")
+            cycle = env.now(side)
+            await RisingEdge(port.clk)
+            await ReadOnly()
+            arvalid = int(port.sig("s_axi_arvalid").value)
+            arready = int(port.sig("s_axi_arready").value)
+            env.log.info(f"{side}: link reset in cycle {cycle}; next cycle arvalid {arvalid} arready {arready} "
+                         f"link state {int(port.mon.value) >> 14 & 3:#b}")
+            return cycle
+    env.error(f"{side}: no link_rst pulse seen")
+    return None
+
+
+@cocotb.test()
+async def reset_prepare(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    tasks = [cocotb.start_soon(Traffic(env, s, random.Random(rng.getrandbits(32))).run(200))
+             for s in ("a", "b")]
+    await env.cycles(300)
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+    env.log.info(f"a: CTRL.RSTPREP written by cycle {env.now('a')}")
+    env.link_state["a"] = LINK_RSTPREP
+    await env.cycles(8)
+    env.fuzzy["a"] = False
+    seen = False
+    for _ in range(200):
+        status = await env.csr_read("b", R_STATUS)
+        if status & 7 == LINK_RSTPREP:
+            seen = True
+            break
+        await env.cycles(4)
+    if not seen:
+        env.error("b: never entered RSTPREP")
+    elif not status >> 3 & 1:
+        env.error("b: STATUS.RSTPREP_RX clear in RSTPREP")
+    env.link_state["b"] = LINK_RSTPREP
+    await env.cycles(8, "b")
+    env.fuzzy["b"] = False
+    # from here new requests on either side complete locally with SLVERR
+    await env.cycles(200)
+    for task in tasks:
+        task.cancel()
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    for side in ("a", "b"):
+        await env.wait_active(side, limit=40000)
+        env.link_state[side] = LINK_ACTIVE
+    await env.drain(limit=40000)
+    env.fuzzy["a"] = False
+    env.fuzzy["b"] = False
+    strict = [t for s in ("a", "b") for t in env.completed[s] if not t.fuzzy]
+    env.log.info(f"{len(strict)} requests checked exactly across the reset-prepare handshake")
+    for side in ("a", "b"):
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        if resets != 1:
+            env.error(f"{side}: CNT_LINK_RESET {resets} after one reset-prepare handshake")
+    env.resync_unknown()
+    await traffic_both(env, 40, backpressure=False)
+    await env.finish()
+
+
+@cocotb.test()
+async def tag_exhaustion(dut):
+    # more reads than tags while R is held back; every read completes once with its own data
+    env = await setup(dut)
+    await env.bring_up()
+    req = env.req["a"]
+    req.r.pause = True
+    for index in range(2 * env.tags):
+        req.read(env.remote("a", index * 0x100), length=1, arid=index % 8)
+    await env.cycles(1500)
+    req.r.pause = False
+    await env.finish()
+
+
+@cocotb.test()
+async def link_reset_all_tags(dut):
+    # Credits cap the requests a peer can hold below 512, so most tags are taken out of use by
+    # timeouts: the link model swallows the completions of reads to unmapped rows and hands
+    # their RSP credits back to b in a's credit units.
+    env = await setup(dut, watchdog=400000)
+    await env.csr_write("a", R_TAG_TIMEOUT, 1500)
+    await env.csr_write("a", R_QUAR_THRESH, 1023)
+    await env.csr_write("a", R_RESET_QUAR, 8)
+    await env.bring_up()
+    swallow = {"on": True, "count": 0, "units": {}}
+
+    def drop_completions(record):
+        flit = record.flit
+        if flit.ftype != codec.FT_PROT:
+            return None
+        if flit.replayed:
+            units = swallow["units"].get(flit.seq, [])
+        else:
+            units = [m.first_unit for m in record.messages
+                     if swallow["on"] and m.op == codec.OP_CPL and m["status"] == ST_DECERR
+                     and m.first_seq == flit.seq]
+            swallow["units"][flit.seq] = units
+            swallow["count"] += len(units)
+        if not units:
+            return None
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        for index in units:
+            changed.units[index] = 0
+        return changed.reseal()
+
+    def return_credits(record):
+        flit = record.flit
+        if flit.ftype == codec.FT_INIT:
+            # credit counts start again after the link reset
+            swallow["count"] = 0
+            swallow["on"] = False
+        if not flit.cu or flit.ftype == codec.FT_INIT or not swallow["count"]:
+            return None
+        counts = codec.unpack_credit_unit(flit.units[0])
+        counts["rsp"] = (counts["rsp"] + swallow["count"]) % codec.SEQ_MOD
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        changed.units[0] = codec.pack_credit_unit(counts)
+        return changed.reseal()
+    env.link.mutate_when("b", drop_completions)
+    env.link.mutate_when("a", return_credits)
+    req = env.req["a"]
+    slave = env.slave["b"]
+    env.issue_exact["b"] = False
+    env.fuzzy["a"] = True
+    held = 64
+    first = env.tags - held
+    hole = MAP["hole"][0]
+    for index in range(first):
+        req.read(env.remote("a", hole + (index % 256) * 0x100), length=1, arid=index % 16)
+    await env.cycles(600)
+    while len(env.completed["a"]) < first and env.now() < 20000:
+        await env.cycles(100)
+    swallow["on"] = False
+    status = await env.csr_read("a", R_STATUS)
+    quarantined = status >> 16 & 0x3FF
+    timed_out = [t for t in env.completed["a"] if t.status == ST_SLVERR]
+    env.log.info(f"a: {len(timed_out)} reads timed out, {quarantined} tags quarantined, "
+                 f"{swallow['count']} completions swallowed")
+    if quarantined != first or len(timed_out) != first:
+        env.error(f"a: {quarantined} quarantined and {len(timed_out)} timed out, expected {first}")
+    slave.read_if.r_channel.pause = True
+    issued_before = sum(1 for entry in env.m_axi_issues["b"] if entry[1] == "ar")
+    for index in range(held):
+        req.read(env.remote("a", index * 0x100), length=1, arid=index % 16)
+    await env.cycles(400)
+    on_m_axi = sum(1 for entry in env.m_axi_issues["b"] if entry[1] == "ar") - issued_before
+    env.log.info(f"b: {on_m_axi} reads issued on m_axi and held there at the link reset")
+    late = [t for q in env.r_expect["a"].values() for t in q]
+    if len(late) != held:
+        env.error(f"a: {len(late)} reads outstanding, expected {held}")
+    req.read(env.remote("a", 0x30000), length=1, arid=20)
+    await env.cycles(100)
+    if sum(len(q) for q in env.r_expect["a"].values()) > held:
+        env.error("a: a read was taken with every tag out of the free list")
+    env.mark_outstanding_fuzzy("a")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    await env.cycles(600)
+    for txn in late:
+        if not txn.done or txn.status != ST_SLVERR:
+            env.error(f"a: read {txn.addr:#x} in flight at the link reset: done {txn.done}, status {txn.status}")
+            break
+    slave.read_if.r_channel.pause = False
+    for side in ("a", "b"):
+        await env.wait_active(side, limit=40000)
+        env.link_state[side] = LINK_ACTIVE
+    await env.drain(limit=60000)
+    env.fuzzy["a"] = False
+    await expect_counter(env, "a", "TIMEOUT", first)
+    start = env.now("b")
+    while env.m_outstanding["b"]["ar"] and env.now("b") - start < 5000:
+        await env.cycles(50, "b")
+    env.log.info(f"b: dead reads finished on m_axi {env.now('b') - start} cycles after the link came back")
+    dropped = await env.csr_read("b", R_CNT["RSP_DROP"])
+    late_rsp = await env.csr_read("a", R_CNT["LATE_RSP"])
+    env.log.info(f"b: m_axi reads still open {env.m_outstanding['b']['ar']}")
+    env.log.info(f"b: CNT_RSP_DROP {dropped}; a: CNT_LATE_RSP {late_rsp}, uncorrectable "
+                 f"{await env.csr_read('a', 0x088):#x}")
+    if dropped != on_m_axi:
+        env.error(f"b: CNT_RSP_DROP {dropped}, expected the {on_m_axi} reads left on m_axi")
+    env.resync_unknown()
+    await traffic_both(env, 40, backpressure=False)
+    await env.finish()

@@ -1,0 +1,70 @@
+# Gongola-SUL
+
+Gongola-SUL is a memory-semantic link controller for a 64-accelerator training
+pod. It sits between an accelerator's 1024-bit AXI NoC and a 409.6 Gb/s PCS,
+so that plain loads, stores and atomics reach a peer's HBM with latencies a
+compiler can treat as constants. It is written in Verilog-2005, with
+assertions in bound SystemVerilog checkers, and tested with cocotb on
+Verilator.
+
+```
+ s_axi ──> gsl_axi_tx ──reserve──> gsl_xfr_tx ──flit──> gsl_link_tx ──> pcs_tx
+ s_axi <── gsl_cpl <───RSP, data── gsl_xfr_rx <──────── gsl_link_rx <── pcs_rx
+ m_axi <── gsl_rx_exec <─REQ, DAT─┘   (ack, NAK, credit units)
+            └──responses──> gsl_xfr_tx
+ gsl_credit   gsl_mgmt   gsl_csr (APB)
+```
+
+## Features
+
+- 256-byte flits of 31 eight-byte units with CRC-32, go-back-N replay with
+  12-bit sequence numbers and a 256-flit replay buffer.
+- REQ, RSP, DAT and MGT channels each way with their own credits, a credit
+  bootstrap that assigns the endpoint's agent ID, and cumulative credit units.
+- Fixed-latency slot calendar: a 256-byte write leaves AXI 14 cycles before
+  its flit's first beat reaches the PCS, and a received request reaches the
+  far AXI master 16 cycles after its flit's last beat.
+- 512 outstanding tags with a 128 KiB read buffer, per-ID order, timeout and
+  quarantine, and a flush with SLVERR on link loss.
+- 64-entry window table with read, write, atomic and non-coherent
+  permissions on the completer.
+- Link bring-up, capability exchange and reset-prepare; APB registers with
+  error logs and counters (`include/gsl_regs.h`).
+
+The interface is specified in `doc/interface.rst`, the unit contracts in
+`doc/design.rst` and the review findings in `doc/design_review.rst`.
+
+## Builds
+
+| parameter | full size | layout size |
+|---|---|---|
+| `LAYOUT` | 0 | 1 |
+| tags | 512 | 64 |
+| replay buffer | 256 flits | 32 flits |
+| REQ, RSP, DAT ingress | 256 each | 32 each |
+
+`COHERENT=0` is the memory build and `COHERENT=1` the coherent-attach build.
+File lists are `rtl/gsl_mem.f` and `rtl/gsl_coh.f`.
+
+## Running
+
+The test command is `make ci`, which runs these targets:
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | the cocotb unit and top-level tests under pytest |
+| `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make model` | the Murphi models with rumur (outside CI) |
+
+`.ci/run` installs what these need and runs `make ci`.
+
+## Measured results
+
+Not measured yet.
+
+## Known issues
+
+Not built yet: `gsl_atomic`, `gsl_time` and `gsl_coh`. The coherence port and
+the `tb_*` outputs are held at zero, atomics complete with SLVERR at the
+completer, and nothing is claimed for them.
