@@ -1137,8 +1137,9 @@ Measured figures:
      - the last beat on ``pcs_rx`` of the flit that holds the last unit of a
        request
      - ``m_axi_awvalid`` or ``m_axi_arvalid`` of that request, with ``m_axi``
-       ready, no earlier request waiting to issue, a free completer slot, and
-       no hazard or atomic in progress
+       ready, no earlier request waiting to issue (earlier in arrival order,
+       which includes an earlier request ending in the same flit), a free
+       completer slot of its kind, and no hazard or atomic in progress
      - exactly 16
    * - replay latency
      - the last beat on ``pcs_rx`` of a NAK-carrying flit
@@ -1271,9 +1272,16 @@ Write data of a refused write or atomic is discarded. An accepted read or write
 is issued on ``m_axi`` as described under the AXI master, with ``AxADDR =
 {10'b0, A}``, and its completion carries ``m_axi``'s response. Reads complete
 with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
+A completer slot (``EXEC_OPS`` for reads, ``EXEC_OPS`` for writes) is held from
+the cycle the request leaves REQ ingress until its completion is granted in
+the calendar, or for a ``CPL_D`` until its row has been fetched. A request
+waits at the head of REQ ingress while no slot of its kind is free.
+
 Responses to requests received before a link reset are dropped, and so is any
 response older than ``RESP_LIFETIME`` x 256 cycles from the request's
-arrival; both are counted as dropped responses. The age is counted in steps of 256 cycles from
+arrival; both are counted as dropped responses. A completion already granted
+in the calendar before the link reset is lost with the replay buffer and is
+not counted. The age is counted in steps of 256 cycles from
 the cycle the request leaves REQ ingress, so a response may be dropped up to
 256 cycles early. A read's status is the worse of its two R beats, and EXOKAY
 counts as OKAY. Until atomics are executed, an atomic gets DECERR on a window
