@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+MAX_WAIVERS = 2
+
+
+# TABLE
+def read_table(path):
+    comments = []
+    rows = []
+    header = None
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            comments.append(line)
+        elif header is None:
+            header = line.split("\t")
+        elif line.strip():
+            fields = line.split("\t")
+            if len(fields) != len(header):
+                sys.exit(f"run: {path}: row has {len(fields)} fields, header has {len(header)}: {line}")
+            rows.append(dict(zip(header, fields)))
+    return comments, header, rows
+
+
+def write_status(path, results):
+    """Rewrite only the status column of the rows that ran."""
+    comments, header, rows = read_table(path)
+    with open(path, "w") as table:
+        for line in comments:
+            table.write(line + "\n")
+        table.write("\t".join(header) + "\n")
+        for row in rows:
+            if row["id"] in results:
+                row["status"] = results[row["id"]][0]
+            table.write("\t".join(row[column] for column in header) + "\n")
+
+
+def accepted(row):
+    return row["note"].startswith(("waived:", "equivalent:"))
+
+
+# MUTANT COPY
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def target_line(row, rtl, strict=False):
+    """Index of the mutant's line in a copy of rtl/, or None if the old text is gone.
+
+    Edits above a mutant shift its line. Unless strict, the old text is also
+    accepted at another line when it occurs exactly once in the file.
+    """
+    path = rtl.parent / row["file"]
+    if not path.is_file():
+        return None
+    lines = [squeeze(line) for line in path.read_text().splitlines()]
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == squeeze(row["old"]):
+        return index
+    matches = [number for number, line in enumerate(lines) if line == squeeze(row["old"])]
+    if strict or len(matches) != 1:
+        return None
+    return matches[0]
+
+
+def make_copy(row, work, strict):
+    if work.exists():
+        shutil.rmtree(work)
+    rtl = work / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl)
+    index = target_line(row, rtl, strict)
+    if index is None:
+        raise RuntimeError(f"{row['file']}:{row['line']} no longer holds: {row['old']}")
+    path = rtl.parent / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return rtl
+
+
+# RESULT
+def failures(report):
+    found = []
+    for case in ElementTree.parse(report).getroot().iter("testcase"):
+        for child in case:
+            if child.tag in ("failure", "error"):
+                name = f"{case.get('classname', '')}::{case.get('name', '')}"
+                found.append((name, (child.get("message") or "") + "\n" + (child.text or "")))
+    return found
+
+
+def in_build(text):
+    """A failure raised while building the model, not while simulating it."""
+    marked = [line for line in text.splitlines() if line.startswith(">")]
+    return bool(marked) and re.search(r"\bbuild\(", marked[-1]) is not None
+
+
+def run_row(row, build, timeout, strict):
+    work = build / row["id"]
+    start = time.monotonic()
+    try:
+        rtl = make_copy(row, work, strict)
+    except RuntimeError as error:
+        return "error", str(error), 0.0
+
+    report = work / "pytest.xml"
+    command = [
+        sys.executable, "-m", "pytest", row["test"], "-x", "-q",
+        "-p", "no:cacheprovider", "-p", "no:xdist", f"--junitxml={report}",
+    ]
+    env = dict(os.environ, GSL_RTL=str(rtl), GSL_BUILD=str(work))
+    with open(work / "pytest.log", "w") as log:
+        process = subprocess.Popen(
+            command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "error", f"wall-clock timeout after {timeout} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+
+    if code == 0:
+        return "survived", "", elapsed
+    if code != 1 or not report.is_file():
+        return "error", f"pytest exit code {code}", elapsed
+    found = failures(report)
+    if not found:
+        return "error", "pytest failed without a failing test", elapsed
+    name, text = found[0]
+    if in_build(text):
+        return "error", f"build failed in {name}", elapsed
+    return "killed", name, elapsed
+
+
+# MAIN
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy of rtl/ and run the test named for it.")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per row, seconds")
+    parser.add_argument("--record", action="store_true", help="write the results into the status column")
+    parser.add_argument("--strict", action="store_true", help="require the old text at the recorded line")
+    args = parser.parse_args()
+
+    _, _, rows = read_table(args.table)
+    waivers = [row for row in rows if row["note"].startswith("waived:")]
+    selected = [
+        row for row in rows
+        if (args.units is None or row["unit"] in args.units) and (args.ids is None or row["id"] in args.ids)
+    ]
+    if not selected:
+        sys.exit("run: no rows selected")
+
+    # Check every line before any build, so a stale table fails at once.
+    stale = []
+    for row in selected:
+        index = target_line(row, ROOT / "rtl", args.strict)
+        if index is None:
+            stale.append(row)
+            print(f"run: {row['id']}: {row['file']}:{row['line']} no longer holds: {row['old']}", file=sys.stderr)
+        elif index + 1 != int(row["line"]):
+            print(f"run: {row['id']}: line {row['line']} of {row['file']} has moved to {index + 1}")
+    if stale:
+        sys.exit(2)
+
+    args.build = args.build.resolve()
+    args.build.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    results = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict): row for row in selected}
+        for future in as_completed(futures):
+            row = futures[future]
+            results[row["id"]] = future.result()
+            status, detail, elapsed = results[row["id"]]
+            print(f"{row['id']}  {row['unit']:<12} {status:<9} {elapsed:6.0f} s  {detail}", flush=True)
+
+    # SUMMARY
+    counts = {}
+    for status, _, _ in results.values():
+        counts[status] = counts.get(status, 0) + 1
+    open_rows = [
+        row for row in selected if results[row["id"]][0] != "killed" and not accepted(row)
+    ]
+    with open(args.build / "results.tsv", "w") as summary:
+        summary.write("id\tunit\tstatus\tseconds\tdetail\n")
+        for row in rows:
+            status, detail, elapsed = results.get(row["id"], ("not run", "", 0.0))
+            summary.write(f"{row['id']}\t{row['unit']}\t{status}\t{elapsed:.0f}\t{detail}\n")
+    if args.record:
+        write_status(args.table, results)
+
+    print()
+    print(f"rows run: {len(selected)} of {len(rows)}, " + ", ".join(f"{k} {v}" for k, v in sorted(counts.items())))
+    print(f"wall time: {time.monotonic() - started:.0f} s")
+    for row in open_rows:
+        print(f"open: {row['id']} {results[row['id']][0]} {row['file']}:{row['line']}")
+    if len(waivers) > MAX_WAIVERS:
+        print(f"run: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed", file=sys.stderr)
+        sys.exit(1)
+    sys.exit(1 if open_rows else 0)
+
+
+if __name__ == "__main__":
+    main()
