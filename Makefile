@@ -12,11 +12,11 @@ MEM_F := rtl/gsl_mem.f
 COH_F := rtl/gsl_coh.f
 RTL_SRC = $(shell grep -v '^+' $(MEM_F))
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci lint test elab model mutants clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 lint:
@@ -38,6 +38,9 @@ elab:
 
 # MODEL
 include model/model.mk
+
+# MUTANTS
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)

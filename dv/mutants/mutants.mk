@@ -1,4 +1,3 @@
-# MUTANTS
 # A unit is added here in the landing where its own tests first pass.
 MUTANT_UNITS ?= gsl_link_tx gsl_link_rx gsl_crc32 gsl_cpl
 
