@@ -345,17 +345,18 @@ CE-8, snoop overtaking a GO
 Changes to the specification
 ----------------------------
 
-The models forced these changes, which the specification should state:
+The models forced these changes, which are now in the interface
+specification and the RTL:
 
 * After any link reset or full reset, a side stays in ``DOWN`` for
-  ``T_HOLD`` cycles before ``INIT``, sending nothing and dropping everything
-  received. ``T_HOLD`` must exceed the round trip plus the time to send the
-  peer's run of init flits (CE-1). This replaces "at once to ``INIT``".
+  ``LINK_HOLD`` cycles before ``INIT``, sending nothing and dropping
+  everything received. ``LINK_HOLD`` must exceed the round trip plus the time
+  to send the peer's run of init flits (CE-1).
 * A side that has left ``INIT`` answers each good init flit with ``seen`` set
   with one init flit with ``seen`` set, until it receives its first good idle
   or protocol flit (CE-2).
-* When no flit has been sent for ``T_KEEP`` cycles, an idle flit is sent, even
-  if the credit counts equal those last sent (CE-3).
+* When no flit has been sent for 255 cycles, an idle flit is sent, even if the
+  credit counts equal those last sent (CE-3).
 * The replay and NAK timers must exceed the round trip, and the replay timer
   must exceed the ack timer ``ACK_CFG.T``, or they cause needless replays and
   retry-limit resets.
