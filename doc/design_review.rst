@@ -34,7 +34,7 @@ First review
      - high
      - A data-carrying completion reaches the completion tracker only after
        the flit with its last data unit is accepted and the row written.
-     - ``test_xfr.py::test_completion_after_row``,
+     - ``test_xfr.py::test_packed_mix``,
        ``test_top.py::test_crc_error_on_completion_data``
    * - DR-03
      - A time-sync message is stamped at pack time and then delayed behind a
@@ -42,8 +42,9 @@ First review
      - high
      - Flits already scheduled leave on time, the replay follows them, and
        timing messages in replayed flits are ignored.
-     - ``test_link.py::test_nak_with_scheduled_flits``; the timebase is not
-       built yet
+     - ``test_link.py::test_link[test_random_errors]``,
+       ``test_top.py::test_replay_under_load``; the timebase is not built
+       yet
    * - DR-04
      - GOs beyond a 64-entry receive tracker let a snoop pass its GO.
      - high
@@ -62,7 +63,7 @@ First review
      - high
      - A flushed write's B waits for WLAST; W beats of accepted AWs are taken
        and discarded.
-     - ``test_cpl.py::test_flush_write_waits_for_last``,
+     - ``test_cpl.py::test_cpl[flush_write_last]``,
        ``test_top.py::test_link_reset_mid_write``
    * - DR-07
      - A link reset on one side goes unnoticed by the other, which stays
@@ -71,27 +72,30 @@ First review
      - An init flit with ``seen`` clear after the init handshake raises a link
        reset; no sequence or ack fields before the bootstrap.
      - ``test_top.py::test_link_reset_one_side``,
-       ``test_top.py::test_rst_one_instance``; Murphi bootstrap model
+       ``test_top.py::test_rst_one_side``,
+       ``test_top.py::test_ce1_stale_init``,
+       ``test_top.py::test_ce2_lost_closing_init``; Murphi link model
    * - DR-08
      - A reused tag matches a stale response after a timeout or a link reset.
      - medium
      - Timed-out tags are quarantined until their late response or a link
        reset, with a threshold that raises a link reset. Completer operations
        are marked dead at a link reset. See also R2-1.
-     - ``test_cpl.py::test_timeout_late_response``,
-       ``test_cpl.py::test_quarantine_threshold``,
-       ``test_top.py::test_tag_timeout_late_response``
+     - ``test_cpl.py::test_cpl[timeout_late]``,
+       ``test_cpl.py::test_cpl[quarantine_threshold]``,
+       ``test_top.py::test_tag_timeout``,
+       ``test_top.py::test_link_reset_all_tags``
    * - DR-09
      - 16-byte slots give 88.2% of flit bandwidth before replay loss.
      - high
      - 8-byte units, 4-byte flit header, one-unit short header: 0.936 writes
        per flit time before replay.
-     - ``test_top.py::test_write_bandwidth``
+     - ``test_top.py::test_throughput``
    * - DR-10
      - 128 DAT rows cap sustained writes at 55% over a 1 us loop.
      - high
      - DAT ingress of 256 rows; REQ and RSP of 256 entries.
-     - ``test_top.py::test_write_bandwidth``
+     - ``test_top.py::test_throughput``
    * - DR-11
      - Credit returns rode only new sequenced flits, so a replay held them
        for up to 450 cycles.
@@ -99,16 +103,18 @@ First review
      - Cumulative counts in a credit unit rewritten at every transmission, in
        idle flits and every protocol flit with a sequence number that is a
        multiple of 8.
-     - ``test_top.py::test_credit_return_bound``,
-       ``test_link.py::test_credit_unit_on_crc_error``
+     - ``test_top.py::test_replay_under_load``,
+       ``test_top.py::test_crc_on_credit_unit``,
+       ``test_top.py::test_ce3_lost_credit_return``,
+       ``test_link.py::test_link[test_credit_unit_crc]``
    * - DR-12
      - Back-to-back writes leave later and later, and reads in one flit reach
        ``m_axi`` at different latencies.
      - high
      - The AXI handshake completes only with a calendar reservation 14 cycles
        ahead; at most one read and one write or atomic end in a flit.
-     - ``test_top.py::test_write_latency``,
-       ``test_top.py::test_issue_latency``, ``test_xfr.py::test_calendar_latency``
+     - ``test_top.py::test_latency_figures``,
+       ``test_xfr.py::test_packed_mix``
    * - DR-13
      - 2048-bit response rows need a holding register per open read when R
        beats interleave.
@@ -121,7 +127,7 @@ First review
      - medium
      - Data-carrying atomic completions count under the one
        data-completion-per-flit cap.
-     - ``test_xfr.py::test_flit_caps``
+     - ``test_xfr.py::test_packed_mix``
    * - DR-15
      - Time-sync rounding exceeds one cycle over a one-interval rate
        baseline.
@@ -152,7 +158,7 @@ Second review
        ``RESET_QUAR`` x 256 cycles. Completers drop responses older than
        ``RESP_LIFETIME`` x 256 cycles. Completer operations in flight at a
        link reset are marked dead, with no epoch compare.
-     - ``test_cpl.py::test_tag_hold_after_link_reset``,
+     - ``test_cpl.py::test_cpl[tag_hold]``,
        ``test_top.py::test_two_link_resets_slow_read``
    * - R2-2
      - Flits already in the calendar overwrite unacknowledged replay entries
@@ -160,8 +166,8 @@ Second review
      - high
      - A flit counts against the replay buffer from the cycle it is scheduled,
        continuation flits included.
-     - ``test_link.py::test_full_replay_window``,
-       ``test_xfr.py::test_replay_reservation``
+     - ``test_link.py::test_link[test_full_window]``,
+       ``test_xfr.py::test_stop_gap_replay_limit`` (fails)
    * - R2-3
      - Snoops sharing REQ credits with coherent requests that wait for them
        deadlock both sides.
@@ -174,4 +180,4 @@ Second review
        buffer, since the PCS has no ready.
      - medium
      - The transmitter leaves one flit slot empty in every 4,096.
-     - ``test_top.py::test_clocks_100ppm``
+     - ``test_top.py::test_clock_ppm``

@@ -27,6 +27,9 @@ side is built from these parts:
 * ``dv/top/gsl_env.py`` drives ``s_axi`` with cocotbext-axi channel sources and
   sinks, serves ``m_axi`` from a cocotbext-axi slave over sparse memory,
   programs the registers with cocotbext-apb and scores everything it sees.
+  Where a test asks for it, the read side of ``m_axi`` is a scripted slave
+  that parks the reads of chosen rows until released, or sends the R beats
+  of open bursts in turn across IDs.
 
 AxiMaster is not used on ``s_axi`` because it has no ``AWATOP`` and stops on a
 response whose ID it did not issue. The remote memory is an AXI slave over
@@ -42,6 +45,20 @@ Checks in every test
 * Remote memory equals the model at the end of the test.
 * Every flit leaves with a good CRC, init and idle flits are well formed, the
   per-flit caps hold and new protocol flits are numbered in order.
+* Within a protocol flit the messages follow the placement order, a message
+  without row data lies in one flit and no header is split. ``CPL_A`` is
+  ranked with the completions without data.
+* A write carries byte enables exactly when not every strobe of the row is
+  set, and row bytes whose enable is clear are sent as zero.
+* Nothing is sent for ``LINK_HOLD`` cycles after ``LINK_EN`` or a link reset.
+  A side leaves ``INIT`` only after eight init flits with ``seen`` set
+  follow the first one it received, and its first flit after ``INIT`` is an
+  idle flit. An init flit sent after ``INIT`` must answer an init flit with
+  ``seen`` set that arrived after leaving and before the peer's first idle
+  or protocol flit (two flits of slack for the receive pipeline).
+* Once a side has left ``INIT``, no two of its flits start more than 265
+  cycles apart (the keep-alive after 255 quiet cycles, with eight cycles of
+  pipeline allowance).
 * Credits are conserved per channel and direction: messages sent less credits
   returned never exceed the grant and never go negative, and they balance at
   rest.
@@ -59,7 +76,10 @@ Checks in every test
 * ``m_axi`` bursts follow the master rules (two aligned 128-byte beats,
   ``AxCACHE`` 0011, ``AWID`` the source agent, ``ARID`` a read slot).
 * While ``rst`` is high, from its second cycle on, no ready or valid output is
-  high.
+  high, and neither are ``pcs_tx_valid``, ``irq``, ``err_cor`` and
+  ``err_uncor``.
+* A locally completed write in the ``0b10xxxx`` or ``0b11xxxx`` ``AWATOP``
+  group returns one R beat of zero data with ``RLAST``.
 * Every test has a cycle watchdog and starts from a random initial state.
 
 Around a reset the scoreboard also accepts SLVERR, or the status the request
@@ -80,8 +100,10 @@ Tests run at ``LAYOUT=1`` unless marked full size.
      - covers
    * - ``bring_up``
      - register reset values, ``ID``, ``BUILD``, an unmapped APB address,
-       init flits, both grants and their credits, capability exchange,
-       ``STATUS.AGENT_ID``, no error or link reset, window entries read back
+       init flits after ``LINK_HOLD``, both grants and their credits, the
+       root's grant only after the endpoint's first idle flit, capability
+       exchange, ``STATUS.AGENT_ID``, no error or link reset, window entries
+       read back
      - credit bootstrap, DR-07
    * - ``peer_cap``
      - ``PEER_CAP`` registers against the peer's vectors and its
@@ -143,12 +165,14 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        releases the tag
      - DR-08
    * - ``rst_one_side``
-     - ``rst`` of B alone in mid traffic, an access in the first cycle after
-       it, A's link reset as ``PEER_RESET``
+     - ``rst`` of B alone in mid traffic, an AR and an AW with its data
+       presented in the first cycle after it and completed with SLVERR, A's
+       link reset as ``PEER_RESET``
      - resets, DR-06, DR-07
    * - ``link_reset_one_side``
      - ``CTRL.LINK_RESET`` of A alone in mid traffic, ready low in its cycle,
-       an access taken in the next cycle, B's ``PEER_RESET``
+       an AR and an AW taken in the next cycle with SLVERR, B's
+       ``PEER_RESET``
      - resets, DR-06, DR-07
    * - ``reset_prepare``
      - reset-prepare in mid traffic, SLVERR for new requests on both sides,
@@ -159,6 +183,54 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        timeouts, 64 held on B's ``m_axi``), the flush with SLVERR, and dead
        responses dropped at B
      - corner case, DR-08
+   * - ``ce1_stale_init``
+     - 40 cycles of wire delay, ``LINK_HOLD`` 400; A writes
+       ``CTRL.LINK_RESET`` as B sends its first idle flit, with B's closing
+       init flits still on the wire. Exactly one link reset on each side,
+       ``PEER_RESET`` at B only, one grant each, then traffic
+     - CE-1
+   * - ``ce2_lost_closing_init``
+     - A enabled 100 cycles before B, so it leaves ``INIT`` first; every init
+       flit with ``seen`` set that A sends before leaving is dropped. B
+       leaves on A's answers, with no link reset or error
+     - CE-2
+   * - ``ce3_lost_credit_return``
+     - A sends one read more than its REQ credits. Every idle flit from B
+       that returns REQ credits is dropped, and every credit unit in B's
+       protocol flits is rewritten to the count A already has, until a flit
+       that starts at least 250 cycles after B's previous one. The last read
+       is taken only after that keep-alive reaches A
+     - CE-3
+   * - ``credit_starved_reads``
+     - full-row reads both ways, 60 outstanding, R held back 60% of cycles;
+       REQ credits used up on both sides, ``CNT_CREDIT_STALL`` counting
+     - DR-01, DR-11
+   * - ``crc_error_on_completion_data``
+     - the flit holding the tail of a ``CPL_D`` fails CRC after the head flit
+       was accepted, four times, with every read buffer row already holding
+       other data
+     - DR-02
+   * - ``link_reset_mid_write``
+     - AW and one W beat, ``CTRL.LINK_RESET``, the last W beat 400 cycles
+       later; no B before it, then SLVERR, the row unchanged, and the next
+       write and its read-back correct
+     - DR-06
+   * - ``read_interleaved_memory``
+     - both memories interleave R beats across IDs (A0, B0, A1, B1) under
+       mixed traffic
+     - DR-13
+   * - ``two_link_resets_slow_read``
+     - a read parked in B's memory over two link resets of A, with
+       ``RESET_QUAR`` 2 so that its tag comes back soon; the parked data is
+       released once the tag is in use again. The read completes with
+       SLVERR, B counts one dropped response, A sees no ``UNEXP_CPL`` and the
+       new reads get their own data
+     - R2-1, DR-08
+   * - ``credit_overreturn``
+     - a credit unit from B returns five REQ credits that A never spent; A
+       records ``PROTOCOL`` (``FIRST_ERR`` too), takes a link reset and comes
+       back up
+     - credit conservation
 
 Credits cap the requests that one peer can hold below 512 (REQ ingress plus
 completer slots), so ``link_reset_all_tags`` first takes 448 tags out of use by
@@ -195,8 +267,15 @@ Each test checks that every granted message appears unit for unit with its
 header in the flit on ``xt_flit_valid`` exactly 10 cycles after the grant
 (beat 0 at 14), the placement order within a flit, messages without row data
 inside one flit, the per-flit caps, ``xt_flit_cu`` on every sequence number
-that is a multiple of 8, continuation across flits, ``xt_busy_ahead``, no flit
-14 cycles after ``lt_gap_req``, the replay-depth limit and the credits taken.
+that is a multiple of 8, continuation across flits, ``xt_busy_ahead``, the
+replay-depth limit and the credits taken.
+
+``lt_gap_req`` rises every 331 cycles in ``stop_gap_replay_limit`` and is held
+until a two-cycle hole shows in ``xt_busy_ahead``. After a rise in cycle
+``t``, the first empty flit slot on ``pcs_tx`` must start no later than
+``t+15`` or the end of the last flit holding a message granted up to cycle
+``t``, whichever is later. A grant in cycle ``t`` itself is let pass, as if
+``lt_gap_req`` were registered.
 On the receive side it checks REQ entries on ``xr_req0`` and ``xr_req1`` at
 ``r+8``, DAT rows and strobes, read-buffer rows before their RSP entries, MGT
 and grant outputs, and one free per entry removed.
@@ -207,3 +286,56 @@ Running
 ``make test`` runs everything with pytest on all cores, with builds in
 ``$GSL_BUILD``, one per parameter set. ``dv/model/test_gsl_codec.py`` checks the
 codec against itself, a bitwise CRC and zlib without a simulator.
+
+The top-level, packer and model tests (``pytest dv/top dv/xfr dv/model -n 8``)
+take about four and a half minutes on an 8-core machine from clean builds, of
+which the two top-level builds (``LAYOUT=1`` and ``LAYOUT=0``) take about two
+and a half minutes in parallel.
+
+Results
+-------
+
+These figures were measured by the top-level tests with the bound checkers
+compiled in. Every figure marked exact was exact in every measurement that
+met its conditions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - write latency, ``s_axi`` handshake to header on ``pcs_tx``
+     - exactly 14
+     - 14 in all 31,364 pieces (writes and first read pieces)
+   * - issue latency, last beat on ``pcs_rx`` to ``m_axi`` valid
+     - exactly 16
+     - 16 in all 20,590 requests with nothing ahead; 16 to 175 otherwise
+   * - replay latency (``T_REPLAY``)
+     - exactly 24
+     - 24 after each of 40 NAKs
+   * - credit return, ``rx_free_*`` to the credit unit on ``pcs_tx``
+     - at most 32
+     - 4 to 25
+   * - write throughput at ``LAYOUT=0``, one corrupted flit in 10,000 and 150
+       cycles of wire delay each way
+     - at least 0.90 writes per flit time
+     - 0.910
+   * - 100 ppm, B's ``pcs_tx`` 99.9% busy
+     - an empty flit slot in every 4,096; no elastic buffer overflow
+     - longest run without one 7,184 cycles; elastic buffer at most two beats
+   * - keep-alive
+     - idle flit after 255 quiet cycles
+     - 256 cycles from flit start to flit start
+   * - ``LINK_HOLD``
+     - no flit before it runs out
+     - first init flit 5 to 7 cycles after it
+   * - tag timeout with ``TAG_TIMEOUT`` 3000
+     - detected 3001 to 3069 cycles after the handshake
+     - SLVERR R beat 3059 cycles after the AR handshake
+
+``atomics`` and ``peer_cap_features`` are expected to fail until
+``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
+after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
+the hole comes up to four cycles late. The coherent-attach build is not
+simulated yet.

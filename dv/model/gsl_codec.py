@@ -492,6 +492,49 @@ def decode_message(units):
     return Message(op=op, fields=f, header=header, data=data)
 
 
+# PLACEMENT ORDER
+
+# CPL_A has one inline unit and no row, so it is ranked with the other completions
+PLACEMENT_RANK = {
+    OP_MGT: 0, OP_GRANT: 0, OP_SNP: 1, OP_SRSP: 1, OP_GO: 1, OP_CPL: 2, OP_CPL_A: 2,
+    OP_RD_S: 3, OP_RD_L: 3, OP_ATOM: 4, OP_WR_S: 5, OP_WR_L: 5, OP_CPL_D: 5,
+}
+ROW_OPS = (OP_WR_S, OP_WR_L, OP_CPL_D)
+
+
+def placement_problems(started, done):
+    """Order, row-message and one-flit rules for the messages started and ended in one flit."""
+    found = []
+    ranks = [PLACEMENT_RANK.get(op, 9) for _, op, _ in started]
+    if ranks != sorted(ranks):
+        found.append("messages out of placement order "
+                     f"{[OP_NAMES.get(op) for _, op, _ in started]}")
+    if sum(op in ROW_OPS for _, op, _ in started) > 1:
+        found.append("more than one message with row data starts")
+    for index, op, _ in started:
+        if index + HEADER_UNITS.get(op, 1) > UNITS:
+            found.append(f"the header of {OP_NAMES.get(op)} is split across flits")
+    for message in done:
+        if message.op not in ROW_OPS and message.first_seq != message.last_seq:
+            found.append(f"{message} has no row data but spans flits {message.first_seq} "
+                         f"to {message.last_seq}")
+    return found
+
+
+def write_problems(message):
+    """Byte-enable rules of a write on the wire."""
+    found = []
+    if message.op == OP_WR_L and message["be"] and message["strobe"] == ALL_STROBES:
+        found.append(f"{message} carries byte enables with every strobe set")
+    if message.op in WRITES:
+        data = int.from_bytes(message["row"], "little")
+        for byte in range(ROW_BYTES):
+            if not message["strobe"] >> byte & 1 and data >> (8 * byte) & 0xFF:
+                found.append(f"{message} has nonzero data in byte {byte}, whose enable is clear")
+                break
+    return found
+
+
 # STREAM PARSER
 
 @dataclass

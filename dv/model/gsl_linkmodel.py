@@ -4,9 +4,15 @@ from dataclasses import dataclass, field
 
 from gsl_codec import (
     CHANNELS, FT_IDLE, FT_INIT, FT_PROT, SEQ_MOD, OP_GRANT, crc32,
-    flit_from_beats, message_channels, unpack_credit_unit, unpack_init_unit,
-    StreamParser, ProtocolError,
+    flit_from_beats, message_channels, placement_problems, unpack_credit_unit, unpack_init_unit,
+    write_problems, StreamParser, ProtocolError,
 )
+
+KEEP_ALIVE = 255
+# pipeline allowance between the quiet count running out and beat 0 on pcs_tx
+KEEP_ALIVE_SLACK = 8
+# init flits still in the receive pipeline when a side leaves INIT may be answered too
+ECHO_SLACK = 2
 
 PEER = {"a": "b", "b": "a"}
 
@@ -19,6 +25,9 @@ class TxRecord:
     flit: object
     fate: str = "pass"
     messages: list = field(default_factory=list)
+    epoch_start: bool = False           # first init flit after a link reset or rst
+    echo: bool = False                  # init flit sent after leaving INIT
+    gap: int = None                     # cycles since the previous flit started
 
 
 @dataclass
@@ -95,6 +104,14 @@ class LinkModel:
         self.gap_max = {"a": 0, "b": 0}
         self.idle_run = {"a": 0, "b": 0}
         self.beats = {"a": 0, "b": 0}
+        self.last_init_seen = {"a": 0, "b": 0}
+        self.epoch_after = {"a": None, "b": None}
+        self.left_init = {"a": False, "b": False}
+        self.peer_flit_seen = {"a": False, "b": False}
+        self.echo_due = {"a": 0, "b": 0}
+        self.echoes = {"a": 0, "b": 0}
+        self.last_start = {"a": None, "b": None}
+        self.quiet_max = {"a": 0, "b": 0}
 
     # CONFIGURATION
 
@@ -130,6 +147,8 @@ class LinkModel:
             # rst may cut a flit short; the sender starts over
             direction.partial = None
             self.last_type[side] = None
+            self.last_init_seen[side] = 0
+            self.last_start[side] = None
             self.link_reset_seen(side)
             return
         if not valid:
@@ -174,10 +193,32 @@ class LinkModel:
             self.error(f"{side}: flit at cycle {record.cycle} has a reserved type or high bits")
         if flit.ftype != FT_PROT and flit.seq != 0:
             self.error(f"{side}: {flit.ftype=} flit at cycle {record.cycle} has sequence {flit.seq}")
+        previous = self.last_start[side]
+        self.last_start[side] = record.cycle
         if flit.ftype == FT_INIT:
             init = unpack_init_unit(flit.units[0])
-            if self.last_type[side] not in (None, FT_INIT):
+            # A new handshake follows a link reset or starts with seen clear. Its first flit may
+            # have seen set already, when a peer init flit came in before it was built.
+            pending = self.epoch_after[side] is not None and record.cycle > self.epoch_after[side]
+            fresh = pending or not init["seen"] and (
+                self.last_type[side] not in (None, FT_INIT) or self.last_init_seen[side])
+            if pending:
+                self.epoch_after[side] = None
+            if fresh:
+                record.epoch_start = True
                 self.link_reset_seen(side)
+            elif self.last_type[side] is None:
+                record.epoch_start = True
+            if self.left_init[side]:
+                record.echo = True
+                self.echoes[side] += 1
+                if not init["seen"]:
+                    self.error(f"{side}: init flit with seen clear after leaving INIT at cycle {record.cycle}")
+                elif self.echo_due[side] < -ECHO_SLACK:
+                    self.error(f"{side}: init flit after leaving INIT at cycle {record.cycle} answers no "
+                               f"init flit received")
+                self.echo_due[side] -= 1
+            self.last_init_seen[side] = init["seen"]
             if init["seen"] and self.got_seen[side]:
                 self.seen_sent_after[side] += 1
                 self._check_boot(side)
@@ -185,6 +226,21 @@ class LinkModel:
                 self.error(f"{side}: malformed init flit at cycle {record.cycle}")
             if flit.ack or flit.nak or flit.replayed:
                 self.error(f"{side}: init flit with link fields set at cycle {record.cycle}")
+        else:
+            if previous is not None and self.last_type[side] is not None:
+                record.gap = record.cycle - previous
+                if self.left_init[side]:
+                    self.quiet_max[side] = max(self.quiet_max[side], record.gap)
+                    if record.gap > 2 + KEEP_ALIVE + KEEP_ALIVE_SLACK:
+                        self.error(f"{side}: {record.gap} cycles between flit starts at cycle {record.cycle}, "
+                                   f"no keep-alive idle flit after {KEEP_ALIVE} quiet cycles")
+            if not self.left_init[side]:
+                if self.last_type[side] == FT_INIT and not self.booted[side]:
+                    self.error(f"{side}: left INIT at cycle {record.cycle} with {self.seen_sent_after[side]} "
+                               f"init flits with seen set sent after the first received")
+                if flit.ftype != FT_IDLE:
+                    self.error(f"{side}: first flit after INIT at cycle {record.cycle} is not an idle flit")
+                self.left_init[side] = True
         if flit.ftype == FT_IDLE and any(flit.units[1:]):
             self.error(f"{side}: idle flit with nonzero units at cycle {record.cycle}")
         self.last_type[side] = flit.ftype
@@ -198,6 +254,11 @@ class LinkModel:
             if tally is not None:
                 for problem in tally.cap_violations():
                     self.error(f"{side}: flit {flit.seq} breaks a per-flit cap: {problem}")
+                for problem in placement_problems(self.tx_parser[side].started, record.messages):
+                    self.error(f"{side}: flit {flit.seq}: {problem}")
+                for message in record.messages:
+                    for problem in write_problems(message):
+                        self.error(f"{side}: {problem}")
         if self.keep_log:
             self.tx_log[side].append(record)
         for listener in self.tx_listeners:
@@ -214,9 +275,14 @@ class LinkModel:
         self.sent_seen[side] = False
         self.seen_sent_after[side] = 0
         self.got_seen[side] = False
+        self.left_init[side] = False
+        self.peer_flit_seen[side] = False
+        self.echo_due[side] = 0
 
-    def rx_reset(self, side):
-        """The side's link layer was reset; its receiver starts over at once."""
+    def rx_reset(self, side, cycle):
+        """The side's link layer was reset in this cycle; its receiver starts over at once and its
+        next init flit that starts later opens a new handshake."""
+        self.epoch_after[side] = cycle
         self.rx_parser[side].reset()
         self.expected[side] = 0
         self.booted[side] = False
@@ -292,6 +358,11 @@ class LinkModel:
             if unpack_init_unit(flit.units[0])["seen"]:
                 self.got_seen[side] = True
                 self._check_boot(side)
+                if self.booted[side] and not self.peer_flit_seen[side]:
+                    self.echo_due[side] += 1
+        elif good and self.booted[side]:
+            # only a peer flit that comes after this side has left INIT ends the echoes
+            self.peer_flit_seen[side] = True
         if good and flit.ftype == FT_PROT and self.booted[side] and flit.seq == self.expected[side]:
             record.accepted = True
             self.expected[side] = (self.expected[side] + 1) % SEQ_MOD
@@ -329,15 +400,22 @@ class CreditAudit:
             "last_cu": {c: 0 for c in self.channels},
         }
 
+    def link_reset(self, side):
+        """Both directions start over: the side's credits and the peer's credits at the side."""
+        self._clear(side)
+        self._clear(PEER[side])
+
     def on_tx(self, record):
         side = record.side
         flit = record.flit
         if flit.ftype == FT_INIT:
-            if self.state[side]["armed"] or self.state[side]["grant"] is not None:
-                self._clear(side)
-            peer = PEER[side]
-            if self.state[peer]["armed"]:
-                self._clear(peer)
+            # echo flits after INIT leave the credits alone
+            if record.epoch_start:
+                if self.state[side]["armed"] or self.state[side]["grant"] is not None:
+                    self._clear(side)
+                peer = PEER[side]
+                if self.state[peer]["armed"]:
+                    self._clear(peer)
             return
         state = self.state[side]
         for message in record.messages:

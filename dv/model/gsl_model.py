@@ -108,16 +108,20 @@ def beat_lanes(addr, size):
     return range(start, end)
 
 
-def split_pieces(addr, length, size, burst):
+def split_pieces(addr, length, size, burst, read=False):
     """Pieces of a burst: consecutive beats in one 256-byte row of the remote address."""
     pieces = []
+    previous = None
     for index, beat_addr in enumerate(beat_addresses(addr, length, size, burst)):
         row = (beat_addr & RADDR_MASK) >> 8
         beat = Beat(index, beat_addr, beat_lanes(beat_addr, size))
-        if pieces and pieces[-1].row == row:
+        # a read piece needs rising addresses, so a wrap inside a row starts a new piece
+        wrapped = read and previous is not None and beat_addr < previous
+        if pieces and pieces[-1].row == row and not wrapped:
             pieces[-1].beats.append(beat)
         else:
             pieces.append(Piece(row=row, beats=[beat]))
+        previous = beat_addr
     return pieces
 
 
@@ -288,7 +292,7 @@ class GslModel:
         if local is not None:
             out = [(0, beat_lanes(b, size), local) for b in beats]
             return ReadExpect(arid, out, [], remote=False, zero_data=True)
-        pieces = split_pieces(addr, length, size, burst)
+        pieces = split_pieces(addr, length, size, burst, read=True)
         out = [None] * len(beats)
         memory = self.memory[peer]
         for piece in pieces:

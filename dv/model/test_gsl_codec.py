@@ -186,6 +186,11 @@ def test_model_bursts():
     assert m.beat_addresses(0x103, 2, 7, m.BURST_INCR) == [0x103, 0x180, 0x200]
     pieces = m.split_pieces(0x180, 3, 7, m.BURST_WRAP)
     assert [p.row for p in pieces] == [1, 0, 1]
+    pieces = m.split_pieces(0x30, 3, 4, m.BURST_WRAP, read=True)
+    assert [[b.addr for b in p.beats] for p in pieces] == [[0x30], [0x00, 0x10, 0x20]]
+    assert len(m.split_pieces(0x30, 3, 4, m.BURST_WRAP)) == 1
+    pieces = m.split_pieces(0x80, 1, 7, m.BURST_WRAP, read=True)
+    assert [(p.row, len(p.beats)) for p in pieces] == [(0, 1), (0, 1)]
     assert list(m.beat_lanes(0x103, 2)) == [3]
     assert list(m.beat_lanes(0x105, 3)) == list(range(5, 8))
 
@@ -204,3 +209,24 @@ def test_model_windows_and_atomics():
     assert c.atomic_result(c.AK_STORE, 0, 4, 1, 0x000000FF, 0x01000000) == 0x010000FF
     assert c.atomic_result(c.AK_COMPARE, 0, 8, 0, 5, 5, 9) == 9
     assert c.atomic_result(c.AK_COMPARE, 0, 8, 0, 5, 4, 9) == 5
+
+
+def test_placement_and_write_rules():
+    rng = random.Random(9)
+    read = c.encode_read(1, 2, 3, 0x100)
+    cpl = c.encode_cpl(4, 3, 2)
+    write = c.encode_write(5, 2, 3, 0x200, random_row(rng))
+    parser = c.StreamParser()
+    done, _ = parser.feed(c.pack_stream([cpl, read, write])[0])
+    assert c.placement_problems(parser.started, done) == []
+    parser = c.StreamParser()
+    done, _ = parser.feed(c.pack_stream([read, cpl])[0])
+    assert "placement order" in c.placement_problems(parser.started, done)[0]
+    row = bytes(range(256))
+    strobe = c.ALL_STROBES & ~(1 << 7)
+    sparse = c.decode_message(c.encode_write(6, 2, 3, 0x300, row, strobe))
+    assert "nonzero data in byte 7" in c.write_problems(sparse)[0]
+    clean = bytes(0 if k == 7 else row[k] for k in range(256))
+    assert c.write_problems(c.decode_message(c.encode_write(6, 2, 3, 0x300, clean, strobe))) == []
+    forced = c.decode_message(c.encode_write(6, 2, 3, 0x300, row, force_be=True))
+    assert "every strobe set" in c.write_problems(forced)[0]

@@ -2,14 +2,14 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP,
     ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, ERRC_TIMEOUT, MAP, R_BUILD, R_CNT,
-    R_CTRL, R_ERR_COR_STATUS, R_ID, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI,
-    R_PEER_CAP1_LO, R_QUAR_THRESH, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
+    R_CTRL, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_ID, R_PEER_CAP0_HI,
+    R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_QUAR_THRESH, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
     R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Env, clog2,
 )
 from gsl_linkmodel import PEER
@@ -22,9 +22,12 @@ from gsl_traffic import Traffic
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
+# a flit that starts this long after the previous one can only be a keep-alive
+KEEP_ALIVE_GAP = 250
+
 RESET_VALUES = {
     0x040: 0x00100000, 0x044: 64, 0x048: 2048, 0x04C: 4, 0x050: 1024, 0x054: 0x00002008,
-    0x058: 1024, 0x05C: 2048, 0x060: 2, 0x064: 0x80000000, 0x068: 0x0000004E,
+    0x058: 1024, 0x05C: 2048, 0x060: 2, 0x064: 0x80000000, 0x068: 0x0000004E, 0x06C: 1024,
 }
 
 
@@ -81,6 +84,7 @@ async def bring_up(dut):
         env.error(f"APB read of an unmapped address: {exc}")
     await env.bring_up()
     check_bring_up_wire(env)
+    env.log.info(f"figure link hold: first init flit {env.lat['hold']} cycles after LINK_HOLD ran out")
     for side in ("a", "b"):
         cor = await env.csr_read(side, R_ERR_COR_STATUS)
         uncor = await env.csr_read(side, 0x088)
@@ -141,6 +145,12 @@ def check_bring_up_wire(env):
                          f"{first.cycle}, peer init flits at "
                          f"{[r.cycle for r in env.link.tx_log[PEER[side]] if r.flit.ftype == codec.FT_INIT][-12:]}")
             env.error(f"{side}: protocol flit before the last init flit")
+        # the root grants only once the endpoint is past INIT
+        if root:
+            heard = [r for r in env.link.rx_log[side] if r.good and r.flit.ftype != codec.FT_INIT]
+            if not heard or first.cycle <= heard[0].cycle:
+                env.error(f"{side}: root GRANT at cycle {first.cycle} before any idle or protocol flit "
+                          f"from the endpoint")
         caps = [m for r in protocol for m in r.messages if m.op == codec.OP_MGT]
         requests = [m["index"] for m in caps if m["mtype"] == codec.MT_CAP_REQ]
         if requests[:2] != [0, 1]:
@@ -668,6 +678,69 @@ async def first_cycle_read(env, side, raddr, arid):
             return cycle, first
 
 
+async def sources_idle(env, side):
+    """Wait until the AW and W sources have handed over every queued beat."""
+    requester = env.req[side]
+    while not (requester.aw.empty() and requester.w.empty()) or requester.aw.active or requester.w.active:
+        await env.cycles(1, side)
+    await env.cycles(2, side)
+
+
+async def drive_aw(env, side, raddr, awid, length=1):
+    """Drive one AW from the current cycle on; returns the cycle of its handshake."""
+    sig = env.ports[side].sig
+    sig("s_axi_awid").value = awid
+    sig("s_axi_awaddr").value = env.remote(side, raddr)
+    sig("s_axi_awlen").value = length
+    sig("s_axi_awsize").value = 7
+    sig("s_axi_awburst").value = BURST_INCR
+    sig("s_axi_awlock").value = 0
+    sig("s_axi_awuser").value = 0
+    sig("s_axi_awatop").value = 0
+    sig("s_axi_awvalid").value = 1
+    env.req[side].infos["write"].append(None)
+    while True:
+        await ReadOnly()
+        taken = int(sig("s_axi_awready").value)
+        cycle = env.now(side)
+        await RisingEdge(env.ports[side].clk)
+        if taken:
+            sig("s_axi_awvalid").value = 0
+            return cycle
+
+
+async def drive_w(env, side, beats, first=0, count=None):
+    """Drive W beats first.. of a burst of len(beats); returns the handshake cycle of each."""
+    sig = env.ports[side].sig
+    cycles = []
+    last = len(beats) - 1
+    for index in range(first, len(beats) if count is None else first + count):
+        data, strobe = beats[index]
+        sig("s_axi_wdata").value = data
+        sig("s_axi_wstrb").value = strobe
+        sig("s_axi_wlast").value = int(index == last)
+        sig("s_axi_wvalid").value = 1
+        while True:
+            await ReadOnly()
+            taken = int(sig("s_axi_wready").value)
+            cycle = env.now(side)
+            await RisingEdge(env.ports[side].clk)
+            if taken:
+                cycles.append(cycle)
+                break
+    sig("s_axi_wvalid").value = 0
+    return cycles
+
+
+async def first_cycle_write(env, side, raddr, awid, rng):
+    """AW and W presented together from the current cycle on; returns the AW handshake cycle."""
+    beats = full_row(rng)
+    writer = cocotb.start_soon(drive_w(env, side, beats))
+    cycle = await drive_aw(env, side, raddr, awid)
+    await writer
+    return cycle
+
+
 @cocotb.test()
 async def rst_one_side(dut):
     env = await setup(dut)
@@ -689,10 +762,13 @@ async def rst_one_side(dut):
     await env.cycles(6, "b")
     await RisingEdge(port.clk)
     port.rst.value = 0
+    writer = cocotb.start_soon(first_cycle_write(env, "b", 0x9200, 6, random.Random(3)))
     cycle, first = await first_cycle_read(env, "b", 0x9000, 5)
-    env.log.info(f"figure rst: the read offered in the first cycle after rst was taken {cycle - first} "
-                 f"cycles later")
+    aw_cycle = await writer
+    env.log.info(f"figure rst: the read and write offered in the first cycle after rst were taken "
+                 f"{cycle - first} and {aw_cycle - first} cycles later")
     raw = env.r_expect["b"][5][-1] if env.r_expect["b"][5] else None
+    waw = env.b_expect["b"][6][-1] if env.b_expect["b"][6] else None
     ident = await env.csr_read("b", R_ID)
     if ident != 0x47534C01:
         env.error("b: APB does not answer after rst")
@@ -703,6 +779,8 @@ async def rst_one_side(dut):
     await env.drain(limit=20000)
     if raw is None or not raw.done or raw.status != ST_SLVERR:
         env.error("b: the read taken after rst did not complete with SLVERR")
+    if waw is None or not waw.done or waw.status != ST_SLVERR:
+        env.error("b: the write taken after rst did not complete with SLVERR")
     for side in ("a", "b"):
         await env.wait_active(side)
         env.link_state[side] = LINK_ACTIVE
@@ -724,9 +802,10 @@ async def link_reset_one_side(dut):
     task_b = cocotb.start_soon(Traffic(env, "b", random.Random(rng.getrandbits(32))).run(40))
     task_a = cocotb.start_soon(Traffic(env, "a", random.Random(rng.getrandbits(32))).run(30))
     await task_a
+    await sources_idle(env, "a")
     env.mark_outstanding_fuzzy("a")
     env.mark_outstanding_fuzzy("b")
-    watcher = cocotb.start_soon(watch_link_reset(env, "a"))
+    watcher = cocotb.start_soon(watch_link_reset(env, "a", write=0xB000))
     for index in range(48):
         env.req["a"].read(env.remote("a", 0xA000 + 0x100 * (index % 16)), length=1, arid=9)
     await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
@@ -735,6 +814,12 @@ async def link_reset_one_side(dut):
     reset_cycle = await watcher
     await env.drain(limit=30000)
     if reset_cycle is not None:
+        written = [t for t in env.completed["a"] if t.kind == "write" and t.axid == 0x77]
+        if not written or written[0].cycle != reset_cycle + 1:
+            env.error(f"a: the AW presented in the cycle after the link reset (cycle {reset_cycle}) was taken in "
+                      f"cycle {written[0].cycle if written else None}")
+        elif written[0].status != ST_SLVERR:
+            env.error("a: the write taken after the link reset did not complete with SLVERR")
         taken = [t for t in env.completed["a"] if t.kind == "read" and t.cycle == reset_cycle + 1]
         if not taken:
             env.error(f"a: no read taken in the cycle after the link reset (cycle {reset_cycle})")
@@ -753,7 +838,7 @@ async def link_reset_one_side(dut):
     await env.finish()
 
 
-async def watch_link_reset(env, side, limit=400):
+async def watch_link_reset(env, side, limit=400, write=None):
     port = env.ports[side]
     if port.link_rst is None:
         return None
@@ -766,6 +851,8 @@ async def watch_link_reset(env, side, limit=400):
                 env.error(f"{side}: s_axi awready or arready high in the link reset cycle")
             cycle = env.now(side)
             await RisingEdge(port.clk)
+            if write is not None:
+                cocotb.start_soon(first_cycle_write(env, side, write, 0x77, random.Random(5)))
             await ReadOnly()
             arvalid = int(port.sig("s_axi_arvalid").value)
             arready = int(port.sig("s_axi_arready").value)
@@ -923,9 +1010,17 @@ async def link_reset_all_tags(dut):
     if sum(len(q) for q in env.r_expect["a"].values()) > held:
         env.error("a: a read was taken with every tag out of the free list")
     env.mark_outstanding_fuzzy("a")
+    peer_resets = len(env.link_resets["b"])
     await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
     env.link_state["a"] = LINK_DOWN
-    await env.cycles(600)
+    # b marks its reads dead only on its own link reset, once a is past LINK_HOLD
+    for _ in range(100):
+        if len(env.link_resets["b"]) > peer_resets:
+            break
+        await env.cycles(32)
+    else:
+        env.error("b: no link reset after a's")
+    await env.cycles(100)
     for txn in late:
         if not txn.done or txn.status != ST_SLVERR:
             env.error(f"a: read {txn.addr:#x} in flight at the link reset: done {txn.done}, status {txn.status}")
@@ -950,4 +1045,398 @@ async def link_reset_all_tags(dut):
         env.error(f"b: CNT_RSP_DROP {dropped}, expected the {on_m_axi} reads left on m_axi")
     env.resync_unknown()
     await traffic_both(env, 40, backpressure=False)
+    await env.finish()
+
+
+# PROTOCOL MODEL COUNTEREXAMPLES
+
+def resets_since(env, marks):
+    return {side: len(env.link_resets[side]) - marks[side] for side in ("a", "b")}
+
+
+async def error_bits(env, side):
+    return await env.csr_read(side, R_ERR_COR_STATUS), await env.csr_read(side, R_ERR_UNCOR_STATUS)
+
+
+@cocotb.test()
+async def ce1_stale_init(dut):
+    # The root's link reset lands while the endpoint's closing init flits are still on a long wire.
+    env = await setup(dut, delay=40, link_hold=400)
+    left = Event()
+
+    def endpoint_left(record):
+        if record.side == "b" and record.flit.ftype == codec.FT_IDLE:
+            left.set()
+    env.link.tx_listeners.append(endpoint_left)
+    await env.enable_link()
+    await left.wait()
+    env.link.tx_listeners.remove(endpoint_left)
+    marks = {side: len(env.link_resets[side]) for side in ("a", "b")}
+    stale = sum(1 for beat in env.link.dirs["b"].in_flight
+                if beat.last and beat.record.flit.ftype == codec.FT_INIT)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    reset_time = env.now("a")
+    env.log.info(f"a: link reset written by cycle {reset_time} with {stale} init flits of b on the wire")
+    if not stale:
+        env.error("b: no init flit on the wire when the root took its link reset")
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    resets = resets_since(env, marks)
+    if resets != {"a": 1, "b": 1}:
+        env.error(f"link resets after the root's own: {resets}, expected one on each side")
+    for side in ("a", "b"):
+        grants = [m for r in env.link.tx_log[side] if r.cycle > (reset_time if side == "a" else 0)
+                  and r.flit.ftype == codec.FT_PROT and not r.flit.replayed
+                  for m in r.messages if m.op == codec.OP_GRANT]
+        env.log.info(f"{side}: {len(grants)} GRANT messages sent")
+    cor_a, uncor_a = await error_bits(env, "a")
+    cor_b, uncor_b = await error_bits(env, "b")
+    if uncor_a or uncor_b or cor_a >> ERRC_PEER_RESET & 1 or not cor_b >> ERRC_PEER_RESET & 1:
+        env.error(f"error status after the reset: a {cor_a:#x}/{uncor_a:#x}, b {cor_b:#x}/{uncor_b:#x}; "
+                  f"expected PEER_RESET at b only")
+    await traffic_both(env, 40, backpressure=False)
+    await env.finish()
+
+
+@cocotb.test()
+async def ce2_lost_closing_init(dut):
+    # a is enabled well ahead of b, so it leaves INIT first; every init flit with seen set that it
+    # sends before leaving is lost, and only its echoes after INIT can bring b out
+    env = await setup(dut)
+    dropped = []
+
+    def drop_closing(record):
+        flit = record.flit
+        if flit.ftype == codec.FT_INIT and not record.echo and not env.link.left_init["a"] \
+                and codec.unpack_init_unit(flit.units[0])["seen"]:
+            dropped.append(record.cycle)
+            return True
+        return False
+    env.link.drop_when("a", drop_closing)
+    await env.enable_link(stagger=100)
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    env.link.drop_when("a", None)
+    check_bring_up_wire(env)
+    first_idle = {side: next(r.time for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_IDLE)
+                  for side in ("a", "b")}
+    env.log.info(f"a: {len(dropped)} closing init flits dropped, {env.link.echoes['a']} echoed init flits sent")
+    if first_idle["a"] >= first_idle["b"]:
+        env.error("a did not leave INIT first")
+    if len(dropped) < 8 or not env.link.echoes["a"]:
+        env.error(f"a: {len(dropped)} closing init flits dropped and {env.link.echoes['a']} echoes")
+    for side in ("a", "b"):
+        await expect_counter(env, side, "LINK_RESET", 0)
+        cor, uncor = await error_bits(env, side)
+        if cor or uncor:
+            env.error(f"{side}: error status {cor:#x}/{uncor:#x} after bring-up")
+    await traffic_both(env, 40, backpressure=False)
+    await env.finish()
+
+
+@cocotb.test()
+async def ce3_lost_credit_return(dut):
+    # Every credit return from b on a quiet link is lost until a keep-alive idle flit comes; a's
+    # last read needs one of those credits.
+    env = await setup(dut)
+    await env.bring_up()
+    await env.cycles(600)
+    sent = [r for r in env.link.tx_log["b"] if r.flit.cu and r.flit.ftype != codec.FT_INIT]
+    state = {"on": True, "seen": codec.unpack_credit_unit(sent[-1].flit.units[0])["req"], "dropped": 0,
+             "hidden": 0, "keep_alive": None}
+
+    def keep_alive(record):
+        return record.gap is not None and record.gap >= KEEP_ALIVE_GAP
+
+    def hide(record):
+        flit = record.flit
+        if not flit.cu or flit.ftype == codec.FT_INIT:
+            return None
+        counts = codec.unpack_credit_unit(flit.units[0])
+        if not state["on"] or keep_alive(record):
+            if state["on"] and keep_alive(record) and counts["req"] != state["seen"]:
+                state["keep_alive"] = record
+                state["on"] = False
+            state["seen"] = counts["req"]
+            return None
+        if counts["req"] == state["seen"] or flit.ftype == codec.FT_IDLE:
+            return None
+        counts["req"] = state["seen"]
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        changed.units[0] = codec.pack_credit_unit(counts)
+        state["hidden"] += 1
+        return changed.reseal()
+
+    def drop(record):
+        flit = record.flit
+        if not state["on"] or flit.ftype != codec.FT_IDLE:
+            return False
+        if codec.unpack_credit_unit(flit.units[0])["req"] != state["seen"]:
+            state["dropped"] += 1
+            return True
+        return False
+    env.link.mutate_when("b", hide)
+    env.link.drop_when("b", drop)
+    count = env.ingress + 1
+    for index in range(count):
+        env.req["a"].read(env.remote("a", 0x20000 + 0x100 * index), length=1, arid=index % 4)
+    await env.drain()
+    await env.cycles(200)
+    record = state["keep_alive"]
+    reads = sorted((t for t in env.completed["a"] if t.kind == "read"), key=lambda t: t.cycle)
+    if record is None:
+        env.error("b: no keep-alive idle flit brought the lost credits back")
+    elif len(reads) != count:
+        env.error(f"a: {len(reads)} of {count} reads completed")
+    else:
+        arrival = next((r.cycle for r in env.link.rx_log["a"] if r.tx is record), None)
+        last = reads[-1]
+        env.log.info(f"figure keep-alive: b sent it {record.gap} cycles after its previous flit; it reached a at "
+                     f"cycle {arrival}; a's last read was taken at {last.cycle}, the one before at "
+                     f"{reads[-2].cycle}; {state['dropped']} idle flits dropped, {state['hidden']} credit units "
+                     f"held back")
+        if not state["dropped"]:
+            env.error("b: no idle flit with a credit return was dropped")
+        if arrival is None or last.cycle <= arrival:
+            env.error(f"a: the read needing the lost credit was taken at {last.cycle}, before the keep-alive "
+                      f"arrived at {arrival}")
+    await env.finish()
+
+
+# DESIGN REVIEW CASES
+
+def pauses(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+@cocotb.test()
+async def credit_starved_reads(dut):
+    # DR-01: both sides read at full rate against a slow memory, so REQ credits run out both ways
+    env = await setup(dut)
+    await env.bring_up()
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        env.slave[side].read_if.r_channel.set_pause_generator(pauses(random.Random(rng.getrandbits(32)), 0.6))
+        env.issue_exact[side] = False
+        tasks.append(cocotb.start_soon(Traffic(env, side, rng, full_rows=True, regions=[("rw", 1)])
+                                       .run(300, outstanding=env.tags - 4, write=False)))
+    for task in tasks:
+        await task
+    await env.drain()
+    for side in ("a", "b"):
+        stalls = await env.csr_read(side, R_CNT["CREDIT_STALL"])
+        most = env.audit.max_outstanding[side]
+        env.log.info(f"{side}: CNT_CREDIT_STALL {stalls}, most credits in use {most}")
+        # the audit samples at each flit sent, so it can miss the cycles with no credit left
+        if most["req"] < env.ingress - 2 or stalls < 100:
+            env.error(f"{side}: REQ credits were never exhausted ({most['req']} of {env.ingress} in use, "
+                      f"{stalls} stall cycles)")
+    env.log.info(f"figure credit return under read load: max {max(env.lat['credit'])} cycles")
+    await env.finish()
+
+
+@cocotb.test()
+async def crc_error_on_completion_data(dut):
+    # DR-02: the second flit of a read completion fails CRC after the first was accepted
+    env = await setup(dut)
+    await env.bring_up()
+    hits = []
+
+    def select(record):
+        flit = record.flit
+        if len(hits) >= 4 or flit.ftype != codec.FT_PROT or flit.replayed:
+            return False
+        for message in record.messages:
+            if message.op == codec.OP_CPL_D and message.first_seq != message.last_seq == flit.seq:
+                hits.append((record.cycle, message["tag"]))
+                return True
+        return False
+    rng = random.Random(env.rng.getrandbits(32))
+    # fill every read buffer row with other data first
+    await Traffic(env, "a", rng, full_rows=True, regions=[("rw", 1)]).run(2 * env.tags, outstanding=16, write=False)
+    await env.drain()
+    env.link.corrupt_when("b", select)
+    await Traffic(env, "a", rng, full_rows=True, regions=[("rw", 1)]).run(120, outstanding=16, write=False)
+    await env.drain()
+    env.link.corrupt_when("b", None)
+    await env.finish()
+    env.log.info(f"corrupted the last flit of CPL_D for tags {[tag for _, tag in hits]}")
+    if len(hits) < 3:
+        raise AssertionError(f"only {len(hits)} completion tails corrupted")
+    crc = await env.csr_read("a", R_CNT["CRC_ERR"])
+    if crc < len(hits):
+        raise AssertionError(f"a: CNT_CRC_ERR {crc} for {len(hits)} corrupted flits")
+
+
+@cocotb.test()
+async def link_reset_mid_write(dut):
+    # DR-06: AW and one W beat taken, then a link reset; the last beat comes much later
+    env = await setup(dut, link_hold=300)
+    await env.bring_up()
+    rng = random.Random(11)
+    raddr = 0x5000
+    beats = full_row(rng)
+    await RisingEdge(env.ports["a"].clk)
+    await drive_aw(env, "a", raddr, 3)
+    await drive_w(env, "a", beats, 0, 1)
+    txn = env.b_expect["a"][3][-1]
+    env.mark_outstanding_fuzzy("a")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    await env.cycles(400)
+    if txn.done:
+        env.error("a: B before the write's last W beat")
+    await RisingEdge(env.ports["a"].clk)
+    last = (await drive_w(env, "a", beats, 1, 1))[0]
+    for _ in range(100):
+        if txn.done:
+            break
+        await env.cycles(4)
+    if not txn.done:
+        env.error("a: no B after the last W beat")
+    else:
+        env.log.info(f"a: last W beat at {last}, B at {txn.b_cycle} with status {txn.status}")
+        if txn.status != ST_SLVERR or txn.b_cycle <= last:
+            env.error(f"a: B at {txn.b_cycle} with status {txn.status}, expected SLVERR after the last W "
+                      f"beat at {last}")
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    env.fuzzy["a"] = False
+    row = env.mem["b"].mem.read(raddr, 256)
+    if row != env.model.memory["b"].read(raddr, 256):
+        env.error("b: the flushed write reached memory")
+    env.resync_unknown()
+    env.req["a"].write(env.remote("a", raddr), full_row(rng), awid=3)
+    await env.drain()
+    env.req["a"].read(env.remote("a", raddr), length=1, arid=3)
+    await traffic_both(env, 30, backpressure=False)
+    await env.finish()
+
+
+@cocotb.test()
+async def read_interleaved_memory(dut):
+    # DR-13: both memories send the R beats of open reads in turn across IDs
+    env = await setup(dut, scripted=("a", "b"))
+    for side in ("a", "b"):
+        env.slave[side].read_if.interleave = True
+    await env.bring_up()
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        tasks.append(cocotb.start_soon(Traffic(env, side, rng, full_rows=True).run(150, outstanding=24, write=False)))
+        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(60)))
+    for task in tasks:
+        await task
+    await env.finish()
+    interleaved = {side: env.slave[side].read_if.interleaved for side in ("a", "b")}
+    env.log.info(f"R beats sent between the beats of another burst: {interleaved}")
+    if min(interleaved.values()) < 20:
+        raise AssertionError(f"too few interleaved R beats: {interleaved}")
+
+
+@cocotb.test()
+async def two_link_resets_slow_read(dut):
+    # R2-1: a read held in b's memory across two link resets; its tag is soon free again at a
+    env = await setup(dut, link_hold=300, scripted=("b",))
+    await env.bring_up()
+    await env.csr_write("a", R_RESET_QUAR, 2)
+    reader = env.slave["b"].read_if
+    raddr = 0x80000
+    row = raddr >> 8
+    reader.hold_rows.add(row)
+    env.req["a"].read(env.remote("a", raddr), length=1, arid=1)
+    for _ in range(100):
+        if any(entry[1] == "ar" and entry[2] >> 8 == row for entry in env.m_axi_issues["b"]):
+            break
+        await env.cycles(4)
+    else:
+        env.error("b: the read never reached m_axi")
+    tag = next((m["tag"] for r in env.link.tx_log["a"] for m in r.messages
+                if m.op in codec.READS and m["addr"] >> 8 == row), None)
+    txn = env.r_expect["a"][1][-1]
+    env.mark_outstanding_fuzzy("a")
+    marks = {side: len(env.link_resets[side]) for side in ("a", "b")}
+    for _ in range(2):
+        await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+        env.link_state["a"] = LINK_DOWN
+        await env.cycles(20)
+        for side in ("a", "b"):
+            await env.wait_active(side)
+            env.link_state[side] = LINK_ACTIVE
+    env.fuzzy["a"] = False
+    resets = resets_since(env, marks)
+    if resets != {"a": 2, "b": 2}:
+        env.error(f"link resets {resets}, expected two on each side")
+    if not txn.done or txn.status != ST_SLVERR:
+        env.error(f"a: the held read: done {txn.done}, status {txn.status}, expected SLVERR")
+    await env.cycles(600)
+    # new reads cycle through the tags; the stale data is let out once the old tag is in use again
+    reuse = {"cycle": None}
+
+    def watch(record):
+        if record.side == "a" and reuse["cycle"] is None:
+            for message in record.messages:
+                if message.op in codec.READS and message["tag"] == tag:
+                    reuse["cycle"] = record.cycle
+                    reader.release(row)
+    env.link.tx_listeners.append(watch)
+    rng = random.Random(env.rng.getrandbits(32))
+    await Traffic(env, "a", rng, full_rows=True, regions=[("rw", 1)]).run(3 * env.tags, outstanding=24, write=False)
+    reader.release(row)
+    await env.drain()
+    await env.cycles(400)
+    env.log.info(f"a: tag {tag:#x} of the held read was used again at cycle {reuse['cycle']}")
+    dropped = await env.csr_read("b", R_CNT["RSP_DROP"])
+    _, uncor = await error_bits(env, "a")
+    late = await env.csr_read("a", R_CNT["LATE_RSP"])
+    env.log.info(f"b: CNT_RSP_DROP {dropped}; a: CNT_LATE_RSP {late}, uncorrectable {uncor:#x}")
+    if dropped != 1:
+        env.error(f"b: CNT_RSP_DROP {dropped}, expected the one response of the held read")
+    if uncor >> 2 & 1:
+        env.error("a: UNEXP_CPL, so the stale response reached the requester")
+    await env.finish()
+
+
+@cocotb.test()
+async def credit_overreturn(dut):
+    # a credit unit returning more credits than were taken is a protocol error at the receiver
+    env = await setup(dut, link_hold=300)
+    await env.bring_up()
+    await env.cycles(100)
+    state = {"cycle": None}
+
+    def extra(record):
+        flit = record.flit
+        if state["cycle"] is not None or flit.ftype != codec.FT_IDLE:
+            return None
+        counts = codec.unpack_credit_unit(flit.units[0])
+        counts["req"] = (counts["req"] + 5) % codec.SEQ_MOD
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        changed.units[0] = codec.pack_credit_unit(counts)
+        state["cycle"] = record.cycle
+        return changed.reseal()
+    marks = {side: len(env.link_resets[side]) for side in ("a", "b")}
+    audit_errors = len(env.audit.errors)
+    env.link.mutate_when("b", extra)
+    while state["cycle"] is None:
+        await env.cycles(16)
+    env.link.mutate_when("b", None)
+    await env.cycles(200)
+    del env.audit.errors[audit_errors:]
+    if resets_since(env, marks)["a"] < 1:
+        env.error("a: no link reset after five credits too many came back")
+    _, uncor = await error_bits(env, "a")
+    first = await env.csr_read("a", R_FIRST_ERR)
+    env.log.info(f"a: uncorrectable status {uncor:#x}, FIRST_ERR {first:#x}")
+    if not uncor >> 1 & 1 or first != (1 << 31 | 1 << 8 | 1):
+        env.error(f"a: uncorrectable status {uncor:#x} and FIRST_ERR {first:#x}, expected PROTOCOL")
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    await traffic_both(env, 30, backpressure=False)
     await env.finish()

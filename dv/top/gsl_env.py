@@ -4,6 +4,7 @@ import sys
 from collections import defaultdict, deque
 from dataclasses import dataclass, field
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,7 +12,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus, AxiSlave, SparseMemoryRegion
+from cocotbext.axi import AxiBus, AxiResp, AxiSlave, AxiSlaveRead, AxiSlaveWrite, SparseMemoryRegion
 from cocotbext.axi.axi_channels import AxiARSource, AxiARBus, AxiBBus, AxiBSink, AxiRBus, AxiRSink, AxiWBus, AxiWSource
 from cocotbext.axi.stream import define_stream
 
@@ -50,6 +51,7 @@ R_NAK_TIMER = 0x050
 R_ACK_CFG = 0x054
 R_RESP_LIFETIME = 0x058
 R_RESET_QUAR = 0x05C
+R_LINK_HOLD = 0x06C
 R_ERR_COR_STATUS = 0x080
 R_ERR_COR_MASK = 0x084
 R_ERR_UNCOR_STATUS = 0x088
@@ -84,6 +86,7 @@ LAT_WRITE = 14
 LAT_ISSUE = 16
 T_REPLAY = 24
 CREDIT_BOUND = 32
+LINK_HOLD_RESET = 1024
 
 AGENT = {"a": 0x005, "b": 0x009}
 
@@ -220,6 +223,66 @@ class Requester:
                 sink.clear_pause_generator()
 
 
+class ScriptedRead(AxiSlaveRead):
+    """m_axi read slave that can park bursts to chosen rows and send open bursts beat by beat in
+    turn across IDs (A0, B0, A1, B1)."""
+
+    gather = 6
+
+    def __init__(self, *args, **kwargs):
+        self.interleave = False
+        self.hold_rows = set()
+        self.parked = []
+        self.interleaved = 0
+        super().__init__(*args, **kwargs)
+
+    def release(self, row):
+        self.hold_rows.discard(row)
+
+    def _take(self, active):
+        while not self.ar_channel.empty():
+            ar = self.ar_channel.recv_nowait()
+            # m_axi reads are aligned full-width bursts
+            burst = [int(ar.arid), int(ar.araddr), int(ar.arlen) + 1, 0]
+            if burst[1] >> 8 in self.hold_rows:
+                self.parked.append(burst)
+            else:
+                active.append(burst)
+        for burst in [b for b in self.parked if b[1] >> 8 not in self.hold_rows]:
+            self.parked.remove(burst)
+            active.append(burst)
+
+    async def _process_read(self):
+        active = deque()
+        while True:
+            self._take(active)
+            if not active:
+                await RisingEdge(self.clock)
+                self._take(active)
+                if active and self.interleave:
+                    for _ in range(self.gather):
+                        await RisingEdge(self.clock)
+                        self._take(active)
+                continue
+            burst = active.popleft()
+            arid, addr, beats, sent = burst
+            r = self.r_channel._transaction_obj()
+            r.rid = arid
+            r.rlast = sent == beats - 1
+            r.rresp = AxiResp.OKAY
+            data = await self.target.read(addr + sent * self.byte_lanes, self.byte_lanes)
+            r.rdata = int.from_bytes(data, "little")
+            await self.r_channel.send(r)
+            if sent < beats - 1:
+                burst[3] += 1
+                if self.interleave:
+                    if active:
+                        self.interleaved += 1
+                    active.append(burst)
+                else:
+                    active.appendleft(burst)
+
+
 class SidePorts:
     def __init__(self, dut, side):
         self.name = side
@@ -250,7 +313,7 @@ class Env:
     """Two instances back to back through the link model, with a scoreboard against the model."""
 
     def __init__(self, dut, seed=1, delay=8, layout=1, periods=(2500, 2500), watchdog=200000,
-                 elastic_depth=0):
+                 elastic_depth=0, link_hold=None, scripted=()):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
@@ -318,6 +381,11 @@ class Env:
         self.replay_starts = {"a": [], "b": []}
         self.pulses = {s: {"err_cor": 0, "err_uncor": 0} for s in ("a", "b")}
         self.m_axi_issues = {"a": [], "b": []}
+        self.link_hold = link_hold
+        self.scripted = scripted
+        self.hold_value = {"a": LINK_HOLD_RESET, "b": LINK_HOLD_RESET}
+        self.enable_cycle = {"a": None, "b": None}
+        self.lat["hold"] = []
         self.link.tx_listeners.append(self._on_tx)
         self.link.rx_listeners.append(self._on_rx)
 
@@ -345,8 +413,13 @@ class Env:
             self.apb[side].log.setLevel(logging.WARNING)
             region = SparseMemoryRegion(size=2 ** 64)
             self.mem[side] = region
-            self.slave[side] = AxiSlave(AxiBus.from_prefix(self.dut, f"{side}_m_axi"), port.clk,
-                                        port.rst, target=region)
+            bus = AxiBus.from_prefix(self.dut, f"{side}_m_axi")
+            if side in self.scripted:
+                self.slave[side] = SimpleNamespace(
+                    write_if=AxiSlaveWrite(bus.write, port.clk, port.rst, target=region),
+                    read_if=ScriptedRead(bus.read, port.clk, port.rst, target=region))
+            else:
+                self.slave[side] = AxiSlave(bus, port.clk, port.rst, target=region)
             # keep m_axi ready unless a test asks for backpressure
             for channel in (self.slave[side].write_if.aw_channel, self.slave[side].write_if.w_channel,
                             self.slave[side].read_if.ar_channel):
@@ -464,7 +537,8 @@ class Env:
     def _link_rst(self, side, cycle):
         """Freed counts start again from zero after a link reset."""
         self.link_resets[side].append(cycle)
-        self.link.rx_reset(side)
+        self.link.rx_reset(side, cycle)
+        self.audit.link_reset(side)
         for name in self.free_log[side]:
             self.free_log[side][name].clear()
             self.free_total[side][name] = 0
@@ -478,6 +552,8 @@ class Env:
 
     def _rst_seen(self, side):
         self._link_rst(side, self.ports[side].cycle)
+        self.hold_value[side] = LINK_HOLD_RESET
+        self.enable_cycle[side] = None
         for name in self.free_log[side]:
             self.free_log[side][name].clear()
         self.lat_pending[side] = []
@@ -625,6 +701,7 @@ class Env:
             for piece in txn.expect.pieces:
                 self.unknown_rows[peer].add(piece.row)
         txn.status = bresp
+        txn.b_cycle = cycle
         self._finish(txn, "b")
 
     def _finish(self, txn, what):
@@ -653,12 +730,14 @@ class Env:
         self.checks["r"] += 1
         if txn.kind == "write":
             if txn.expect is None:
-                local = self.model.local_status(txn.burst, txn.user, self.link_state[side], txn.atop,
+                local = self.model.local_status(txn.burst, txn.user, txn.link_state, txn.atop,
                                                 txn.size, txn.length, txn.addr & ((1 << 54) - 1))
                 if local is None:
                     self.error(f"{side}: atomic R for {txn.addr:#x} before its write data")
-                elif rresp != local:
-                    self.error(f"{side}: atomic R for {txn.addr:#x}: RRESP {rresp}, expected {local}")
+                elif not self._allowed(txn, rresp, local) or not rlast or rdata:
+                    self.error(f"{side}: local atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast} "
+                               f"data {'zero' if not rdata else 'nonzero'}, expected {local} with RLAST "
+                               f"and zero data")
                 queue.popleft()
                 txn.rbeats = 1
                 txn.early_r = True
@@ -668,6 +747,8 @@ class Env:
             if not self._allowed(txn, rresp, expected) or not rlast:
                 self.error(f"{side}: atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast}, "
                            f"expected {expected} with RLAST")
+            elif not txn.expect.remote and rdata:
+                self.error(f"{side}: local atomic R for {txn.addr:#x} carries nonzero data")
             elif rresp == ST_OKAY:
                 got = (rdata >> (8 * atom.lanes.start)) & ((1 << (8 * atom.size)) - 1)
                 if got != atom.old:
@@ -803,12 +884,15 @@ class Env:
         side = record.side
         flit = record.flit
         if flit.ftype == codec.FT_INIT:
+            if not record.epoch_start:
+                return
             self.lat_pending[side] = [p for p in self.lat_pending[side] if p[0] > record.cycle]
             if self.ports[side].link_rst is None:
                 self._link_rst(side, record.cycle)
             self.nak_pending[side] = []
             self.last_new_seq[side] = None
             self.last_ack[side] = codec.SEQ_MOD - 1
+            self._check_hold(side, record.cycle)
             return
         if flit.ftype == codec.FT_PROT and not flit.replayed:
             self.last_new_seq[side] = flit.seq
@@ -826,6 +910,19 @@ class Env:
             self._match_replay(side, record)
         if flit.cu:
             self._credit_unit(side, record)
+
+    def _check_hold(self, side, cycle):
+        """Nothing is sent in DOWN for LINK_HOLD cycles after a link reset or LINK_EN."""
+        last_reset = self.link_resets[side][-1] if self.link_resets[side] else None
+        starts = [c for c in (self.enable_cycle[side], last_reset) if c is not None]
+        if not starts:
+            return
+        waited = cycle - max(starts)
+        hold = self.hold_value[side]
+        self.lat["hold"].append(waited - hold)
+        if waited < hold:
+            self.error(f"{side}: init flit at cycle {cycle}, {waited} cycles after leaving the link reset or "
+                       f"enabling the link, LINK_HOLD is {hold}")
 
     def _match_requests(self, side, record):
         pending = self.lat_pending[side]
@@ -966,6 +1063,14 @@ class Env:
 
     async def csr_write(self, side, addr, value):
         await self.apb[side].write(addr, value.to_bytes(4, "little"))
+        if addr == R_LINK_HOLD:
+            self.hold_value[side] = value & 0xFFFF
+        if addr == R_CTRL and value & CTRL_LINK_EN:
+            if self.enable_cycle[side] is None:
+                # the write took effect in the access cycle, one before pready was seen
+                self.enable_cycle[side] = self.now(side) - 1
+        elif addr == R_CTRL:
+            self.enable_cycle[side] = None
 
     async def csr_read(self, side, addr):
         data = await self.apb[side].read(addr)
@@ -995,7 +1100,7 @@ class Env:
             await self.cycles(16, side)
         raise AssertionError(f"{side}: link not ACTIVE after {limit} cycles")
 
-    async def bring_up(self, root="a", windows=True, fill=True):
+    async def enable_link(self, root="a", windows=True, fill=True, stagger=0):
         if windows:
             for side in ("a", "b"):
                 await self.program_windows(side)
@@ -1004,8 +1109,15 @@ class Env:
         for side in ("a", "b"):
             if side == root:
                 await self.csr_write(side, R_AGENT, AGENT[root] | AGENT[PEER[root]] << 16)
+            if self.link_hold is not None:
+                await self.csr_write(side, R_LINK_HOLD, self.link_hold)
         for side in ("a", "b"):
             await self.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == root else 0))
+            if stagger:
+                await self.cycles(stagger, side)
+
+    async def bring_up(self, root="a", windows=True, fill=True):
+        await self.enable_link(root, windows, fill)
         for side in ("a", "b"):
             await self.wait_active(side)
         for side in ("a", "b"):
@@ -1132,4 +1244,6 @@ class Env:
         self.log.info(f"checks {dict(self.checks)}")
         for side in ("a", "b"):
             direction = self.link.dirs[side]
-            self.log.info(f"link {side}->{PEER[side]}: {direction.counts}, elastic max {direction.elastic_max}")
+            self.log.info(f"link {side}->{PEER[side]}: {direction.counts}, elastic max {direction.elastic_max}, "
+                          f"longest flit-to-flit gap {self.link.quiet_max[side]}, init echoes "
+                          f"{self.link.echoes[side]}")

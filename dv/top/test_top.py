@@ -41,7 +41,7 @@ def test_peer_cap():
 
 
 @pytest.mark.xfail(reason="atomics and time sync are not built yet, so their capability bits are "
-                          "not expected to be set", strict=False)
+                          "not expected to be set", strict=True)
 def test_peer_cap_features():
     run("peer_cap_features")
 
@@ -121,3 +121,43 @@ def test_tag_timeout():
 
 def test_reset_prepare():
     run("reset_prepare", seed=29)
+
+
+# PROTOCOL MODEL COUNTEREXAMPLES
+
+def test_ce1_stale_init():
+    run("ce1_stale_init", seed=31)
+
+
+def test_ce2_lost_closing_init():
+    run("ce2_lost_closing_init", seed=37)
+
+
+def test_ce3_lost_credit_return():
+    run("ce3_lost_credit_return", seed=41)
+
+
+# DESIGN REVIEW CASES
+
+def test_credit_starved_reads():
+    run("credit_starved_reads", seed=43)
+
+
+def test_crc_error_on_completion_data():
+    run("crc_error_on_completion_data", seed=47)
+
+
+def test_link_reset_mid_write():
+    run("link_reset_mid_write", seed=53)
+
+
+def test_read_interleaved_memory():
+    run("read_interleaved_memory", seed=59)
+
+
+def test_two_link_resets_slow_read():
+    run("two_link_resets_slow_read", seed=61)
+
+
+def test_credit_overreturn():
+    run("credit_overreturn", seed=67)

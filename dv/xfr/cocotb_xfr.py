@@ -20,12 +20,7 @@ LAT_GRANT_TO_FLIT = 10           # xt_flit_valid after the grant; beat 0 four cy
 LAT_LOOPBACK = 8                 # lr_flit_valid after xt_flit_valid
 LAT_REQ = 5                      # xr_req0 after lr_flit_valid (r + 8)
 LS_ACTIVE = 4
-# CPL_A carries one inline unit and is ranked with the other completions
-ORDER_RANK = {
-    codec.OP_MGT: 0, codec.OP_GRANT: 0, codec.OP_SNP: 1, codec.OP_SRSP: 1, codec.OP_GO: 1,
-    codec.OP_CPL: 2, codec.OP_CPL_A: 2, codec.OP_RD_S: 3, codec.OP_RD_L: 3, codec.OP_ATOM: 4,
-    codec.OP_WR_S: 5, codec.OP_WR_L: 5, codec.OP_CPL_D: 5,
-}
+CALENDAR = 14
 AGENT_SRC = 0x12
 AGENT_DST = 0x34
 
@@ -98,9 +93,10 @@ class XfrBench:
         self.pops = {"req": 0, "rsp": 0, "dat": 0, "mgt": 0}
         self.frees = {"req": 0, "rsp": 0, "dat": 0, "mgt": 0}
         self.stop_until = -1
-        self.gap_requests = []
-        self.figures = {"wr_rd_latency": [], "other_latency": [], "req_latency": [], "flits": 0,
+        self.gap_rises = []
+        self.figures = {"wr_rd_latency": [], "other_latency": [], "req_latency": [], "gap_hole": [], "flits": 0,
                         "cu_flits": 0, "messages": 0, "continued": 0}
+        self.done_messages = []
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -266,12 +262,10 @@ class XfrBench:
             self.stop_until = cycle + self.rng.randrange(4, 30)
             stop = 1
         dut.lt_stop.value = stop
-        if self.stop and cycle % 331 == 100:
+        if self.stop and cycle % 331 == 100 and not getattr(self, "gap_held", False):
             self.gap_held = True
-        gap = int(getattr(self, "gap_held", False))
-        if gap:
-            self.gap_requests.append(cycle)
-        dut.lt_gap_req.value = gap
+            self.gap_rises.append(cycle)
+        dut.lt_gap_req.value = int(getattr(self, "gap_held", False))
         # accepted flits come back three cycles after their last beat
         if self.loopback and self.loopback[0][0] == cycle:
             _, units, cu = self.loopback.popleft()
@@ -400,7 +394,8 @@ class XfrBench:
         if tally is not None:
             for problem in tally.cap_violations():
                 self.error(f"flit {seq} breaks a per-flit cap: {problem}")
-        self.check_order(seq, self.parser.started)
+        for problem in codec.placement_problems(self.parser.started, done):
+            self.error(f"flit {seq}: {problem}")
         for decoded in done:
             self.match(decoded, cycle)
         self.ack_queue.append((cycle + self.rng.randrange(20, 60), seq))
@@ -411,18 +406,6 @@ class XfrBench:
         self.flits[seq] = cycle
         for decoded in done:
             self.arrive(decoded, cycle + LAT_LOOPBACK)
-
-    def check_order(self, seq, started):
-        """Placement order within a flit, by the rank of each message started in it."""
-        ranks = [ORDER_RANK.get(op, 9) for _, op, _ in started]
-        if ranks != sorted(ranks):
-            self.error(f"flit {seq}: messages out of placement order "
-                       f"{[codec.OP_NAMES.get(op) for _, op, _ in started]}")
-        if ranks.count(ORDER_RANK[codec.OP_WR_S]) > 1:
-            self.error(f"flit {seq}: more than one message with row data starts")
-        for index, op, unit0 in started:
-            if op in (codec.OP_WR_L,) and index > codec.UNITS - 2:
-                self.error(f"flit {seq}: the header of {codec.OP_NAMES[op]} is split across flits")
 
     def match(self, decoded, cycle):
         self.figures["messages"] += 1
@@ -436,6 +419,7 @@ class XfrBench:
             self.error(f"{decoded} in a flit matches no granted message")
             return
         message.decoded = decoded
+        self.done_messages.append(message)
         first_cycle = self.flits.get(decoded.first_seq, cycle) if decoded.first_seq != decoded.last_seq else cycle
         latency = first_cycle - message.grant
         if message.port in ("wr", "rd"):
@@ -448,8 +432,6 @@ class XfrBench:
             if latency != LAT_GRANT_TO_FLIT:
                 self.error(f"{message.port} {decoded}: header in the flit valid {latency} cycles after "
                            f"its grant, expected {LAT_GRANT_TO_FLIT}")
-        if not message.row_en and decoded.first_seq != decoded.last_seq:
-            self.error(f"{decoded} has no row data but spans flits {decoded.first_seq} to {decoded.last_seq}")
 
     def arrive(self, decoded, lr_cycle):
         op = decoded.op
@@ -622,6 +604,26 @@ class XfrBench:
         if decoded.op in (codec.OP_CPL_D, codec.OP_CPL_A) and decoded["tag"] not in getattr(self, "rbuf_done", set()):
             self.error(f"RSP entry for {decoded} before its read buffer write")
 
+    def check_gaps(self):
+        """Each rise of lt_gap_req leaves a two-cycle hole on pcs_tx by the end of the calendar
+        or of the continuation flits already owed, whichever is later."""
+        last = max(self.pcs_busy, default=0)
+        for rise in self.gap_rises:
+            # a grant in the cycle of the rise is let pass, as if lt_gap_req were registered
+            owed = rise + 1 + CALENDAR
+            for message in self.done_messages:
+                if message.grant <= rise:
+                    owed = max(owed, self.flits[message.decoded.last_seq] + 4 + 2)
+            hole = rise
+            while hole <= last and (hole in self.pcs_busy or hole + 1 in self.pcs_busy):
+                hole += 1
+            self.figures["gap_hole"].append(hole - rise)
+            if hole > owed:
+                late = sorted({m.grant for m in self.done_messages
+                               if owed - 2 <= self.flits[m.decoded.first_seq] + 4 < hole})
+                self.error(f"lt_gap_req rose at cycle {rise}: first empty flit slot on pcs_tx at {hole}, "
+                           f"expected by {owed}; flits in between hold messages granted at {late}")
+
     def finish(self):
         if self.granted:
             self.error(f"{len(self.granted)} granted messages never appeared, first {self.granted[0].units[0]:#x}")
@@ -633,9 +635,7 @@ class XfrBench:
                        f"{len(self.mgt_expect)} MGT")
         if not int(self.dut.xr_empty.value):
             self.error("xr_empty low after the drain")
-        for cycle in self.gap_requests:
-            if cycle + 14 in self.flit_starts:
-                self.error(f"a flit starts on pcs_tx at {cycle + 14} though lt_gap_req was high at {cycle}")
+        self.check_gaps()
         for name, values in self.figures.items():
             if isinstance(values, list) and values:
                 self.log.info(f"figure {name}: n={len(values)} min={min(values)} max={max(values)}")

@@ -52,16 +52,25 @@ The test command is `make ci`, which runs these targets:
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | the cocotb unit and top-level tests under pytest |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the layout size |
+| `make test` | the cocotb unit and top-level tests under pytest, with the bound checkers compiled in |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the mutant rows of units whose own testbench passes (`dv/mutants/mutants.tsv`) |
 | `make model` | the Murphi models with rumur (outside CI) |
 
-`.ci/run` installs what these need and runs `make ci`.
+`.ci/run` installs what these need and runs `make ci`. Tests use
+`build/` unless `GSL_BUILD` names another folder.
 
 ## Measured results
 
-Not measured yet.
+| figure | target | measured | by |
+|---|---|---|---|
+| `s_axi` handshake to first flit beat on `pcs_tx` | exactly 14 cycles | 14 for every piece | `make test` (`dv/top`) |
+| last beat on `pcs_rx` to `m_axi` AW or AR valid | exactly 16 cycles | 16 for every request with nothing ahead | `make test` (`dv/top`) |
+| NAK-carrying flit to first replayed beat | exactly `T_REPLAY` = 24 | 24 for every NAK | `make test` (`dv/link`, `dv/top`) |
+| freed credit to credit unit on `pcs_tx`, full load | at most 32 cycles | at most 25 | `make test` (`dv/link`, `dv/top`) |
+| sustained 256-byte writes, 1 in 10,000 flits corrupted, 150-cycle delay | 90% of flit bandwidth | 91.0% | `make test` (`dv/top`, `test_throughput`) |
+| two timebases within one cycle | after three exchanges | not built | |
 
 ## Known issues
 
