@@ -193,7 +193,10 @@ module gsl_xfr_cal #(
   wire [`GSL_SEQ_W-1:0] p_seq = p_cont ? cont_seq_reg : next_seq_reg;
   wire p_cu = p_seq[2:0] == 3'd0;
   wire [5:0] p_fill = p_cont ? ({5'd0, p_cu} + cont_rem_reg) : {5'd0, p_cu};
-  wire p_slot_ok = (p_fresh | (p_cont & ~p_full)) & ~lt_stop & ~gap_pend_reg;
+  // The rising edge of lt_gap_req already blocks the slot decided in its
+  // cycle, so no grant follows the request.
+  wire gap_rise = lt_gap_req & ~gap_req_reg;
+  wire p_slot_ok = (p_fresh | (p_cont & ~p_full)) & ~lt_stop & ~gap_pend_reg & ~gap_rise;
   wire [2:0] p_flags0 = p_cont ? cap_bits(cont_class_reg) : 3'b000;
 
   wire st_boot = ls_state == `GSL_LS_BOOT;
@@ -508,7 +511,7 @@ module gsl_xfr_cal #(
       // gap: both cycles of a free slot stay empty
       if (gap_pend_reg & gap_armed_reg & d_fresh) begin
         gap_pend_reg <= 1'b0;
-      end else if (lt_gap_req & ~gap_req_reg) begin
+      end else if (gap_rise) begin
         gap_pend_reg <= 1'b1;
       end
 
