@@ -167,7 +167,7 @@ Second review
      - A flit counts against the replay buffer from the cycle it is scheduled,
        continuation flits included.
      - ``test_link.py::test_link[test_full_window]``,
-       ``test_xfr.py::test_stop_gap_replay_limit`` (fails)
+       ``test_xfr.py::test_stop_gap_replay_limit``
    * - R2-3
      - Snoops sharing REQ credits with coherent requests that wait for them
        deadlock both sides.

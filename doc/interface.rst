@@ -952,8 +952,8 @@ are not taken for new ones. ``LINK_HOLD`` must exceed the round trip of the
 link plus the peer's eight closing init flits.
 
 After a side has left ``INIT``, every init flit with ``seen`` set that arrives
-before the peer's first idle or protocol flit is answered with one more init
-flit with ``seen`` set, so a peer whose closing init flits were all lost still
+before the first idle or protocol flit it receives from the peer after leaving
+``INIT`` is answered with one more init flit with ``seen`` set, so a peer whose closing init flits were all lost still
 leaves ``INIT``.
 
 A link reset lasts one cycle and returns the link to ``DOWN``. Its causes:
@@ -1107,8 +1107,8 @@ only if the flit is within the replay buffer limit and the per-flit caps.
 Every message is placed in the flit that starts exactly 14 cycles after its
 grant. Within a flit the units come in this order: the continuation of the
 previous flit's data-carrying message, then messages without row data in the
-order ``MGT`` or ``GRANT``, coherence messages, completions without data,
-reads, atomics, and last at most one message with 32 data units (``WR_S``,
+order ``MGT`` or ``GRANT``, coherence messages, completions without row data
+(``CPL`` and ``CPL_A``), reads, atomics, and last at most one message with 32 data units (``WR_S``,
 ``WR_L`` or ``CPL_D``). A message without row data lies wholly in one flit.
 The header of a row message lies in its first flit, and only its byte enable
 and data units continue, into the next one or two protocol flits, which follow
