@@ -74,6 +74,41 @@ The test command is `make ci`, which runs these targets:
 
 ## Known issues
 
-Not built yet: `gsl_atomic`, `gsl_time` and `gsl_coh`. The coherence port and
-the `tb_*` outputs are held at zero, atomics complete with SLVERR at the
-completer, and nothing is claimed for them.
+Features not built yet:
+
+- `gsl_atomic`: atomics complete at the completer with SLVERR (DECERR on a
+  window miss). `test_atomics` is expected to fail until it exists.
+- `gsl_time`: the `tb_*` outputs are held at zero, no time-sync message is
+  sent, and capability vector 1 reports neither atomics nor time sync.
+  `test_peer_cap_features` is expected to fail until both exist.
+- `gsl_coh`: the coherence port is held inactive in both builds, and
+  `gsl_xfr_rx` has no output ports for snoops, snoop responses and GOs yet.
+  The SNP channel with its own credits is specified and model-checked only.
+- `make synth`, `make pnr`, `make coverage` and `make formal` do not exist
+  yet, so nothing has been synthesized at full size, laid out or timed as a
+  whole, and no gate-level run has been made. Pre-layout estimates of single
+  units (Yosys and OpenSTA at the slow corner, no wires) met 2.5 ns.
+
+Weaknesses and checks not yet complete:
+
+- Area. Before layout the packer is about 147k cells and the unpacker about
+  175k cells at the layout size, mostly 2048-bit datapath and header storage
+  that does not shrink with the size parameters, and each CRC-32 instance is
+  about 19.5k XOR2 cells. A layout of the whole block is unlikely to fit the
+  memory of these machines without reducing them.
+- A completer slot is held until its completion is granted in the calendar.
+  At the layout size (16 slots of each kind) two-way write traffic can use up
+  the write slots while completions wait for room, and requests then wait at
+  the head of REQ ingress, outside the 16-cycle figure. At full size 64 read
+  slots bound remote read throughput once memory latency passes about 128
+  cycles.
+- The completer's per-source B table is a 1024 x 12 register file, a shape
+  with no ASAP7 macro.
+- A WRAP read whose wrap boundary lies inside one row costs two pieces, two
+  tags and two reads of that row.
+- Mutants: 8 of the 30 rows (link layer and completion tracker) run in CI;
+  rows m08 and m10 survive as equivalent mutants and are waived, shown by a
+  Yosys miter proof rather than by eqy or mcy. The packer rows join once their
+  survivors are settled, and the 12 rows tested at the top level have not run.
+- The Murphi models leave out parts of the protocol, listed in
+  `doc/models.rst`.
