@@ -7,77 +7,77 @@ module gsl_csr #(
     parameter ING_DEPTH    = 256,
     parameter WINDOWS      = 64
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
+    input  wire                    clk,
+    input  wire                    rst,
     // APB SLAVE
-    input  wire                        s_apb_psel,
-    input  wire                        s_apb_penable,
-    input  wire                        s_apb_pwrite,
-    input  wire [   `GSL_APB_AW-1:0]  s_apb_paddr,
-    input  wire [                31:0] s_apb_pwdata,
-    input  wire [                 3:0] s_apb_pstrb,
-    input  wire [                 2:0] s_apb_pprot,
-    output wire [                31:0] s_apb_prdata,
-    output wire                        s_apb_pready,
-    output wire                        s_apb_pslverr,
+    input  wire                    s_apb_psel,
+    input  wire                    s_apb_penable,
+    input  wire                    s_apb_pwrite,
+    input  wire [ `GSL_APB_AW-1:0] s_apb_paddr,
+    input  wire [            31:0] s_apb_pwdata,
+    input  wire [             3:0] s_apb_pstrb,
+    input  wire [             2:0] s_apb_pprot,
+    output wire [            31:0] s_apb_prdata,
+    output wire                    s_apb_pready,
+    output wire                    s_apb_pslverr,
     // CONFIG
-    output wire                        cfg_link_en,
-    output wire                        cfg_root,
-    output wire                        cfg_link_reset,
-    output wire                        cfg_rstprep,
-    output wire [  `GSL_AGENT_W-1:0]  cfg_local_agent,
-    output wire [  `GSL_AGENT_W-1:0]  cfg_peer_agent,
-    output wire [                31:0] cfg_tag_timeout,
-    output wire [                 9:0] cfg_quar_thresh,
-    output wire [                15:0] cfg_replay_timer,
-    output wire [                 3:0] cfg_retry_limit,
-    output wire [                15:0] cfg_nak_timer,
-    output wire [                 7:0] cfg_ack_n,
-    output wire [                15:0] cfg_ack_t,
-    output wire [                15:0] cfg_resp_lifetime,
-    output wire [                15:0] cfg_reset_quar,
-    output wire [                 7:0] cfg_tb_incr_ns,
-    output wire [                31:0] cfg_tb_incr_frac,
-    output wire [                10:0] cfg_tsync,
-    output wire [                15:0] cfg_link_hold,
+    output wire                    cfg_link_en,
+    output wire                    cfg_root,
+    output wire                    cfg_link_reset,
+    output wire                    cfg_rstprep,
+    output wire [`GSL_AGENT_W-1:0] cfg_local_agent,
+    output wire [`GSL_AGENT_W-1:0] cfg_peer_agent,
+    output wire [            31:0] cfg_tag_timeout,
+    output wire [             9:0] cfg_quar_thresh,
+    output wire [            15:0] cfg_replay_timer,
+    output wire [             3:0] cfg_retry_limit,
+    output wire [            15:0] cfg_nak_timer,
+    output wire [             7:0] cfg_ack_n,
+    output wire [            15:0] cfg_ack_t,
+    output wire [            15:0] cfg_resp_lifetime,
+    output wire [            15:0] cfg_reset_quar,
+    output wire [             7:0] cfg_tb_incr_ns,
+    output wire [            31:0] cfg_tb_incr_frac,
+    output wire [            10:0] cfg_tsync,
+    output wire [            15:0] cfg_link_hold,
     // WINDOW TABLE
-    output wire                        cs_win_we,
-    output wire [                 5:0] cs_win_idx,
-    output wire [   `GSL_WIN_AW-1:0]  cs_win_base,
-    output wire [   `GSL_WIN_AW-1:0]  cs_win_limit,
-    output wire [  `GSL_WCTRL_W-1:0]  cs_win_ctrl,
-    input  wire [   `GSL_WIN_AW-1:0]  ex_win_base,
-    input  wire [   `GSL_WIN_AW-1:0]  ex_win_limit,
-    input  wire [  `GSL_WCTRL_W-1:0]  ex_win_ctrl,
+    output wire                    cs_win_we,
+    output wire [             5:0] cs_win_idx,
+    output wire [ `GSL_WIN_AW-1:0] cs_win_base,
+    output wire [ `GSL_WIN_AW-1:0] cs_win_limit,
+    output wire [`GSL_WCTRL_W-1:0] cs_win_ctrl,
+    input  wire [ `GSL_WIN_AW-1:0] ex_win_base,
+    input  wire [ `GSL_WIN_AW-1:0] ex_win_limit,
+    input  wire [`GSL_WCTRL_W-1:0] ex_win_ctrl,
     // STATUS
-    input  wire [     `GSL_LS_W-1:0]  ls_state,
-    input  wire                        mg_rstprep_rx,
-    input  wire [  `GSL_AGENT_W-1:0]  cr_agent_id,
-    input  wire                        tm_locked,
-    input  wire [                 9:0] cp_quar_count,
-    input  wire [   `GSL_UNIT_W-1:0]  mg_peer_cap0,
-    input  wire [   `GSL_UNIT_W-1:0]  mg_peer_cap1,
+    input  wire [   `GSL_LS_W-1:0] ls_state,
+    input  wire                    mg_rstprep_rx,
+    input  wire [`GSL_AGENT_W-1:0] cr_agent_id,
+    input  wire                    tm_locked,
+    input  wire [             9:0] cp_quar_count,
+    input  wire [ `GSL_UNIT_W-1:0] mg_peer_cap0,
+    input  wire [ `GSL_UNIT_W-1:0] mg_peer_cap1,
     // ERROR AND COUNTER EVENTS
-    input  wire [   `GSL_ERRC_W-1:0]  ev_err_cor,
-    input  wire [   `GSL_ERRU_W-1:0]  ev_err_uncor,
-    input  wire                        ev_flit_tx,
-    input  wire                        ev_flit_rx,
-    input  wire                        ev_crc_err,
-    input  wire                        ev_nak_tx,
-    input  wire                        ev_replay,
-    input  wire                        ev_dup,
-    input  wire                        ev_timeout,
-    input  wire                        ev_late_rsp,
-    input  wire                        ev_mgt_poison,
-    input  wire                        ev_mgt_unknown,
-    input  wire                        ev_credit_stall,
-    input  wire                        ev_link_reset,
-    input  wire                        ev_rsp_drop,
-    input  wire                        ev_refused,
+    input  wire [ `GSL_ERRC_W-1:0] ev_err_cor,
+    input  wire [ `GSL_ERRU_W-1:0] ev_err_uncor,
+    input  wire                    ev_flit_tx,
+    input  wire                    ev_flit_rx,
+    input  wire                    ev_crc_err,
+    input  wire                    ev_nak_tx,
+    input  wire                    ev_replay,
+    input  wire                    ev_dup,
+    input  wire                    ev_timeout,
+    input  wire                    ev_late_rsp,
+    input  wire                    ev_mgt_poison,
+    input  wire                    ev_mgt_unknown,
+    input  wire                    ev_credit_stall,
+    input  wire                    ev_link_reset,
+    input  wire                    ev_rsp_drop,
+    input  wire                    ev_refused,
     // INTERRUPT AND ERROR PULSES
-    output wire                        irq,
-    output wire                        err_cor,
-    output wire                        err_uncor
+    output wire                    irq,
+    output wire                    err_cor,
+    output wire                    err_uncor
 );
 
   // REGISTER OFFSETS
@@ -127,13 +127,14 @@ module gsl_csr #(
 
   // APB ACCESS
   // The first access cycle registers the read data, the second completes the transfer.
-  reg         wait_done_reg;
-  wire        access = s_apb_psel && s_apb_penable;
-  wire        done = access && wait_done_reg;
+  reg wait_done_reg;
+  wire access = s_apb_psel && s_apb_penable;
+  wire done = access && wait_done_reg;
   wire [11:0] addr = {s_apb_paddr[11:2], 2'b00};
-  wire        wr = done && s_apb_pwrite;
-  wire [31:0] wmask = {{8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}},
-                       {8{s_apb_pstrb[0]}}};
+  wire wr = done && s_apb_pwrite;
+  wire [31:0] wmask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -144,23 +145,23 @@ module gsl_csr #(
   end
 
   // CONTROL AND CONFIG REGISTERS
-  reg [ 1:0] ctrl_reg;
-  reg        link_reset_reg;
-  reg        rstprep_reg;
-  reg [31:0] agent_reg;
-  reg [31:0] tag_timeout_reg;
-  reg [ 9:0] quar_thresh_reg;
-  reg [15:0] replay_timer_reg;
-  reg [ 3:0] retry_limit_reg;
-  reg [15:0] nak_timer_reg;
-  reg [23:0] ack_cfg_reg;
-  reg [15:0] resp_lifetime_reg;
-  reg [15:0] reset_quar_reg;
-  reg [ 7:0] tb_incr_ns_reg;
-  reg [31:0] tb_incr_frac_reg;
-  reg [10:0] tsync_reg;
-  reg [15:0] link_hold_reg;
-  reg [ 5:0] win_index_reg;
+  reg [            1:0] ctrl_reg;
+  reg                   link_reset_reg;
+  reg                   rstprep_reg;
+  reg [           31:0] agent_reg;
+  reg [           31:0] tag_timeout_reg;
+  reg [            9:0] quar_thresh_reg;
+  reg [           15:0] replay_timer_reg;
+  reg [            3:0] retry_limit_reg;
+  reg [           15:0] nak_timer_reg;
+  reg [           23:0] ack_cfg_reg;
+  reg [           15:0] resp_lifetime_reg;
+  reg [           15:0] reset_quar_reg;
+  reg [            7:0] tb_incr_ns_reg;
+  reg [           31:0] tb_incr_frac_reg;
+  reg [           10:0] tsync_reg;
+  reg [           15:0] link_hold_reg;
+  reg [            5:0] win_index_reg;
   reg [`GSL_WIN_AW-1:0] win_base_reg;
   reg [`GSL_WIN_AW-1:0] win_limit_reg;
 
@@ -252,10 +253,10 @@ module gsl_csr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      win_we_reg <= 1'b0;
+      win_we_reg   <= 1'b0;
       win_ctrl_reg <= {`GSL_WCTRL_W{1'b0}};
     end else begin
-      win_we_reg <= wr && (addr == A_WIN_CTRL) && index_ok && s_apb_pstrb[0];
+      win_we_reg   <= wr && (addr == A_WIN_CTRL) && index_ok && s_apb_pstrb[0];
       win_ctrl_reg <= wdata[`GSL_WCTRL_W-1:0];
     end
   end
@@ -307,7 +308,7 @@ module gsl_csr #(
       err_uncor_reg <= 1'b0;
       irq_reg <= 1'b0;
     end else begin
-      cor_status_reg <= cor_next;
+      cor_status_reg   <= cor_next;
       uncor_status_reg <= uncor_next;
       if (wr && addr == A_ERR_COR_MASK) begin
         cor_mask_reg <= (cor_mask_reg & ~wmask[`GSL_ERRC_W-1:0]) |
@@ -322,12 +323,15 @@ module gsl_csr #(
       if (status_clear && any_event) begin
         first_valid_reg <= 1'b1;
         first_uncor_reg <= |ev_err_uncor;
-        first_bit_reg <= (|ev_err_uncor) ? lowest_bit({3'd0, ev_err_uncor}) :
-            lowest_bit({2'd0, ev_err_cor});
+        first_bit_reg <= (|ev_err_uncor) ? lowest_bit(
+            {3'd0, ev_err_uncor}
+        ) : lowest_bit(
+            {2'd0, ev_err_cor}
+        );
       end else if (~|cor_next && ~|uncor_next) begin
         first_valid_reg <= 1'b0;
         first_uncor_reg <= 1'b0;
-        first_bit_reg <= 5'd0;
+        first_bit_reg   <= 5'd0;
       end
 
       err_cor_reg <= |(ev_err_cor & ~cor_mask_reg);
@@ -353,9 +357,9 @@ module gsl_csr #(
     ev_flit_rx,
     ev_flit_tx
   };
-  reg  [31:0] counter_reg[0:COUNTERS-1];
-  wire [ 7:0] counter_word = addr[9:2] - A_CNT_BASE[9:2];
-  wire        counter_hit = (addr >= A_CNT_BASE) && (addr < A_CNT_BASE + 4 * COUNTERS);
+  reg [31:0] counter_reg[0:COUNTERS-1];
+  wire [7:0] counter_word = addr[9:2] - A_CNT_BASE[9:2];
+  wire counter_hit = (addr >= A_CNT_BASE) && (addr < A_CNT_BASE + 4 * COUNTERS);
 
   genvar g;
   generate
@@ -383,7 +387,8 @@ module gsl_csr #(
       A_BUILD: rdata = BUILD_VALUE;
       A_CTRL: rdata = {30'd0, ctrl_reg};
       A_AGENT: rdata = agent_reg;
-      A_STATUS: rdata = {6'd0, cp_quar_count, 1'b0, tm_locked, cr_agent_id, mg_rstprep_rx, ls_state};
+      A_STATUS:
+      rdata = {6'd0, cp_quar_count, 1'b0, tm_locked, cr_agent_id, mg_rstprep_rx, ls_state};
       A_CAP0_LO: rdata = mg_peer_cap0[31:0];
       A_CAP0_HI: rdata = mg_peer_cap0[63:32];
       A_CAP1_LO: rdata = mg_peer_cap1[31:0];
@@ -425,10 +430,10 @@ module gsl_csr #(
   reg        pslverr_reg;
   always @(posedge clk) begin
     if (rst) begin
-      prdata_reg <= 32'd0;
+      prdata_reg  <= 32'd0;
       pslverr_reg <= 1'b0;
     end else if (access && !wait_done_reg) begin
-      prdata_reg <= s_apb_pwrite ? 32'd0 : rdata;
+      prdata_reg  <= s_apb_pwrite ? 32'd0 : rdata;
       pslverr_reg <= !decode_ok || (s_apb_pwrite && (addr == A_WIN_CTRL) && !index_ok);
     end
   end

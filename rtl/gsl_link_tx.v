@@ -157,8 +157,7 @@ module gsl_link_tx #(
   reg hello_reg;  // an idle flit has left since INIT, telling the peer so
 
   wire keepalive = (quiet_reg == KEEPALIVE);
-  wire idle_wanted = lr_ack_due || lr_nak_pend || (cr_cu != cu_sent_reg) || keepalive ||
-      !hello_reg;
+  wire idle_wanted = lr_ack_due || lr_nak_pend || (cr_cu != cu_sent_reg) || keepalive || !hello_reg;
 
   wire launch_new = xt_flit_valid && !link_rst;
   wire launch_replay = (start_flits || replay_more) && !link_rst;

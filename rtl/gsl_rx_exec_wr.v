@@ -63,65 +63,65 @@ module gsl_rx_exec_wr #(
   // TOKENS
   // Every write and atomic popped from REQ ingress holds one token until its
   // DAT row is freed. Four pointers walk the tokens in order.
-  reg                        tok_accept_reg                                  [0:TOKENS-1];
-  reg  [                7:0] tok_row_reg                                     [0:TOKENS-1];
-  reg  [             SW-1:0] tok_slot_reg                                    [0:TOKENS-1];
-  reg                        tok_be_reg                                      [0:TOKENS-1];
-  reg  [    `GSL_WIN_AW-1:0] tok_addr_reg                                    [0:TOKENS-1];
-  reg                        tok_coh_reg                                     [0:TOKENS-1];
-  reg  [   `GSL_AGENT_W-1:0] tok_src_reg                                     [0:TOKENS-1];
-  reg  [         TOKENS-1:0] tok_data_reg;
-  reg  [         TOKENS-1:0] tok_zero_reg;
-  reg  [                1:0] tok_aw_reg                                      [0:TOKENS-1];
+  reg tok_accept_reg[0:TOKENS-1];
+  reg [7:0] tok_row_reg[0:TOKENS-1];
+  reg [SW-1:0] tok_slot_reg[0:TOKENS-1];
+  reg tok_be_reg[0:TOKENS-1];
+  reg [`GSL_WIN_AW-1:0] tok_addr_reg[0:TOKENS-1];
+  reg tok_coh_reg[0:TOKENS-1];
+  reg [`GSL_AGENT_W-1:0] tok_src_reg[0:TOKENS-1];
+  reg [TOKENS-1:0] tok_data_reg;
+  reg [TOKENS-1:0] tok_zero_reg;
+  reg [1:0] tok_aw_reg[0:TOKENS-1];
 
-  reg  [               TW:0] tail_reg;
-  reg  [               TW:0] dat_ptr_reg;
-  reg  [               TW:0] aw_ptr_reg;
-  reg  [               TW:0] w_ptr_reg;
-  reg  [               TW:0] head_reg;
+  reg [TW:0] tail_reg;
+  reg [TW:0] dat_ptr_reg;
+  reg [TW:0] aw_ptr_reg;
+  reg [TW:0] w_ptr_reg;
+  reg [TW:0] head_reg;
 
-  wire [             TW-1:0] tail_tok = tail_reg[TW-1:0];
-  wire [             TW-1:0] dat_tok = dat_ptr_reg[TW-1:0];
-  wire [             TW-1:0] aw_tok = aw_ptr_reg[TW-1:0];
-  wire [             TW-1:0] w_tok = w_ptr_reg[TW-1:0];
+  wire [TW-1:0] tail_tok = tail_reg[TW-1:0];
+  wire [TW-1:0] dat_tok = dat_ptr_reg[TW-1:0];
+  wire [TW-1:0] aw_tok = aw_ptr_reg[TW-1:0];
+  wire [TW-1:0] w_tok = w_ptr_reg[TW-1:0];
 
   // ROW BUFFER
-  reg  [     `GSL_ROW_W-1:0] row_data_reg                                    [  0:ROWS-1];
-  reg  [`GSL_ROW_STRB_W-1:0] row_strb_reg                                    [  0:ROWS-1];
-  reg  [             RW-1:0] fill_ptr_reg;
-  reg  [             RW-1:0] send_ptr_reg;
-  reg  [               RW:0] rows_used_reg;
+  reg [`GSL_ROW_W-1:0] row_data_reg[0:ROWS-1];
+  reg [`GSL_ROW_STRB_W-1:0] row_strb_reg[0:ROWS-1];
+  reg [RW-1:0] fill_ptr_reg;
+  reg [RW-1:0] send_ptr_reg;
+  reg [RW:0] rows_used_reg;
 
   // DAT READS IN FLIGHT
-  reg  [             TW-1:0] pend_tok_reg                                    [  0:PEND-1];
-  reg  [                1:0] pend_wr_reg;
-  reg  [                1:0] pend_rd_reg;
+  reg [TW-1:0] pend_tok_reg[0:PEND-1];
+  reg [1:0] pend_wr_reg;
+  reg [1:0] pend_rd_reg;
 
   // ISSUE TIME
   // A write may issue seven cycles after its pop at the earliest. The lookup
   // result enters this line four or five cycles after the pop.
-  reg                        ripe4_reg;
-  reg                        ripe5_reg;
-  reg                        ripe6_reg;
-  reg  [               TW:0] ripe_reg;
+  reg ripe4_reg;
+  reg ripe5_reg;
+  reg ripe6_reg;
+  reg [TW:0] ripe_reg;
 
   // AW REGISTER
-  reg                        aw_valid_reg;
-  reg  [    `GSL_WIN_AW-1:0] aw_addr_reg;
-  reg  [   `GSL_AGENT_W-1:0] aw_src_reg;
-  reg                        aw_coh_reg;
+  reg aw_valid_reg;
+  reg [`GSL_WIN_AW-1:0] aw_addr_reg;
+  reg [`GSL_AGENT_W-1:0] aw_src_reg;
+  reg aw_coh_reg;
 
-  reg                        w_beat_reg;
+  reg w_beat_reg;
 
   // DAT STAGE
-  wire                       dat_has = (dat_ptr_reg != tail_reg);
-  wire                       dat_accept = tok_accept_reg[dat_tok];
-  wire                       dat_room = (rows_used_reg < ROWS);
+  wire dat_has = (dat_ptr_reg != tail_reg);
+  wire dat_accept = tok_accept_reg[dat_tok];
+  wire dat_room = (rows_used_reg < ROWS);
   // DAT reads are two cycles apart: the DAT ingress port needs the cycle
   // between them to write a completed row.
-  reg                        dat_gap_reg;
-  wire                       dat_read = dat_has && dat_accept && dat_room && !dat_gap_reg;
-  wire                       dat_step = dat_has && (!dat_accept || (dat_room && !dat_gap_reg));
+  reg dat_gap_reg;
+  wire dat_read = dat_has && dat_accept && dat_room && !dat_gap_reg;
+  wire dat_step = dat_has && (!dat_accept || (dat_room && !dat_gap_reg));
 
   always @(posedge clk) begin
     if (rst) begin

@@ -4,157 +4,157 @@ module gsl_top #(
     parameter COHERENT = 0,
     parameter LAYOUT   = 0
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
+    input  wire                      clk,
+    input  wire                      rst,
     // AXI SLAVE, WRITE ADDRESS
-    input  wire [     `GSL_ID_W-1:0]  s_axi_awid,
-    input  wire [   `GSL_ADDR_W-1:0]  s_axi_awaddr,
-    input  wire [                 7:0] s_axi_awlen,
-    input  wire [                 2:0] s_axi_awsize,
-    input  wire [                 1:0] s_axi_awburst,
-    input  wire                        s_axi_awlock,
-    input  wire [                 3:0] s_axi_awcache,
-    input  wire [                 2:0] s_axi_awprot,
-    input  wire                        s_axi_awuser,
-    input  wire [                 5:0] s_axi_awatop,
-    input  wire                        s_axi_awvalid,
-    output wire                        s_axi_awready,
+    input  wire [     `GSL_ID_W-1:0] s_axi_awid,
+    input  wire [   `GSL_ADDR_W-1:0] s_axi_awaddr,
+    input  wire [               7:0] s_axi_awlen,
+    input  wire [               2:0] s_axi_awsize,
+    input  wire [               1:0] s_axi_awburst,
+    input  wire                      s_axi_awlock,
+    input  wire [               3:0] s_axi_awcache,
+    input  wire [               2:0] s_axi_awprot,
+    input  wire                      s_axi_awuser,
+    input  wire [               5:0] s_axi_awatop,
+    input  wire                      s_axi_awvalid,
+    output wire                      s_axi_awready,
     // AXI SLAVE, WRITE DATA
-    input  wire [   `GSL_DATA_W-1:0]  s_axi_wdata,
-    input  wire [   `GSL_STRB_W-1:0]  s_axi_wstrb,
-    input  wire                        s_axi_wlast,
-    input  wire                        s_axi_wvalid,
-    output wire                        s_axi_wready,
+    input  wire [   `GSL_DATA_W-1:0] s_axi_wdata,
+    input  wire [   `GSL_STRB_W-1:0] s_axi_wstrb,
+    input  wire                      s_axi_wlast,
+    input  wire                      s_axi_wvalid,
+    output wire                      s_axi_wready,
     // AXI SLAVE, WRITE RESPONSE
-    output wire [     `GSL_ID_W-1:0]  s_axi_bid,
-    output wire [                 1:0] s_axi_bresp,
-    output wire                        s_axi_bvalid,
-    input  wire                        s_axi_bready,
+    output wire [     `GSL_ID_W-1:0] s_axi_bid,
+    output wire [               1:0] s_axi_bresp,
+    output wire                      s_axi_bvalid,
+    input  wire                      s_axi_bready,
     // AXI SLAVE, READ ADDRESS
-    input  wire [     `GSL_ID_W-1:0]  s_axi_arid,
-    input  wire [   `GSL_ADDR_W-1:0]  s_axi_araddr,
-    input  wire [                 7:0] s_axi_arlen,
-    input  wire [                 2:0] s_axi_arsize,
-    input  wire [                 1:0] s_axi_arburst,
-    input  wire                        s_axi_arlock,
-    input  wire [                 3:0] s_axi_arcache,
-    input  wire [                 2:0] s_axi_arprot,
-    input  wire                        s_axi_aruser,
-    input  wire                        s_axi_arvalid,
-    output wire                        s_axi_arready,
+    input  wire [     `GSL_ID_W-1:0] s_axi_arid,
+    input  wire [   `GSL_ADDR_W-1:0] s_axi_araddr,
+    input  wire [               7:0] s_axi_arlen,
+    input  wire [               2:0] s_axi_arsize,
+    input  wire [               1:0] s_axi_arburst,
+    input  wire                      s_axi_arlock,
+    input  wire [               3:0] s_axi_arcache,
+    input  wire [               2:0] s_axi_arprot,
+    input  wire                      s_axi_aruser,
+    input  wire                      s_axi_arvalid,
+    output wire                      s_axi_arready,
     // AXI SLAVE, READ DATA
-    output wire [     `GSL_ID_W-1:0]  s_axi_rid,
-    output wire [   `GSL_DATA_W-1:0]  s_axi_rdata,
-    output wire [                 1:0] s_axi_rresp,
-    output wire                        s_axi_rlast,
-    output wire                        s_axi_rvalid,
-    input  wire                        s_axi_rready,
+    output wire [     `GSL_ID_W-1:0] s_axi_rid,
+    output wire [   `GSL_DATA_W-1:0] s_axi_rdata,
+    output wire [               1:0] s_axi_rresp,
+    output wire                      s_axi_rlast,
+    output wire                      s_axi_rvalid,
+    input  wire                      s_axi_rready,
     // AXI MASTER, WRITE ADDRESS
-    output wire [    `GSL_MID_W-1:0]  m_axi_awid,
-    output wire [   `GSL_ADDR_W-1:0]  m_axi_awaddr,
-    output wire [                 7:0] m_axi_awlen,
-    output wire [                 2:0] m_axi_awsize,
-    output wire [                 1:0] m_axi_awburst,
-    output wire                        m_axi_awlock,
-    output wire [                 3:0] m_axi_awcache,
-    output wire [                 2:0] m_axi_awprot,
-    output wire                        m_axi_awuser,
-    output wire                        m_axi_awvalid,
-    input  wire                        m_axi_awready,
+    output wire [    `GSL_MID_W-1:0] m_axi_awid,
+    output wire [   `GSL_ADDR_W-1:0] m_axi_awaddr,
+    output wire [               7:0] m_axi_awlen,
+    output wire [               2:0] m_axi_awsize,
+    output wire [               1:0] m_axi_awburst,
+    output wire                      m_axi_awlock,
+    output wire [               3:0] m_axi_awcache,
+    output wire [               2:0] m_axi_awprot,
+    output wire                      m_axi_awuser,
+    output wire                      m_axi_awvalid,
+    input  wire                      m_axi_awready,
     // AXI MASTER, WRITE DATA
-    output wire [   `GSL_DATA_W-1:0]  m_axi_wdata,
-    output wire [   `GSL_STRB_W-1:0]  m_axi_wstrb,
-    output wire                        m_axi_wlast,
-    output wire                        m_axi_wvalid,
-    input  wire                        m_axi_wready,
+    output wire [   `GSL_DATA_W-1:0] m_axi_wdata,
+    output wire [   `GSL_STRB_W-1:0] m_axi_wstrb,
+    output wire                      m_axi_wlast,
+    output wire                      m_axi_wvalid,
+    input  wire                      m_axi_wready,
     // AXI MASTER, WRITE RESPONSE
-    input  wire [    `GSL_MID_W-1:0]  m_axi_bid,
-    input  wire [                 1:0] m_axi_bresp,
-    input  wire                        m_axi_bvalid,
-    output wire                        m_axi_bready,
+    input  wire [    `GSL_MID_W-1:0] m_axi_bid,
+    input  wire [               1:0] m_axi_bresp,
+    input  wire                      m_axi_bvalid,
+    output wire                      m_axi_bready,
     // AXI MASTER, READ ADDRESS
-    output wire [    `GSL_MID_W-1:0]  m_axi_arid,
-    output wire [   `GSL_ADDR_W-1:0]  m_axi_araddr,
-    output wire [                 7:0] m_axi_arlen,
-    output wire [                 2:0] m_axi_arsize,
-    output wire [                 1:0] m_axi_arburst,
-    output wire                        m_axi_arlock,
-    output wire [                 3:0] m_axi_arcache,
-    output wire [                 2:0] m_axi_arprot,
-    output wire                        m_axi_aruser,
-    output wire                        m_axi_arvalid,
-    input  wire                        m_axi_arready,
+    output wire [    `GSL_MID_W-1:0] m_axi_arid,
+    output wire [   `GSL_ADDR_W-1:0] m_axi_araddr,
+    output wire [               7:0] m_axi_arlen,
+    output wire [               2:0] m_axi_arsize,
+    output wire [               1:0] m_axi_arburst,
+    output wire                      m_axi_arlock,
+    output wire [               3:0] m_axi_arcache,
+    output wire [               2:0] m_axi_arprot,
+    output wire                      m_axi_aruser,
+    output wire                      m_axi_arvalid,
+    input  wire                      m_axi_arready,
     // AXI MASTER, READ DATA
-    input  wire [    `GSL_MID_W-1:0]  m_axi_rid,
-    input  wire [   `GSL_DATA_W-1:0]  m_axi_rdata,
-    input  wire [                 1:0] m_axi_rresp,
-    input  wire                        m_axi_rlast,
-    input  wire                        m_axi_rvalid,
-    output wire                        m_axi_rready,
+    input  wire [    `GSL_MID_W-1:0] m_axi_rid,
+    input  wire [   `GSL_DATA_W-1:0] m_axi_rdata,
+    input  wire [               1:0] m_axi_rresp,
+    input  wire                      m_axi_rlast,
+    input  wire                      m_axi_rvalid,
+    output wire                      m_axi_rready,
     // APB SLAVE
-    input  wire                        s_apb_psel,
-    input  wire                        s_apb_penable,
-    input  wire                        s_apb_pwrite,
-    input  wire [   `GSL_APB_AW-1:0]  s_apb_paddr,
-    input  wire [                31:0] s_apb_pwdata,
-    input  wire [                 3:0] s_apb_pstrb,
-    input  wire [                 2:0] s_apb_pprot,
-    output wire [                31:0] s_apb_prdata,
-    output wire                        s_apb_pready,
-    output wire                        s_apb_pslverr,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [   `GSL_APB_AW-1:0] s_apb_paddr,
+    input  wire [              31:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
     // PCS
-    output wire                        pcs_tx_valid,
-    output wire                        pcs_tx_sof,
-    output wire [   `GSL_DATA_W-1:0]  pcs_tx_data,
-    input  wire                        pcs_rx_valid,
-    input  wire                        pcs_rx_sof,
-    input  wire [   `GSL_DATA_W-1:0]  pcs_rx_data,
-    input  wire                        pcs_rx_err,
-    input  wire                        pcs_link_up,
+    output wire                      pcs_tx_valid,
+    output wire                      pcs_tx_sof,
+    output wire [   `GSL_DATA_W-1:0] pcs_tx_data,
+    input  wire                      pcs_rx_valid,
+    input  wire                      pcs_rx_sof,
+    input  wire [   `GSL_DATA_W-1:0] pcs_rx_data,
+    input  wire                      pcs_rx_err,
+    input  wire                      pcs_link_up,
     // COHERENCE PORT, TO THE PEER
-    input  wire                        coh_snp_tx_valid,
-    output wire                        coh_snp_tx_ready,
-    input  wire [  `GSL_AGENT_W-1:0]  coh_snp_tx_agent,
-    input  wire [    `GSL_TXN_W-1:0]  coh_snp_tx_txn,
-    input  wire [  `GSL_CTYPE_W-1:0]  coh_snp_tx_type,
-    input  wire [   `GSL_LINE_W-1:0]  coh_snp_tx_line,
-    input  wire                        coh_srsp_tx_valid,
-    output wire                        coh_srsp_tx_ready,
-    input  wire [  `GSL_AGENT_W-1:0]  coh_srsp_tx_agent,
-    input  wire [    `GSL_TXN_W-1:0]  coh_srsp_tx_txn,
-    input  wire [  `GSL_CTYPE_W-1:0]  coh_srsp_tx_type,
-    input  wire                        coh_go_tx_valid,
-    output wire                        coh_go_tx_ready,
-    input  wire [  `GSL_AGENT_W-1:0]  coh_go_tx_agent,
-    input  wire [    `GSL_TXN_W-1:0]  coh_go_tx_txn,
-    input  wire [  `GSL_CTYPE_W-1:0]  coh_go_tx_type,
-    input  wire [   `GSL_LINE_W-1:0]  coh_go_tx_line,
+    input  wire                      coh_snp_tx_valid,
+    output wire                      coh_snp_tx_ready,
+    input  wire [  `GSL_AGENT_W-1:0] coh_snp_tx_agent,
+    input  wire [    `GSL_TXN_W-1:0] coh_snp_tx_txn,
+    input  wire [  `GSL_CTYPE_W-1:0] coh_snp_tx_type,
+    input  wire [   `GSL_LINE_W-1:0] coh_snp_tx_line,
+    input  wire                      coh_srsp_tx_valid,
+    output wire                      coh_srsp_tx_ready,
+    input  wire [  `GSL_AGENT_W-1:0] coh_srsp_tx_agent,
+    input  wire [    `GSL_TXN_W-1:0] coh_srsp_tx_txn,
+    input  wire [  `GSL_CTYPE_W-1:0] coh_srsp_tx_type,
+    input  wire                      coh_go_tx_valid,
+    output wire                      coh_go_tx_ready,
+    input  wire [  `GSL_AGENT_W-1:0] coh_go_tx_agent,
+    input  wire [    `GSL_TXN_W-1:0] coh_go_tx_txn,
+    input  wire [  `GSL_CTYPE_W-1:0] coh_go_tx_type,
+    input  wire [   `GSL_LINE_W-1:0] coh_go_tx_line,
     // COHERENCE PORT, FROM THE PEER
-    output wire                        coh_snp_rx_valid,
-    input  wire                        coh_snp_rx_ready,
-    output wire [  `GSL_AGENT_W-1:0]  coh_snp_rx_agent,
-    output wire [    `GSL_TXN_W-1:0]  coh_snp_rx_txn,
-    output wire [  `GSL_CTYPE_W-1:0]  coh_snp_rx_type,
-    output wire [   `GSL_LINE_W-1:0]  coh_snp_rx_line,
-    output wire                        coh_srsp_rx_valid,
-    input  wire                        coh_srsp_rx_ready,
-    output wire [  `GSL_AGENT_W-1:0]  coh_srsp_rx_agent,
-    output wire [    `GSL_TXN_W-1:0]  coh_srsp_rx_txn,
-    output wire [  `GSL_CTYPE_W-1:0]  coh_srsp_rx_type,
-    output wire                        coh_go_rx_valid,
-    input  wire                        coh_go_rx_ready,
-    output wire [  `GSL_AGENT_W-1:0]  coh_go_rx_agent,
-    output wire [    `GSL_TXN_W-1:0]  coh_go_rx_txn,
-    output wire [  `GSL_CTYPE_W-1:0]  coh_go_rx_type,
-    output wire [   `GSL_LINE_W-1:0]  coh_go_rx_line,
+    output wire                      coh_snp_rx_valid,
+    input  wire                      coh_snp_rx_ready,
+    output wire [  `GSL_AGENT_W-1:0] coh_snp_rx_agent,
+    output wire [    `GSL_TXN_W-1:0] coh_snp_rx_txn,
+    output wire [  `GSL_CTYPE_W-1:0] coh_snp_rx_type,
+    output wire [   `GSL_LINE_W-1:0] coh_snp_rx_line,
+    output wire                      coh_srsp_rx_valid,
+    input  wire                      coh_srsp_rx_ready,
+    output wire [  `GSL_AGENT_W-1:0] coh_srsp_rx_agent,
+    output wire [    `GSL_TXN_W-1:0] coh_srsp_rx_txn,
+    output wire [  `GSL_CTYPE_W-1:0] coh_srsp_rx_type,
+    output wire                      coh_go_rx_valid,
+    input  wire                      coh_go_rx_ready,
+    output wire [  `GSL_AGENT_W-1:0] coh_go_rx_agent,
+    output wire [    `GSL_TXN_W-1:0] coh_go_rx_txn,
+    output wire [  `GSL_CTYPE_W-1:0] coh_go_rx_type,
+    output wire [   `GSL_LINE_W-1:0] coh_go_rx_line,
     // TIMEBASE
-    output wire [  `GSL_TB_NS_W-1:0]  tb_ns,
-    output wire [`GSL_TB_FRAC_W-1:0]  tb_frac,
-    output wire                        tb_locked,
+    output wire [  `GSL_TB_NS_W-1:0] tb_ns,
+    output wire [`GSL_TB_FRAC_W-1:0] tb_frac,
+    output wire                      tb_locked,
     // INTERRUPT AND ERRORS
-    output wire                        irq,
-    output wire                        err_cor,
-    output wire                        err_uncor
+    output wire                      irq,
+    output wire                      err_cor,
+    output wire                      err_uncor
 );
 
   // SIZES
@@ -167,258 +167,258 @@ module gsl_top #(
   localparam WINDOWS = (LAYOUT != 0) ? 16 : 64;
 
   // CONFIG
-  wire                        cfg_link_en;
-  wire                        cfg_root;
-  wire                        cfg_link_reset;
-  wire                        cfg_rstprep;
-  wire [  `GSL_AGENT_W-1:0]  cfg_local_agent;
-  wire [  `GSL_AGENT_W-1:0]  cfg_peer_agent;
-  wire [                31:0] cfg_tag_timeout;
-  wire [                 9:0] cfg_quar_thresh;
-  wire [                15:0] cfg_replay_timer;
-  wire [                 3:0] cfg_retry_limit;
-  wire [                15:0] cfg_nak_timer;
-  wire [                 7:0] cfg_ack_n;
-  wire [                15:0] cfg_ack_t;
-  wire [                15:0] cfg_resp_lifetime;
-  wire [                15:0] cfg_reset_quar;
-  wire [                 7:0] cfg_tb_incr_ns;
-  wire [                31:0] cfg_tb_incr_frac;
-  wire [                10:0] cfg_tsync;
-  wire [                15:0] cfg_link_hold;
+  wire                       cfg_link_en;
+  wire                       cfg_root;
+  wire                       cfg_link_reset;
+  wire                       cfg_rstprep;
+  wire [   `GSL_AGENT_W-1:0] cfg_local_agent;
+  wire [   `GSL_AGENT_W-1:0] cfg_peer_agent;
+  wire [               31:0] cfg_tag_timeout;
+  wire [                9:0] cfg_quar_thresh;
+  wire [               15:0] cfg_replay_timer;
+  wire [                3:0] cfg_retry_limit;
+  wire [               15:0] cfg_nak_timer;
+  wire [                7:0] cfg_ack_n;
+  wire [               15:0] cfg_ack_t;
+  wire [               15:0] cfg_resp_lifetime;
+  wire [               15:0] cfg_reset_quar;
+  wire [                7:0] cfg_tb_incr_ns;
+  wire [               31:0] cfg_tb_incr_frac;
+  wire [               10:0] cfg_tsync;
+  wire [               15:0] cfg_link_hold;
 
   // LINK STATE
-  wire                        link_rst;
-  wire [     `GSL_LS_W-1:0]  ls_state;
-  wire                        mg_init_seen;
-  wire                        mg_init_echo;
+  wire                       link_rst;
+  wire [      `GSL_LS_W-1:0] ls_state;
+  wire                       mg_init_seen;
+  wire                       mg_init_echo;
 
   // LINK RX
-  wire                        lr_flit_valid;
-  wire [ `GSL_UNITS_W-1:0]   lr_flit_units;
-  wire                        lr_flit_cu;
-  wire                        lr_flit_replayed;
-  wire                        lr_init_valid;
-  wire                        lr_init_seen;
-  wire                        lr_init_root;
-  wire                        lr_cu_valid;
-  wire [   `GSL_UNIT_W-1:0]  lr_cu;
-  wire                        lr_peer_ack_valid;
-  wire [    `GSL_SEQ_W-1:0]  lr_peer_ack;
-  wire                        lr_peer_nak;
-  wire [    `GSL_SEQ_W-1:0]  lr_ack_seq;
-  wire                        lr_ack_due;
-  wire                        lr_nak_pend;
-  wire                        lr_bad_flit;
-  wire                        lr_dup;
+  wire                       lr_flit_valid;
+  wire [   `GSL_UNITS_W-1:0] lr_flit_units;
+  wire                       lr_flit_cu;
+  wire                       lr_flit_replayed;
+  wire                       lr_init_valid;
+  wire                       lr_init_seen;
+  wire                       lr_init_root;
+  wire                       lr_cu_valid;
+  wire [    `GSL_UNIT_W-1:0] lr_cu;
+  wire                       lr_peer_ack_valid;
+  wire [     `GSL_SEQ_W-1:0] lr_peer_ack;
+  wire                       lr_peer_nak;
+  wire [     `GSL_SEQ_W-1:0] lr_ack_seq;
+  wire                       lr_ack_due;
+  wire                       lr_nak_pend;
+  wire                       lr_bad_flit;
+  wire                       lr_dup;
 
   // LINK TX
-  wire                        lt_stop;
-  wire [    `GSL_SEQ_W-1:0]  lt_acked_seq;
-  wire                        lt_gap_req;
-  wire                        lt_ack_sent;
-  wire                        lt_init_sent;
-  wire                        lt_flit_sent;
-  wire                        lt_nak_sent;
-  wire                        lt_replay_start;
-  wire                        lt_retry_limit;
+  wire                       lt_stop;
+  wire [     `GSL_SEQ_W-1:0] lt_acked_seq;
+  wire                       lt_gap_req;
+  wire                       lt_ack_sent;
+  wire                       lt_init_sent;
+  wire                       lt_flit_sent;
+  wire                       lt_nak_sent;
+  wire                       lt_replay_start;
+  wire                       lt_retry_limit;
 
   // PACKER
-  wire                        xt_flit_valid;
-  wire [    `GSL_SEQ_W-1:0]  xt_flit_seq;
-  wire                        xt_flit_cu;
-  wire [ `GSL_UNITS_W-1:0]   xt_flit_units;
-  wire [                13:0] xt_busy_ahead;
-  wire                        xt_wrow_req;
-  wire [                 7:0] xt_wrow_idx;
-  wire                        xt_rrow_req;
-  wire [                 7:0] xt_rrow_idx;
-  wire                        xt_stamp_sent;
-  wire [                 1:0] xt_take_req;
-  wire [                 1:0] xt_take_rsp;
-  wire [                 1:0] xt_take_dat;
-  wire                        xt_take_mgt;
-  wire                        xt_take_snp;
-  wire                        xt_credit_stall;
+  wire                       xt_flit_valid;
+  wire [     `GSL_SEQ_W-1:0] xt_flit_seq;
+  wire                       xt_flit_cu;
+  wire [   `GSL_UNITS_W-1:0] xt_flit_units;
+  wire [               13:0] xt_busy_ahead;
+  wire                       xt_wrow_req;
+  wire [                7:0] xt_wrow_idx;
+  wire                       xt_rrow_req;
+  wire [                7:0] xt_rrow_idx;
+  wire                       xt_stamp_sent;
+  wire [                1:0] xt_take_req;
+  wire [                1:0] xt_take_rsp;
+  wire [                1:0] xt_take_dat;
+  wire                       xt_take_mgt;
+  wire                       xt_take_snp;
+  wire                       xt_credit_stall;
 
   // RESERVATIONS
-  wire                        wr_res_valid;
-  wire [               127:0] wr_res_hdr;
-  wire [                 1:0] wr_res_hdr_units;
-  wire [               191:0] wr_res_inl;
-  wire [                 1:0] wr_res_inl_units;
-  wire                        wr_res_row_en;
-  wire                        wr_res_row_be;
-  wire [                 7:0] wr_res_row;
-  wire [     `GSL_CH_W-1:0]  wr_res_chan;
-  wire [     `GSL_MC_W-1:0]  wr_res_class;
-  wire                        wr_res_grant;
-  wire                        rd_res_valid;
-  wire [               127:0] rd_res_hdr;
-  wire [                 1:0] rd_res_hdr_units;
-  wire [               191:0] rd_res_inl;
-  wire [                 1:0] rd_res_inl_units;
-  wire                        rd_res_row_en;
-  wire                        rd_res_row_be;
-  wire [                 7:0] rd_res_row;
-  wire [     `GSL_CH_W-1:0]  rd_res_chan;
-  wire [     `GSL_MC_W-1:0]  rd_res_class;
-  wire                        rd_res_grant;
-  wire                        rsp0_res_valid;
-  wire [               127:0] rsp0_res_hdr;
-  wire [                 1:0] rsp0_res_hdr_units;
-  wire [               191:0] rsp0_res_inl;
-  wire [                 1:0] rsp0_res_inl_units;
-  wire                        rsp0_res_row_en;
-  wire                        rsp0_res_row_be;
-  wire [                 7:0] rsp0_res_row;
-  wire [     `GSL_CH_W-1:0]  rsp0_res_chan;
-  wire [     `GSL_MC_W-1:0]  rsp0_res_class;
-  wire                        rsp0_res_grant;
-  wire                        rsp1_res_valid;
-  wire [               127:0] rsp1_res_hdr;
-  wire [                 1:0] rsp1_res_hdr_units;
-  wire [               191:0] rsp1_res_inl;
-  wire [                 1:0] rsp1_res_inl_units;
-  wire                        rsp1_res_row_en;
-  wire                        rsp1_res_row_be;
-  wire [                 7:0] rsp1_res_row;
-  wire [     `GSL_CH_W-1:0]  rsp1_res_chan;
-  wire [     `GSL_MC_W-1:0]  rsp1_res_class;
-  wire                        rsp1_res_grant;
-  wire                        mgt_res_valid;
-  wire [               127:0] mgt_res_hdr;
-  wire [                 1:0] mgt_res_hdr_units;
-  wire [               191:0] mgt_res_inl;
-  wire [                 1:0] mgt_res_inl_units;
-  wire                        mgt_res_row_en;
-  wire                        mgt_res_row_be;
-  wire [                 7:0] mgt_res_row;
-  wire [     `GSL_CH_W-1:0]  mgt_res_chan;
-  wire [     `GSL_MC_W-1:0]  mgt_res_class;
-  wire                        mgt_res_grant;
-  wire                        mgt_res_stamp;
-  wire                        cm_res_grant;
+  wire                       wr_res_valid;
+  wire [              127:0] wr_res_hdr;
+  wire [                1:0] wr_res_hdr_units;
+  wire [              191:0] wr_res_inl;
+  wire [                1:0] wr_res_inl_units;
+  wire                       wr_res_row_en;
+  wire                       wr_res_row_be;
+  wire [                7:0] wr_res_row;
+  wire [      `GSL_CH_W-1:0] wr_res_chan;
+  wire [      `GSL_MC_W-1:0] wr_res_class;
+  wire                       wr_res_grant;
+  wire                       rd_res_valid;
+  wire [              127:0] rd_res_hdr;
+  wire [                1:0] rd_res_hdr_units;
+  wire [              191:0] rd_res_inl;
+  wire [                1:0] rd_res_inl_units;
+  wire                       rd_res_row_en;
+  wire                       rd_res_row_be;
+  wire [                7:0] rd_res_row;
+  wire [      `GSL_CH_W-1:0] rd_res_chan;
+  wire [      `GSL_MC_W-1:0] rd_res_class;
+  wire                       rd_res_grant;
+  wire                       rsp0_res_valid;
+  wire [              127:0] rsp0_res_hdr;
+  wire [                1:0] rsp0_res_hdr_units;
+  wire [              191:0] rsp0_res_inl;
+  wire [                1:0] rsp0_res_inl_units;
+  wire                       rsp0_res_row_en;
+  wire                       rsp0_res_row_be;
+  wire [                7:0] rsp0_res_row;
+  wire [      `GSL_CH_W-1:0] rsp0_res_chan;
+  wire [      `GSL_MC_W-1:0] rsp0_res_class;
+  wire                       rsp0_res_grant;
+  wire                       rsp1_res_valid;
+  wire [              127:0] rsp1_res_hdr;
+  wire [                1:0] rsp1_res_hdr_units;
+  wire [              191:0] rsp1_res_inl;
+  wire [                1:0] rsp1_res_inl_units;
+  wire                       rsp1_res_row_en;
+  wire                       rsp1_res_row_be;
+  wire [                7:0] rsp1_res_row;
+  wire [      `GSL_CH_W-1:0] rsp1_res_chan;
+  wire [      `GSL_MC_W-1:0] rsp1_res_class;
+  wire                       rsp1_res_grant;
+  wire                       mgt_res_valid;
+  wire [              127:0] mgt_res_hdr;
+  wire [                1:0] mgt_res_hdr_units;
+  wire [              191:0] mgt_res_inl;
+  wire [                1:0] mgt_res_inl_units;
+  wire                       mgt_res_row_en;
+  wire                       mgt_res_row_be;
+  wire [                7:0] mgt_res_row;
+  wire [      `GSL_CH_W-1:0] mgt_res_chan;
+  wire [      `GSL_MC_W-1:0] mgt_res_class;
+  wire                       mgt_res_grant;
+  wire                       mgt_res_stamp;
+  wire                       cm_res_grant;
 
   // UNPACKER
-  wire                        xr_req0_valid;
-  wire [     `GSL_RQ_W-1:0]  xr_req0;
-  wire                        xr_req1_valid;
-  wire [     `GSL_RQ_W-1:0]  xr_req1;
-  wire                        xr_dat_valid;
-  wire [    `GSL_ROW_W-1:0]  xr_dat_data;
+  wire                       xr_req0_valid;
+  wire [      `GSL_RQ_W-1:0] xr_req0;
+  wire                       xr_req1_valid;
+  wire [      `GSL_RQ_W-1:0] xr_req1;
+  wire                       xr_dat_valid;
+  wire [     `GSL_ROW_W-1:0] xr_dat_data;
   wire [`GSL_ROW_STRB_W-1:0] xr_dat_strb;
-  wire                        xr_rsp_valid;
-  wire [     `GSL_RS_W-1:0]  xr_rsp;
-  wire                        xr_rbuf_we;
-  wire [    `GSL_TAG_W-1:0]  xr_rbuf_tag;
-  wire [    `GSL_ROW_W-1:0]  xr_rbuf_data;
-  wire                        xr_mgt_valid;
-  wire [   `GSL_UNIT_W-1:0]  xr_mgt_hdr;
-  wire [               191:0] xr_mgt_pay;
-  wire                        xr_mgt_replayed;
-  wire                        xr_grant_valid;
-  wire [               127:0] xr_grant;
-  wire [                 1:0] xr_free_req;
-  wire                        xr_free_rsp;
-  wire                        xr_free_dat;
-  wire                        xr_free_mgt;
-  wire                        xr_free_snp;
-  wire                        xr_empty;
-  wire                        xr_proto_err;
+  wire                       xr_rsp_valid;
+  wire [      `GSL_RS_W-1:0] xr_rsp;
+  wire                       xr_rbuf_we;
+  wire [     `GSL_TAG_W-1:0] xr_rbuf_tag;
+  wire [     `GSL_ROW_W-1:0] xr_rbuf_data;
+  wire                       xr_mgt_valid;
+  wire [    `GSL_UNIT_W-1:0] xr_mgt_hdr;
+  wire [              191:0] xr_mgt_pay;
+  wire                       xr_mgt_replayed;
+  wire                       xr_grant_valid;
+  wire [              127:0] xr_grant;
+  wire [                1:0] xr_free_req;
+  wire                       xr_free_rsp;
+  wire                       xr_free_dat;
+  wire                       xr_free_mgt;
+  wire                       xr_free_snp;
+  wire                       xr_empty;
+  wire                       xr_proto_err;
 
   // CREDITS
-  wire [   `GSL_CRED_W-1:0]  cr_req;
-  wire [   `GSL_CRED_W-1:0]  cr_rsp;
-  wire [   `GSL_CRED_W-1:0]  cr_dat;
-  wire [                 3:0] cr_mgt;
-  wire [   `GSL_CRED_W-1:0]  cr_snp;
-  wire [   `GSL_UNIT_W-1:0]  cr_cu;
-  wire [   `GSL_UNIT_W-1:0]  cr_grant_cred;
-  wire                        cr_grant_rx;
-  wire [  `GSL_AGENT_W-1:0]  cr_agent_id;
-  wire                        cr_proto_err;
+  wire [    `GSL_CRED_W-1:0] cr_req;
+  wire [    `GSL_CRED_W-1:0] cr_rsp;
+  wire [    `GSL_CRED_W-1:0] cr_dat;
+  wire [                3:0] cr_mgt;
+  wire [    `GSL_CRED_W-1:0] cr_snp;
+  wire [    `GSL_UNIT_W-1:0] cr_cu;
+  wire [    `GSL_UNIT_W-1:0] cr_grant_cred;
+  wire                       cr_grant_rx;
+  wire [   `GSL_AGENT_W-1:0] cr_agent_id;
+  wire                       cr_proto_err;
 
   // MANAGEMENT
-  wire                        mg_mgt_pop;
-  wire                        mg_tm_grant;
-  wire                        mg_tsync_valid;
-  wire [   `GSL_UNIT_W-1:0]  mg_tsync_hdr;
-  wire [               191:0] mg_tsync_pay;
-  wire [   `GSL_UNIT_W-1:0]  mg_peer_cap0;
-  wire [   `GSL_UNIT_W-1:0]  mg_peer_cap1;
-  wire                        mg_rstprep_rx;
-  wire                        mg_err_peer_reset;
-  wire                        mg_err_link_down;
-  wire                        mg_err_protocol;
-  wire                        mg_err_retry;
-  wire                        mg_err_quar;
-  wire                        mg_mgt_poison;
-  wire                        mg_mgt_unknown;
+  wire                       mg_mgt_pop;
+  wire                       mg_tm_grant;
+  wire                       mg_tsync_valid;
+  wire [    `GSL_UNIT_W-1:0] mg_tsync_hdr;
+  wire [              191:0] mg_tsync_pay;
+  wire [    `GSL_UNIT_W-1:0] mg_peer_cap0;
+  wire [    `GSL_UNIT_W-1:0] mg_peer_cap1;
+  wire                       mg_rstprep_rx;
+  wire                       mg_err_peer_reset;
+  wire                       mg_err_link_down;
+  wire                       mg_err_protocol;
+  wire                       mg_err_retry;
+  wire                       mg_err_quar;
+  wire                       mg_mgt_poison;
+  wire                       mg_mgt_unknown;
 
   // REQUESTER
-  wire                        at_wrow_valid;
-  wire [    `GSL_ROW_W-1:0]  at_wrow_data;
+  wire                       at_wrow_valid;
+  wire [     `GSL_ROW_W-1:0] at_wrow_data;
   wire [`GSL_ROW_STRB_W-1:0] at_wrow_strb;
-  wire                        at_wpc_valid;
-  wire                        at_wpc_local;
-  wire [                 1:0] at_wpc_status;
-  wire [     `GSL_ID_W-1:0]  at_wpc_id;
-  wire                        at_wpc_last;
-  wire                        at_wpc_atomic_r;
-  wire [                 7:0] at_wpc_addr;
-  wire [                 2:0] at_wpc_size;
-  wire                        at_rpc_valid;
-  wire                        at_rpc_local;
-  wire [                 1:0] at_rpc_status;
-  wire [     `GSL_ID_W-1:0]  at_rpc_id;
-  wire                        at_rpc_last;
-  wire [                 7:0] at_rpc_addr;
-  wire [                 2:0] at_rpc_size;
-  wire [                 8:0] at_rpc_beats;
-  wire                        cp_wtag_valid;
-  wire [    `GSL_ENT_W-1:0]  cp_wtag;
-  wire                        cp_rtag_valid;
-  wire [    `GSL_ENT_W-1:0]  cp_rtag;
-  wire                        cp_wloc_valid;
-  wire [    `GSL_ENT_W-1:0]  cp_wloc;
-  wire                        cp_rloc_valid;
-  wire [    `GSL_ENT_W-1:0]  cp_rloc;
-  wire                        cp_rsp_pop;
-  wire                        cp_outstanding;
-  wire [                 9:0] cp_quar_count;
-  wire                        cp_quar_limit;
-  wire                        cp_timeout;
-  wire                        cp_late_rsp;
-  wire                        cp_unexp_cpl;
+  wire                       at_wpc_valid;
+  wire                       at_wpc_local;
+  wire [                1:0] at_wpc_status;
+  wire [      `GSL_ID_W-1:0] at_wpc_id;
+  wire                       at_wpc_last;
+  wire                       at_wpc_atomic_r;
+  wire [                7:0] at_wpc_addr;
+  wire [                2:0] at_wpc_size;
+  wire                       at_rpc_valid;
+  wire                       at_rpc_local;
+  wire [                1:0] at_rpc_status;
+  wire [      `GSL_ID_W-1:0] at_rpc_id;
+  wire                       at_rpc_last;
+  wire [                7:0] at_rpc_addr;
+  wire [                2:0] at_rpc_size;
+  wire [                8:0] at_rpc_beats;
+  wire                       cp_wtag_valid;
+  wire [     `GSL_ENT_W-1:0] cp_wtag;
+  wire                       cp_rtag_valid;
+  wire [     `GSL_ENT_W-1:0] cp_rtag;
+  wire                       cp_wloc_valid;
+  wire [     `GSL_ENT_W-1:0] cp_wloc;
+  wire                       cp_rloc_valid;
+  wire [     `GSL_ENT_W-1:0] cp_rloc;
+  wire                       cp_rsp_pop;
+  wire                       cp_outstanding;
+  wire [                9:0] cp_quar_count;
+  wire                       cp_quar_limit;
+  wire                       cp_timeout;
+  wire                       cp_late_rsp;
+  wire                       cp_unexp_cpl;
 
   // COMPLETER
-  wire [                 1:0] ex_req_pop;
-  wire                        ex_dat_req;
-  wire [                 7:0] ex_dat_row;
-  wire                        ex_dat_free;
-  wire [   `GSL_WIN_AW-1:0]  ex_win_base;
-  wire [   `GSL_WIN_AW-1:0]  ex_win_limit;
-  wire [  `GSL_WCTRL_W-1:0]  ex_win_ctrl;
-  wire                        ex_rrow_valid;
-  wire [    `GSL_ROW_W-1:0]  ex_rrow_data;
-  wire                        ex_drained;
-  wire                        ex_refused;
-  wire                        ex_rsp_drop;
-  wire                        cs_win_we;
-  wire [                 5:0] cs_win_idx;
-  wire [   `GSL_WIN_AW-1:0]  cs_win_base;
-  wire [   `GSL_WIN_AW-1:0]  cs_win_limit;
-  wire [  `GSL_WCTRL_W-1:0]  cs_win_ctrl;
+  wire [                1:0] ex_req_pop;
+  wire                       ex_dat_req;
+  wire [                7:0] ex_dat_row;
+  wire                       ex_dat_free;
+  wire [    `GSL_WIN_AW-1:0] ex_win_base;
+  wire [    `GSL_WIN_AW-1:0] ex_win_limit;
+  wire [   `GSL_WCTRL_W-1:0] ex_win_ctrl;
+  wire                       ex_rrow_valid;
+  wire [     `GSL_ROW_W-1:0] ex_rrow_data;
+  wire                       ex_drained;
+  wire                       ex_refused;
+  wire                       ex_rsp_drop;
+  wire                       cs_win_we;
+  wire [                5:0] cs_win_idx;
+  wire [    `GSL_WIN_AW-1:0] cs_win_base;
+  wire [    `GSL_WIN_AW-1:0] cs_win_limit;
+  wire [   `GSL_WCTRL_W-1:0] cs_win_ctrl;
 
   // TIMEBASE, NOT YET BUILT
-  wire [     `GSL_TB_W-1:0]  tm_tx_time;
-  wire                        tm_locked;
-  assign tm_tx_time = {`GSL_TB_W{1'b0}};
-  assign tm_locked  = 1'b0;
-  assign tb_ns      = {`GSL_TB_NS_W{1'b0}};
-  assign tb_frac    = {`GSL_TB_FRAC_W{1'b0}};
-  assign tb_locked  = 1'b0;
+  wire [      `GSL_TB_W-1:0] tm_tx_time;
+  wire                       tm_locked;
+  assign tm_tx_time        = {`GSL_TB_W{1'b0}};
+  assign tm_locked         = 1'b0;
+  assign tb_ns             = {`GSL_TB_NS_W{1'b0}};
+  assign tb_frac           = {`GSL_TB_FRAC_W{1'b0}};
+  assign tb_locked         = 1'b0;
 
   // COHERENCE PORT, NOT YET BUILT
   assign coh_snp_tx_ready  = 1'b0;
@@ -477,73 +477,73 @@ module gsl_top #(
       .ING_DEPTH   (ING_DEPTH),
       .WINDOWS     (WINDOWS)
   ) u_csr (
-      .clk              (clk),
-      .rst              (rst),
-      .s_apb_psel       (s_apb_psel),
-      .s_apb_penable    (s_apb_penable),
-      .s_apb_pwrite     (s_apb_pwrite),
-      .s_apb_paddr      (s_apb_paddr),
-      .s_apb_pwdata     (s_apb_pwdata),
-      .s_apb_pstrb      (s_apb_pstrb),
-      .s_apb_pprot      (s_apb_pprot),
-      .s_apb_prdata     (s_apb_prdata),
-      .s_apb_pready     (s_apb_pready),
-      .s_apb_pslverr    (s_apb_pslverr),
-      .cfg_link_en      (cfg_link_en),
-      .cfg_root         (cfg_root),
-      .cfg_link_reset   (cfg_link_reset),
-      .cfg_rstprep      (cfg_rstprep),
-      .cfg_local_agent  (cfg_local_agent),
-      .cfg_peer_agent   (cfg_peer_agent),
-      .cfg_tag_timeout  (cfg_tag_timeout),
-      .cfg_quar_thresh  (cfg_quar_thresh),
-      .cfg_replay_timer (cfg_replay_timer),
-      .cfg_retry_limit  (cfg_retry_limit),
-      .cfg_nak_timer    (cfg_nak_timer),
-      .cfg_ack_n        (cfg_ack_n),
-      .cfg_ack_t        (cfg_ack_t),
+      .clk(clk),
+      .rst(rst),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .cfg_link_en(cfg_link_en),
+      .cfg_root(cfg_root),
+      .cfg_link_reset(cfg_link_reset),
+      .cfg_rstprep(cfg_rstprep),
+      .cfg_local_agent(cfg_local_agent),
+      .cfg_peer_agent(cfg_peer_agent),
+      .cfg_tag_timeout(cfg_tag_timeout),
+      .cfg_quar_thresh(cfg_quar_thresh),
+      .cfg_replay_timer(cfg_replay_timer),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_nak_timer(cfg_nak_timer),
+      .cfg_ack_n(cfg_ack_n),
+      .cfg_ack_t(cfg_ack_t),
       .cfg_resp_lifetime(cfg_resp_lifetime),
-      .cfg_reset_quar   (cfg_reset_quar),
-      .cfg_tb_incr_ns   (cfg_tb_incr_ns),
-      .cfg_tb_incr_frac (cfg_tb_incr_frac),
-      .cfg_tsync        (cfg_tsync),
-      .cfg_link_hold    (cfg_link_hold),
-      .cs_win_we        (cs_win_we),
-      .cs_win_idx       (cs_win_idx),
-      .cs_win_base      (cs_win_base),
-      .cs_win_limit     (cs_win_limit),
-      .cs_win_ctrl      (cs_win_ctrl),
-      .ex_win_base      (ex_win_base),
-      .ex_win_limit     (ex_win_limit),
-      .ex_win_ctrl      (ex_win_ctrl),
-      .ls_state         (ls_state),
-      .mg_rstprep_rx    (mg_rstprep_rx),
-      .cr_agent_id      (cr_agent_id),
-      .tm_locked        (tm_locked),
-      .cp_quar_count    (cp_quar_count),
-      .mg_peer_cap0     (mg_peer_cap0),
-      .mg_peer_cap1     (mg_peer_cap1),
-      .ev_err_cor       ({mg_err_peer_reset, cp_late_rsp, cp_timeout, mg_mgt_poison,
-                          lt_replay_start, lr_bad_flit}),
-      .ev_err_uncor     ({mg_err_link_down, mg_err_quar, cp_unexp_cpl, mg_err_protocol,
-                          mg_err_retry}),
-      .ev_flit_tx       (lt_flit_sent),
-      .ev_flit_rx       (lr_flit_valid),
-      .ev_crc_err       (lr_bad_flit),
-      .ev_nak_tx        (lt_nak_sent),
-      .ev_replay        (lt_replay_start),
-      .ev_dup           (lr_dup),
-      .ev_timeout       (cp_timeout),
-      .ev_late_rsp      (cp_late_rsp),
-      .ev_mgt_poison    (mg_mgt_poison),
-      .ev_mgt_unknown   (mg_mgt_unknown),
-      .ev_credit_stall  (xt_credit_stall),
-      .ev_link_reset    (link_rst),
-      .ev_rsp_drop      (ex_rsp_drop),
-      .ev_refused       (ex_refused),
-      .irq              (irq),
-      .err_cor          (err_cor),
-      .err_uncor        (err_uncor)
+      .cfg_reset_quar(cfg_reset_quar),
+      .cfg_tb_incr_ns(cfg_tb_incr_ns),
+      .cfg_tb_incr_frac(cfg_tb_incr_frac),
+      .cfg_tsync(cfg_tsync),
+      .cfg_link_hold(cfg_link_hold),
+      .cs_win_we(cs_win_we),
+      .cs_win_idx(cs_win_idx),
+      .cs_win_base(cs_win_base),
+      .cs_win_limit(cs_win_limit),
+      .cs_win_ctrl(cs_win_ctrl),
+      .ex_win_base(ex_win_base),
+      .ex_win_limit(ex_win_limit),
+      .ex_win_ctrl(ex_win_ctrl),
+      .ls_state(ls_state),
+      .mg_rstprep_rx(mg_rstprep_rx),
+      .cr_agent_id(cr_agent_id),
+      .tm_locked(tm_locked),
+      .cp_quar_count(cp_quar_count),
+      .mg_peer_cap0(mg_peer_cap0),
+      .mg_peer_cap1(mg_peer_cap1),
+      .ev_err_cor({
+        mg_err_peer_reset, cp_late_rsp, cp_timeout, mg_mgt_poison, lt_replay_start, lr_bad_flit
+      }),
+      .ev_err_uncor({mg_err_link_down, mg_err_quar, cp_unexp_cpl, mg_err_protocol, mg_err_retry}),
+      .ev_flit_tx(lt_flit_sent),
+      .ev_flit_rx(lr_flit_valid),
+      .ev_crc_err(lr_bad_flit),
+      .ev_nak_tx(lt_nak_sent),
+      .ev_replay(lt_replay_start),
+      .ev_dup(lr_dup),
+      .ev_timeout(cp_timeout),
+      .ev_late_rsp(cp_late_rsp),
+      .ev_mgt_poison(mg_mgt_poison),
+      .ev_mgt_unknown(mg_mgt_unknown),
+      .ev_credit_stall(xt_credit_stall),
+      .ev_link_reset(link_rst),
+      .ev_rsp_drop(ex_rsp_drop),
+      .ev_refused(ex_refused),
+      .irq(irq),
+      .err_cor(err_cor),
+      .err_uncor(err_uncor)
   );
 
   // LINK STATE AND MANAGEMENT
@@ -552,72 +552,72 @@ module gsl_top #(
       .TAGS        (TAGS),
       .REPLAY_DEPTH(REPLAY_DEPTH)
   ) u_mgmt (
-      .clk               (clk),
-      .rst               (rst),
-      .cfg_link_en       (cfg_link_en),
-      .cfg_root          (cfg_root),
-      .cfg_link_reset    (cfg_link_reset),
-      .cfg_rstprep       (cfg_rstprep),
-      .cfg_peer_agent    (cfg_peer_agent),
-      .cfg_resp_lifetime (cfg_resp_lifetime),
-      .cfg_link_hold     (cfg_link_hold),
-      .pcs_link_up       (pcs_link_up),
-      .link_rst          (link_rst),
-      .ls_state          (ls_state),
-      .mg_init_seen      (mg_init_seen),
-      .mg_init_echo      (mg_init_echo),
-      .lr_init_valid     (lr_init_valid),
-      .lr_init_seen      (lr_init_seen),
-      .lr_init_root      (lr_init_root),
-      .lt_init_sent      (lt_init_sent),
-      .lr_peer_ack_valid (lr_peer_ack_valid),
-      .lt_retry_limit    (lt_retry_limit),
-      .xr_proto_err      (xr_proto_err),
-      .cr_proto_err      (cr_proto_err),
-      .cp_quar_limit     (cp_quar_limit),
-      .xr_grant_valid    (xr_grant_valid),
-      .xr_grant          (xr_grant),
-      .cr_grant_rx       (cr_grant_rx),
-      .cr_grant_cred     (cr_grant_cred),
-      .cr_agent_id       (cr_agent_id),
-      .xr_empty          (xr_empty),
-      .ex_drained        (ex_drained),
-      .cp_outstanding    (cp_outstanding),
-      .xr_mgt_valid      (xr_mgt_valid),
-      .xr_mgt_hdr        (xr_mgt_hdr),
-      .xr_mgt_pay        (xr_mgt_pay),
-      .xr_mgt_replayed   (xr_mgt_replayed),
-      .mg_mgt_pop        (mg_mgt_pop),
-      .mgt_res_valid     (mgt_res_valid),
-      .mgt_res_hdr       (mgt_res_hdr),
-      .mgt_res_hdr_units (mgt_res_hdr_units),
-      .mgt_res_inl       (mgt_res_inl),
-      .mgt_res_inl_units (mgt_res_inl_units),
-      .mgt_res_row_en    (mgt_res_row_en),
-      .mgt_res_row_be    (mgt_res_row_be),
-      .mgt_res_row       (mgt_res_row),
-      .mgt_res_chan      (mgt_res_chan),
-      .mgt_res_class     (mgt_res_class),
-      .mgt_res_grant     (mgt_res_grant),
-      .mgt_res_stamp     (mgt_res_stamp),
-      .tm_req_valid      (1'b0),
-      .tm_req_hdr        ({`GSL_UNIT_W{1'b0}}),
-      .tm_req_inl        (192'd0),
-      .tm_req_inl_units  (2'd0),
-      .mg_tm_grant       (mg_tm_grant),
-      .mg_tsync_valid    (mg_tsync_valid),
-      .mg_tsync_hdr      (mg_tsync_hdr),
-      .mg_tsync_pay      (mg_tsync_pay),
-      .mg_peer_cap0      (mg_peer_cap0),
-      .mg_peer_cap1      (mg_peer_cap1),
-      .mg_rstprep_rx     (mg_rstprep_rx),
-      .mg_err_peer_reset (mg_err_peer_reset),
-      .mg_err_link_down  (mg_err_link_down),
-      .mg_err_protocol   (mg_err_protocol),
-      .mg_err_retry      (mg_err_retry),
-      .mg_err_quar       (mg_err_quar),
-      .mg_mgt_poison     (mg_mgt_poison),
-      .mg_mgt_unknown    (mg_mgt_unknown)
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_link_en      (cfg_link_en),
+      .cfg_root         (cfg_root),
+      .cfg_link_reset   (cfg_link_reset),
+      .cfg_rstprep      (cfg_rstprep),
+      .cfg_peer_agent   (cfg_peer_agent),
+      .cfg_resp_lifetime(cfg_resp_lifetime),
+      .cfg_link_hold    (cfg_link_hold),
+      .pcs_link_up      (pcs_link_up),
+      .link_rst         (link_rst),
+      .ls_state         (ls_state),
+      .mg_init_seen     (mg_init_seen),
+      .mg_init_echo     (mg_init_echo),
+      .lr_init_valid    (lr_init_valid),
+      .lr_init_seen     (lr_init_seen),
+      .lr_init_root     (lr_init_root),
+      .lt_init_sent     (lt_init_sent),
+      .lr_peer_ack_valid(lr_peer_ack_valid),
+      .lt_retry_limit   (lt_retry_limit),
+      .xr_proto_err     (xr_proto_err),
+      .cr_proto_err     (cr_proto_err),
+      .cp_quar_limit    (cp_quar_limit),
+      .xr_grant_valid   (xr_grant_valid),
+      .xr_grant         (xr_grant),
+      .cr_grant_rx      (cr_grant_rx),
+      .cr_grant_cred    (cr_grant_cred),
+      .cr_agent_id      (cr_agent_id),
+      .xr_empty         (xr_empty),
+      .ex_drained       (ex_drained),
+      .cp_outstanding   (cp_outstanding),
+      .xr_mgt_valid     (xr_mgt_valid),
+      .xr_mgt_hdr       (xr_mgt_hdr),
+      .xr_mgt_pay       (xr_mgt_pay),
+      .xr_mgt_replayed  (xr_mgt_replayed),
+      .mg_mgt_pop       (mg_mgt_pop),
+      .mgt_res_valid    (mgt_res_valid),
+      .mgt_res_hdr      (mgt_res_hdr),
+      .mgt_res_hdr_units(mgt_res_hdr_units),
+      .mgt_res_inl      (mgt_res_inl),
+      .mgt_res_inl_units(mgt_res_inl_units),
+      .mgt_res_row_en   (mgt_res_row_en),
+      .mgt_res_row_be   (mgt_res_row_be),
+      .mgt_res_row      (mgt_res_row),
+      .mgt_res_chan     (mgt_res_chan),
+      .mgt_res_class    (mgt_res_class),
+      .mgt_res_grant    (mgt_res_grant),
+      .mgt_res_stamp    (mgt_res_stamp),
+      .tm_req_valid     (1'b0),
+      .tm_req_hdr       ({`GSL_UNIT_W{1'b0}}),
+      .tm_req_inl       (192'd0),
+      .tm_req_inl_units (2'd0),
+      .mg_tm_grant      (mg_tm_grant),
+      .mg_tsync_valid   (mg_tsync_valid),
+      .mg_tsync_hdr     (mg_tsync_hdr),
+      .mg_tsync_pay     (mg_tsync_pay),
+      .mg_peer_cap0     (mg_peer_cap0),
+      .mg_peer_cap1     (mg_peer_cap1),
+      .mg_rstprep_rx    (mg_rstprep_rx),
+      .mg_err_peer_reset(mg_err_peer_reset),
+      .mg_err_link_down (mg_err_link_down),
+      .mg_err_protocol  (mg_err_protocol),
+      .mg_err_retry     (mg_err_retry),
+      .mg_err_quar      (mg_err_quar),
+      .mg_mgt_poison    (mg_mgt_poison),
+      .mg_mgt_unknown   (mg_mgt_unknown)
   );
 
   // CREDITS
