@@ -60,6 +60,7 @@ module gsl_xfr_rx_parse #(
     class_err = {31{1'b0}};
     fits = {31{1'b0}};
     carry_rem = {31 * 6{1'b0}};
+    end_pos = 7'd0;
     for (p = 0; p < 31; p = p + 1) begin
       opcode = flit[64*p+:4];
       be_bit = flit[64*p+34];
