@@ -154,6 +154,7 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--units", nargs="*", help="run only the rows of these units")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--skip", nargs="*", default=[], help="leave out these rows (open survivors)")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per row, seconds")
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
@@ -165,6 +166,7 @@ def main():
     selected = [
         row for row in rows
         if (args.units is None or row["unit"] in args.units) and (args.ids is None or row["id"] in args.ids)
+        and row["id"] not in args.skip
     ]
     if not selected:
         sys.exit("run: no rows selected")

@@ -693,3 +693,131 @@ async def few_credits(dut):
     watchdog = CycleWatchdog(dut.clk, 20000)
     await bench.run(3000)
     watchdog.stop()
+
+
+# RECEIVER CAPS
+
+ERROR_WINDOW = 24
+
+
+def flit_units(messages):
+    units = [unit for message in messages for unit in message]
+    if len(units) > codec.UNITS:
+        raise ValueError(f"{len(units)} units do not fit in a flit")
+    return units + [0] * (codec.UNITS - len(units))
+
+
+def split_row_message(units, tail):
+    """Head of a row message for one flit and its last tail units for the next."""
+    return units[:-tail], units[-tail:]
+
+
+class CapCase:
+    def __init__(self, name, flits, error):
+        self.name = name
+        self.flits = flits
+        self.error = error
+
+
+def cap_cases(rng):
+    tag = iter(range(1, 512))
+    row = rng.randbytes(256)
+
+    def read(long=False):
+        return codec.encode_read(next(tag), AGENT_SRC, AGENT_DST, rng.getrandbits(31) << 8, force_long=long)
+
+    def atomic():
+        return codec.encode_atomic(next(tag), AGENT_SRC, AGENT_DST, rng.getrandbits(31) << 3, codec.AK_SWAP,
+                                   0, 1, 0, [rng.getrandbits(64)])
+
+    def cpl_a():
+        return codec.encode_cpl_a(next(tag), AGENT_DST, AGENT_SRC, rng.getrandbits(64), 1)
+
+    def mgt():
+        return codec.encode_mgt(codec.MT_CAP_REQ, 0, [rng.getrandbits(64)])
+
+    grant = codec.encode_grant(AGENT_SRC, 0, {"req": 32, "rsp": 32, "dat": 32, "mgt": 4})
+    cpl = codec.encode_cpl(next(tag), AGENT_DST, AGENT_SRC)
+    write_head, write_tail = split_row_message(
+        codec.encode_write(next(tag), AGENT_SRC, AGENT_DST, rng.getrandbits(31) << 8, row), 2)
+    cpld_head, cpld_tail = split_row_message(codec.encode_cpl_d(next(tag), AGENT_DST, AGENT_SRC, row), 2)
+
+    return [
+        CapCase("legal", [[read(), atomic(), cpl_a(), cpl, mgt()]], False),
+        CapCase("two reads", [[read(), read(long=True)]], True),
+        CapCase("two atomics", [[atomic(), atomic()]], True),
+        CapCase("write tail and atomic", [[write_head], [write_tail, atomic()]], True),
+        CapCase("two CPL_A", [[cpl_a(), cpl_a()]], True),
+        CapCase("CPL_D tail and CPL_A", [[cpld_head], [cpld_tail, cpl_a()]], True),
+        CapCase("two MGT", [[mgt(), mgt()]], True),
+        CapCase("MGT and GRANT", [[mgt(), grant]], True),
+    ]
+
+
+def check_case_model(case):
+    """The codec must agree that the case breaks a receiver cap, or that it does not."""
+    parser = codec.StreamParser()
+    problems = []
+    for seq, units in enumerate(case.flits):
+        _, tally = parser.feed(codec.Flit(ftype=codec.FT_PROT, seq=seq + 1, units=flit_units(units)))
+        problems += tally.cap_violations()
+    if bool(problems) != case.error:
+        raise AssertionError(f"{case.name}: codec finds {problems or 'no cap broken'}")
+
+
+async def watch(dut, seen):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("xr_proto_err", "xr_req0_valid", "xr_req1_valid", "xr_rsp_valid", "xr_mgt_valid",
+                     "xr_rbuf_we"):
+            if int(getattr(dut, name).value):
+                seen[name] = seen.get(name, 0) + 1
+
+
+@cocotb.test()
+async def receiver_cap_errors(dut):
+    await start(dut)
+    watchdog = CycleWatchdog(dut.clk, 2000)
+    errors = []
+
+    for case in cap_cases(random.Random(SEED)):
+        check_case_model(case)
+        dut.rst.value = 1
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst.value = 0
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+
+        # Sequence numbers restart at 0 after reset, so the case follows one flit with only its credit unit.
+        seen = {}
+        monitor = cocotb.start_soon(watch(dut, seen))
+        flits = [[[codec.pack_credit_unit({})]]] + case.flits
+        for index, units in enumerate(flits):
+            if index == len(flits) - 1 and seen.get("xr_proto_err"):
+                errors.append(f"{case.name}: xr_proto_err before the flit that breaks the cap")
+            await FallingEdge(dut.clk)
+            dut.lr_flit_units.value = codec.units_to_int(flit_units(units))
+            dut.lr_flit_cu.value = int(index == 0)
+            dut.lr_flit_valid.value = 1
+            await FallingEdge(dut.clk)
+            dut.lr_flit_valid.value = 0
+            dut.lr_flit_cu.value = 0
+            for _ in range(ERROR_WINDOW):
+                await RisingEdge(dut.clk)
+        monitor.cancel()
+
+        pulses = seen.get("xr_proto_err", 0)
+        if case.error and not pulses:
+            errors.append(f"{case.name}: no xr_proto_err")
+        if not case.error and pulses:
+            errors.append(f"{case.name}: xr_proto_err on a legal flit")
+        if not case.error:
+            for name in ("xr_req0_valid", "xr_req1_valid", "xr_rsp_valid", "xr_mgt_valid", "xr_rbuf_we"):
+                if not seen.get(name):
+                    errors.append(f"{case.name}: {name} never asserted")
+        dut._log.info(f"{case.name}: xr_proto_err pulses {pulses}")
+
+    watchdog.stop()
+    assert not errors, "; ".join(errors)

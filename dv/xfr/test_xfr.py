@@ -44,3 +44,7 @@ def test_stop_gap_replay_limit():
 
 def test_few_credits():
     run("few_credits", 5)
+
+
+def test_receiver_cap_errors():
+    run("receiver_cap_errors", 6)

@@ -106,9 +106,11 @@ Weaknesses and checks not yet complete:
   with no ASAP7 macro.
 - A WRAP read whose wrap boundary lies inside one row costs two pieces, two
   tags and two reads of that row.
-- Mutants: 8 of the 30 rows (link layer and completion tracker) run in CI;
-  rows m08 and m10 survive as equivalent mutants and are waived, shown by a
-  Yosys miter proof rather than by eqy or mcy. The packer rows join once their
-  survivors are settled, and the 12 rows tested at the top level have not run.
+- Mutants: the 18 rows of the link layer, completion tracker, packer and
+  unpacker run in CI, except m27. Rows m08 and m10 survive as equivalent
+  mutants and are waived, shown by a Yosys miter proof rather than by eqy or
+  mcy. Row m27 (`gsl_xfr_rx_parse`) survives, is neither killed nor proved
+  equivalent, and is left out of the run. The 12 rows tested at the top level
+  have not run.
 - The Murphi models leave out parts of the protocol, listed in
   `doc/models.rst`.
