@@ -112,5 +112,14 @@ Weaknesses and checks not yet complete:
   mcy. Row m27 (`gsl_xfr_rx_parse`) survives, is neither killed nor proved
   equivalent, and is left out of the run. The 12 rows tested at the top level
   have not run.
+- A replay shorter than six flits leaves a gap of up to about 10 cycles on
+  `pcs_tx` before new flits resume.
+- The completer counts a response's age in steps of 256 cycles from the
+  cycle the request leaves REQ ingress, so `RESP_LIFETIME` may drop a
+  response up to 256 cycles early.
+- An atomic with `AWLEN` above 0 completes locally with SLVERR and a single R
+  beat, which a master expecting one R beat per W beat may not accept.
+- `gsl_xfr_rx` places the credit unit by its own sequence count and does not
+  use its `lr_flit_cu` input.
 - The Murphi models leave out parts of the protocol, listed in
   `doc/models.rst`.
