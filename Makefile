@@ -12,7 +12,7 @@ MEM_F := rtl/gsl_mem.f
 COH_F := rtl/gsl_coh.f
 RTL_SRC = $(shell grep -v '^+' $(MEM_F))
 
-.PHONY: all ci lint test elab model mutants clean
+.PHONY: all ci lint test elab model mutants clean synth
 
 all: ci
 
@@ -35,6 +35,16 @@ elab:
 	mkdir -p $(BUILD)
 	$(YOSYS) -q -l $(BUILD)/elab_mem.log -p 'read_slang -I rtl -G COHERENT=0 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
 	$(YOSYS) -q -l $(BUILD)/elab_coh.log -p 'read_slang -I rtl -G COHERENT=1 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
+
+# SYNTH
+# Full size by default; LAYOUT=1 synthesizes the layout size into its own folder.
+LAYOUT ?= 0
+SYN_BUILDS ?= mem coh
+SYN_JOBS ?= 3
+SYN_DIR := $(BUILD)/synth$(if $(filter 1,$(LAYOUT)),/layout)
+
+synth:
+	syn/synth.sh $(SYN_DIR) $(LAYOUT) $(SYN_JOBS) $(SYN_BUILDS)
 
 # MODEL
 include model/model.mk

@@ -13,23 +13,50 @@ module gsl_ram_1r1w #(
     output wire [WIDTH-1:0] rdata
 );
 
-  // BEHAVIOURAL MODEL
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+  // Arrays above 4,096 bits go to PDK macros in synthesis, smaller ones stay in flops.
+`ifdef GSL_RAM_MACROS
+  localparam USE_MACRO = (WIDTH * DEPTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
 
-  always @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef GSL_RAM_MACROS
+      gsl_ram_1r1w_macro #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .AW   (AW)
+      ) u_macro (
+          .clk  (clk),
+          .we   (we),
+          .waddr(waddr),
+          .wdata(wdata),
+          .re   (re),
+          .raddr(raddr),
+          .rdata(rdata)
+      );
+`endif
+    end else begin : g_flops
+      // BEHAVIOURAL MODEL
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (we) begin
+          mem[waddr] <= wdata;
+        end
+      end
+
+      // A read of the address written in the same cycle returns the old contents.
+      always @(posedge clk) begin
+        if (re) begin
+          rdata_reg <= mem[raddr];
+        end
+      end
+
+      assign rdata = rdata_reg;
     end
-  end
-
-  // A read of the address written in the same cycle returns the old contents.
-  always @(posedge clk) begin
-    if (re) begin
-      rdata_reg <= mem[raddr];
-    end
-  end
-
-  assign rdata = rdata_reg;
+  endgenerate
 
 endmodule

@@ -12,20 +12,46 @@ module gsl_ram_sp #(
     output wire [WIDTH-1:0] rdata
 );
 
-  // BEHAVIOURAL MODEL
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+  // Arrays above 4,096 bits go to PDK macros in synthesis, smaller ones stay in flops.
+`ifdef GSL_RAM_MACROS
+  localparam USE_MACRO = (WIDTH * DEPTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
 
-  always @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata_reg <= mem[addr];
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef GSL_RAM_MACROS
+      gsl_ram_sp_macro #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .AW   (AW)
+      ) u_macro (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(rdata)
+      );
+`endif
+    end else begin : g_flops
+      // BEHAVIOURAL MODEL
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
       end
-    end
-  end
 
-  assign rdata = rdata_reg;
+      assign rdata = rdata_reg;
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,82 @@
+yosys -import
+
+# Environment: GSL_SRC, GSL_COHERENT, GSL_LAYOUT, GSL_UNIT (an instance in
+# gsl_top, "top" for the glue logic with every unit as a box, or "list" to write
+# the unit instances only), GSL_LIBS, GSL_SEQ_LIB, GSL_MACRO_LIBS, GSL_PERIOD,
+# GSL_OUT.
+set unit $::env(GSL_UNIT)
+set out $::env(GSL_OUT)
+
+# READ
+foreach lib [concat $::env(GSL_LIBS) $::env(GSL_MACRO_LIBS)] {
+  read_liberty -lib $lib
+}
+read_slang --keep-hierarchy -D GSL_RAM_MACROS -I rtl \
+  -G COHERENT=$::env(GSL_COHERENT) -G LAYOUT=$::env(GSL_LAYOUT) \
+  --top gsl_top {*}$::env(GSL_SRC)
+hierarchy -top gsl_top
+
+# UNITS
+# Every module instance in gsl_top is a unit. Units get their plain module
+# names, since each is placed once.
+set units {}
+foreach cell [split [string trim [tee -q -s result.string select -list gsl_top/t:gsl_*]] "\n"] {
+  set inst [lindex [split [string trim $cell] "/"] 1]
+  set found [tee -q -s result.string select -list-mod "*\$gsl_top.$inst"]
+  set module [lindex [split [string trim $found] "\n"] 0]
+  if { $module == "" } {
+    error "no module for unit instance $inst"
+  }
+  set name [lindex [split $module "\$"] 0]
+  yosys rename $module $name
+  set names($inst) $name
+  lappend units $inst
+}
+if { $unit == "list" } {
+  set file [open $out.units w]
+  puts $file [join [lsort $units] "\n"]
+  close $file
+  exit 0
+}
+
+# SELECT THE UNIT
+if { $unit == "top" } {
+  foreach inst $units {
+    blackbox $names($inst)
+  }
+  set top gsl_top
+} else {
+  set top $names($unit)
+  hierarchy -top $top
+}
+
+# GENERIC SYNTHESIS
+synth -top $top -flatten -noabc
+opt -purge
+
+# MAPPING
+set dont_use {}
+foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $cell
+}
+set lib_args {}
+foreach lib $::env(GSL_LIBS) {
+  lappend lib_args -liberty $lib
+}
+dfflibmap -liberty $::env(GSL_SEQ_LIB) {*}$dont_use
+opt
+yosys rename -wire
+setundef -zero
+abc -D $::env(GSL_PERIOD) {*}$lib_args {*}$dont_use
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+# OUTPUT
+set stat_args $lib_args
+foreach lib $::env(GSL_MACRO_LIBS) {
+  lappend stat_args -liberty $lib
+}
+tee -q -o $out.stat.json stat -json {*}$stat_args
+tee -o $out.check.txt check
+write_verilog -noattr -noexpr -nohex -nodec $out.v
