@@ -1,42 +1,67 @@
-// CRC-32 of flit bytes 0 to 251 as zlib computes it, in two pipeline stages.
+// CRC-32 of flit bytes 0 to 251 as zlib computes it, one 1024-bit beat per step.
 `include "gsl_defs.vh"
-module gsl_crc32 #(
-    parameter PARTS = 4
-) (
+module gsl_crc32 (
     input  wire                   clk,
-    input  wire                   load,
-    input  wire [`GSL_BODY_W-1:0] data,
+    input  wire                   first,
+    input  wire                   second,
+    input  wire [`GSL_DATA_W-1:0] data,
     output wire [           31:0] crc
 );
 
-  localparam PART_W = `GSL_BODY_W / PARTS;
+  localparam BEAT_W = `GSL_DATA_W;
+  localparam TAIL_W = `GSL_BODY_W - `GSL_DATA_W;
   localparam [31:0] POLY = 32'hEDB88320;
 
-  // Data bits that reach one CRC bit. A 1 entering the register at
-  // position p is shifted through the remaining GSL_BODY_W - p steps.
-  function [`GSL_BODY_W-1:0] tap_mask;
+  function [31:0] step;
+    input [31:0] state;
+    begin
+      step = {1'b0, state[31:1]} ^ (state[0] ? POLY : 32'd0);
+    end
+  endfunction
+
+  // Data bits that reach one CRC bit. A 1 entering the register at beat
+  // position p is shifted through the remaining BEAT_W - p steps.
+  function [BEAT_W-1:0] tap_mask;
     input [4:0] crc_bit;
     integer position;
     reg [31:0] column;
     begin
       column   = 32'd1;
-      tap_mask = {`GSL_BODY_W{1'b0}};
-      for (position = `GSL_BODY_W - 1; position >= 0; position = position - 1) begin
-        column = {1'b0, column[31:1]} ^ (column[0] ? POLY : 32'd0);
+      tap_mask = {BEAT_W{1'b0}};
+      for (position = BEAT_W - 1; position >= 0; position = position - 1) begin
+        column = step(column);
         tap_mask[position] = column[crc_bit];
       end
     end
   endfunction
 
-  // Initial value shifted through the whole block, then the final inversion
+  // State bits of the first beat that reach one CRC bit over the tail steps
+  function [31:0] advance_mask;
+    input [4:0] crc_bit;
+    integer state_bit;
+    integer count;
+    reg [31:0] column;
+    begin
+      advance_mask = 32'd0;
+      for (state_bit = 0; state_bit < 32; state_bit = state_bit + 1) begin
+        column = 32'd1 << state_bit;
+        for (count = 0; count < TAIL_W; count = count + 1) begin
+          column = step(column);
+        end
+        advance_mask[state_bit] = column[crc_bit];
+      end
+    end
+  endfunction
+
+  // Initial value shifted through the whole body, then the final inversion
   function [31:0] crc_offset;
     input integer length;
-    integer step;
+    integer count;
     reg [31:0] state;
     begin
       state = 32'hFFFFFFFF;
-      for (step = 0; step < length; step = step + 1) begin
-        state = {1'b0, state[31:1]} ^ (state[0] ? POLY : 32'd0);
+      for (count = 0; count < length; count = count + 1) begin
+        state = step(state);
       end
       crc_offset = ~state;
     end
@@ -44,40 +69,36 @@ module gsl_crc32 #(
 
   localparam [31:0] OFFSET = crc_offset(`GSL_BODY_W);
 
-  // STAGE 1: PARTIAL SUMS
-  wire [32*PARTS-1:0] partial_next;
-  reg  [32*PARTS-1:0] partial_reg;
+  // SHARED BEAT SUM
+  // The tail (bytes 128 to 251) comes in bits 1023:32 with zeros below them.
+  // Leading zeros leave a zero state unchanged, so the tail then takes exactly
+  // TAIL_W steps.
+  wire [31:0] beat_sum;
+  wire [31:0] first_advanced;
+  reg  [31:0] first_reg;
+  reg  [31:0] crc_reg;
 
   genvar crc_bit;
-  genvar part;
   generate
     for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_bit
       localparam [4:0] BIT = crc_bit;
-      localparam [`GSL_BODY_W-1:0] MASK = tap_mask(BIT);
-      for (part = 0; part < PARTS; part = part + 1) begin : g_part
-        wire [PART_W-1:0] taps = data[PART_W*part+:PART_W] & MASK[PART_W*part+:PART_W];
-        assign partial_next[32*part+crc_bit] = ^taps;
-      end
+      localparam [BEAT_W-1:0] MASK = tap_mask(BIT);
+      localparam [31:0] ADVANCE = advance_mask(BIT);
+      assign beat_sum[crc_bit] = ^(data & MASK);
+      assign first_advanced[crc_bit] = ^(first_reg & ADVANCE);
     end
   endgenerate
 
+  // FIRST BEAT, THEN TAIL
   always @(posedge clk) begin
-    if (load) begin
-      partial_reg <= partial_next;
+    if (first) begin
+      first_reg <= beat_sum;
+    end
+    if (second) begin
+      crc_reg <= OFFSET ^ first_advanced ^ beat_sum;
     end
   end
 
-  // STAGE 2: COMBINE
-  reg [31:0] crc_sum;
-  integer    index;
-
-  always @(*) begin
-    crc_sum = OFFSET;
-    for (index = 0; index < PARTS; index = index + 1) begin
-      crc_sum = crc_sum ^ partial_reg[32*index+:32];
-    end
-  end
-
-  assign crc = crc_sum;
+  assign crc = crc_reg;
 
 endmodule

@@ -99,13 +99,18 @@ module gsl_link_rx (
     end
   end
 
+  // The CRC takes beat 0 from its holding register in the cycle beat 1
+  // arrives, and the tail in stage 1.
   wire [31:0] crc;
+  wire [`GSL_DATA_W-1:0] crc_beat = check1_reg ?
+      {flit_reg[`GSL_BODY_W-1:`GSL_DATA_W], 32'd0} : beat0_data_reg;
 
   gsl_crc32 u_crc (
-      .clk (clk),
-      .load(check1_reg),
-      .data(flit_reg[`GSL_BODY_W-1:0]),
-      .crc (crc)
+      .clk   (clk),
+      .first (flit_done),
+      .second(check1_reg),
+      .data  (crc_beat),
+      .crc   (crc)
   );
 
   // CHECK STAGE 2: DECISION

@@ -450,22 +450,29 @@ module gsl_link_tx #(
     end
   end
 
+  // The CRC takes beat 0 in the first cycle of stage B and the tail in the
+  // second, and is ready when beat 0 is on pcs_tx.
+  localparam TAIL_W = `GSL_BODY_W - `GSL_DATA_W;
+
   wire [31:0] crc;
+  wire [`GSL_DATA_W-1:0] crc_beat = b_second_reg ?
+      {b_body_reg[`GSL_BODY_W-1:`GSL_DATA_W], 32'd0} : b_body_reg[`GSL_DATA_W-1:0];
 
   gsl_crc32 u_crc (
-      .clk (clk),
-      .load(b_valid_reg),
-      .data(b_body_reg),
-      .crc (crc)
+      .clk   (clk),
+      .first (b_valid_reg),
+      .second(b_second_reg),
+      .data  (crc_beat),
+      .crc   (crc)
   );
 
   // OUTPUT BEATS
-  // Beat 1 and the CRC are copied aside when beat 0 is loaded, because
-  // stage B may take the next flit while beat 0 is on pcs_tx.
+  // The tail of beat 1 is copied aside when beat 0 is loaded, because stage B
+  // may take the next flit while beat 0 is on pcs_tx.
   reg                    out_valid_reg;
   reg                    out_sof_reg;
   reg  [`GSL_DATA_W-1:0] out_data_reg;
-  reg  [`GSL_DATA_W-1:0] beat1_reg;
+  reg  [     TAIL_W-1:0] beat1_reg;
   reg                    beat1_pending_reg;
   reg                    out_protocol_reg;
   reg                    out_replayed_reg;
@@ -491,14 +498,14 @@ module gsl_link_tx #(
   always @(posedge clk) begin
     if (beat0_load) begin
       out_data_reg      <= b_body_reg[`GSL_DATA_W-1:0];
-      beat1_reg         <= {crc, b_body_reg[`GSL_BODY_W-1:`GSL_DATA_W]};
+      beat1_reg         <= b_body_reg[`GSL_BODY_W-1:`GSL_DATA_W];
       out_protocol_reg  <= b_protocol_reg;
       out_replayed_reg  <= b_replayed_reg;
       out_nak_reg       <= b_nak_reg;
       out_init_seen_reg <= b_init_seen_reg;
       out_seq_reg       <= b_seq_reg;
     end else if (beat1_pending_reg) begin
-      out_data_reg <= beat1_reg;
+      out_data_reg <= {crc, beat1_reg};
     end
   end
 

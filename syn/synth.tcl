@@ -67,7 +67,15 @@ dfflibmap -liberty $::env(GSL_SEQ_LIB) {*}$dont_use
 opt
 yosys rename -wire
 setundef -zero
-abc -D $::env(GSL_PERIOD) {*}$lib_args {*}$dont_use
+# ABC also buffers its inputs (register outputs and ports, "buffer -p"), since
+# nothing else buffers high-fanout nets before placement.
+set constr [open $out.abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;dretime;strash;&get,-n;&dch,-f;&nf,{D};&put;"
+append script "buffer,-p;upsize,{D};dnsize,{D};stime,-p"
+abc -D $::env(GSL_PERIOD) -script $script -constr $out.abc.constr {*}$lib_args {*}$dont_use
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
