@@ -1089,6 +1089,13 @@ Further link-layer rules:
   expected counts as one bad flit. Nothing is counted in ``DOWN``.
 * At a link reset a flit whose beat 0 is on ``pcs_tx`` is finished; other flits
   still in the transmit pipeline are not sent.
+* After a replay of ``k`` flits with new flits waiting, the first beat of the
+  first new flit follows the first beat of the last replayed flit by
+  ``max(2, 13 - 2k)`` cycles. A replay of six flits or more is followed
+  without a gap. A shorter one leaves ``11 - 2k`` empty cycles on ``pcs_tx``
+  (9 for a single flit), because no new flit is scheduled until 18 cycles
+  after the NAK is checked and a new flit reaches ``pcs_tx`` 14 cycles after
+  it is scheduled.
 
 Slot calendar and latencies
 ---------------------------

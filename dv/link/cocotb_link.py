@@ -5,6 +5,10 @@ import cocotb
 from gsl_tb import CycleWatchdog, reset, start_clock
 from link_env import (
     CU_CADENCE,
+    LAT_CAL,
+    LAT_LRX,
+    S_STOP,
+    START_LEAD,
     FT_IDLE,
     FT_PROT,
     LS_ACTIVE,
@@ -13,6 +17,7 @@ from link_env import (
     T_REPLAY,
     Failure,
     LinkEnv,
+    bit,
     random_faults,
 )
 
@@ -125,6 +130,54 @@ async def test_seq_wrap_replay(dut):
     long_replays = [step for step, length in a.after_replay if length >= 6]
     expect(long_replays and all(step == 2 for step in long_replays), f"bubble after a replay {a.after_replay}")
     await env.drain()
+    finish(env, watchdog)
+
+
+def replay_gap_bound(length):
+    """Cycles from the last replayed flit to the next new flit, first beat to first beat."""
+    # lt_stop holds the packer until START_LEAD + 1 cycles after the NAK, and a
+    # grant reaches pcs_tx LAT_CAL cycles later.
+    latest_new = START_LEAD + 1 + LAT_CAL
+    last_replayed = T_REPLAY - LAT_LRX + 2 * (length - 1)
+    return max(2, latest_new - last_replayed)
+
+
+@cocotb.test()
+async def test_short_replay_gap(dut):
+    """Replays of one to eight flits with new flits waiting: the gap stays within its bound."""
+    env, watchdog = await start(dut, 40000, seed=11, delay=4)
+    a = env.a
+    a.load = 1.0
+    env.b.load = 0.2
+    env.b.free_rate = 0.2
+    armed = []
+
+    def fault(flit, cycle):
+        if armed and flit.type == FT_PROT and not flit.replayed:
+            armed.clear()
+            return "flip0"
+        return "ok"
+
+    env.ab.fault = fault
+    for _ in range(2):
+        for extra in range(8):
+            # Everything acknowledged, then 1 + extra flits with the first
+            # corrupted, and the packer waits for lt_stop to offer more.
+            a.budget = a.stats["granted"]
+            await env.run(300)
+            a.budget = a.stats["granted"] + 1 + extra
+            armed.append(True)
+            stopped = await env.run(400, until=lambda e: bit(e.a.status, S_STOP))
+            expect(stopped, "no NAK for the corrupted flit")
+            a.budget = None
+            await env.run(200)
+    env.ab.fault = None
+    await env.drain()
+    env.dut._log.info(f"a: (gap, replay length) {sorted(set(a.after_replay))}")
+    lengths = {length for _, length in a.after_replay}
+    expect(set(range(1, 9)) <= lengths, f"replay lengths {sorted(lengths)}")
+    for gap, length in a.after_replay:
+        expect(gap <= replay_gap_bound(length), f"gap of {gap} cycles after a replay of {length}")
     finish(env, watchdog)
 
 

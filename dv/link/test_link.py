@@ -25,6 +25,7 @@ TESTS = [
     "test_throughput",
     "test_random_errors",
     "test_seq_wrap_replay",
+    "test_short_replay_gap",
     "test_nak_during_replay",
     "test_lost_ack",
     "test_lost_nak",
