@@ -41,9 +41,12 @@ selected by ``LAYOUT``.
    * - SNP ingress entries (coherent build)
      - 64
      - 16
-   * - completer reads and writes outstanding on ``m_axi``
+   * - completer reads and writes outstanding on ``m_axi`` (``EXEC_OPS`` each)
+     - 128 and 128
      - 64 and 64
-     - 16 and 16
+   * - local memory latency the completer slots cover at one request per flit
+     - 200 cycles
+     - any (as many slots as the peer has tags)
    * - window table entries (``WINDOWS``)
      - 64
      - 16
@@ -200,8 +203,8 @@ request's coherent flag.
 
 * A write has ``AWID = {1'b0, source agent}``, so writes from one source stay
   in order in the memory system.
-* A read has ``ARID = {1'b0, 4'b0000, read slot}``, where the read slot (0 to
-  63) is local to the completer.
+* A read has ``ARID = {1'b0, 3'b000, read slot}``, where the read slot (0 to
+  127, or 0 to 63 at the layout size) is local to the completer.
 * The read and write of an atomic use the same ID ``{1'b1, 5'b00000, hazard
   entry}``.
 
@@ -1275,15 +1278,41 @@ with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
 A completer slot (``EXEC_OPS`` for reads, ``EXEC_OPS`` for writes) is held from
 the cycle the request leaves REQ ingress until its completion is granted in
 the calendar, or for a ``CPL_D`` until its row has been fetched. A request
-waits at the head of REQ ingress while no slot of its kind is free.
+waits at the head of REQ ingress while no slot of its kind is free. Each read
+slot has its own 256-byte response-data row, which holds the two R beats until
+the packer fetches them.
+
+Slot sizing. We size the slots for one request per flit (two cycles) in each
+direction with a local memory latency of 200 cycles, measured from the
+``m_axi`` address handshake to the first R beat or the B. A read slot is held
+for that latency plus about 50 cycles: 8 cycles from REQ ingress to
+``ARVALID``, two R beats, the pick and offer of the completion, its wait for a
+place in the calendar, and 14 cycles from the grant to the row fetch. A write
+slot is held for about as long. At one request every two cycles, 128 slots
+cover a hold of 256 cycles, which leaves room for the completion to wait for
+the calendar while the return direction is loaded. Past about 200 cycles of
+latency the slots bound the rate to ``EXEC_OPS`` / (latency + 50) requests
+per cycle. The layout size has 64 slots of each kind, as many as a peer of the
+same size has tags, so a request never waits there for a slot.
 
 Responses to requests received before a link reset are dropped, and so is any
-response older than ``RESP_LIFETIME`` x 256 cycles from the request's
-arrival; both are counted as dropped responses. A completion already granted
-in the calendar before the link reset is lost with the replay buffer and is
-not counted. The age is counted in steps of 256 cycles from
-the cycle the request leaves REQ ingress, so a response may be dropped up to
-256 cycles early. A read's status is the worse of its two R beats, and EXOKAY
+response older than the completer's response lifetime; both are counted as
+dropped responses. A completion already granted in the calendar before the
+link reset is lost with the replay buffer and is not counted. The age of a
+response is counted in cycles from the cycle its request leaves REQ ingress
+to the cycle its completion is offered. A request that issues at the 16-cycle
+figure leaves REQ ingress 8 cycles before its ``ARVALID``, and a completion
+that has no other completion ahead of it is offered 2 cycles after the last R
+beat is taken. A sweep compares one slot per cycle against the lifetime, so
+the bound is a window of ``EXEC_OPS`` cycles. With ``RESP_LIFETIME`` of 1 or
+more:
+
+* a response whose age is at most ``RESP_LIFETIME`` x 256 cycles is never
+  dropped for age;
+* a response whose age is ``RESP_LIFETIME`` x 256 + ``EXEC_OPS`` cycles or
+  more is always dropped.
+
+A read's status is the worse of its two R beats, and EXOKAY
 counts as OKAY. Until atomics are executed, an atomic gets DECERR on a window
 miss and SLVERR otherwise.
 

@@ -24,10 +24,15 @@ module gsl_rx_exec_bord #(
 
   localparam SOURCES = 1 << `GSL_AGENT_W;
   localparam EW = 2 * SW;
+  localparam LANES = 8;  // list entries per table row
+  localparam LW = 3;
+  localparam ROWS = SOURCES / LANES;
+  localparam RW = `GSL_AGENT_W - LW;
 
   // Each source's entry in the list table holds its head and tail slot. A list
   // is empty when its tail slot is not linked or belongs to another source, so
-  // the table needs no reset.
+  // the table needs no reset. Eight entries share a row, giving the table a
+  // macro shape, and a row is always written whole.
   reg  [       SLOTS-1:0] linked_reg;
   reg  [          SW-1:0] next_reg                                  [0:SLOTS-1];
 
@@ -48,8 +53,8 @@ module gsl_rx_exec_bord #(
 
   // LAST TABLE WRITE, FOR THE READ THAT MISSED IT
   reg                     last_valid_reg;
-  reg  [`GSL_AGENT_W-1:0] last_src_reg;
-  reg  [          EW-1:0] last_entry_reg;
+  reg  [          RW-1:0] last_row_reg;
+  reg  [    LANES*EW-1:0] last_data_reg;
 
   // B INPUT
   // Appends go first. A B waits in its register while an append takes the table.
@@ -87,19 +92,21 @@ module gsl_rx_exec_bord #(
   // LIST TABLE
   wire                    ev_start = append_valid_reg || b_take;
   wire [`GSL_AGENT_W-1:0] read_src = append_valid_reg ? append_src_reg : b_src_reg;
-  wire [          EW-1:0] table_rdata;
-  wire [          EW-1:0] table_wdata;
+  wire [    LANES*EW-1:0] table_rdata;
+  wire [    LANES*EW-1:0] table_wdata;
+  wire [          RW-1:0] ev_row = ev_src_reg[`GSL_AGENT_W-1:LW];
+  wire [          LW-1:0] ev_lane = ev_src_reg[LW-1:0];
 
   gsl_ram_1r1w #(
-      .WIDTH(EW),
-      .DEPTH(SOURCES)
+      .WIDTH(LANES * EW),
+      .DEPTH(ROWS)
   ) u_table (
       .clk  (clk),
       .we   (ev_valid_reg),
-      .waddr(ev_src_reg),
+      .waddr(ev_row),
       .wdata(table_wdata),
       .re   (ev_start),
-      .raddr(read_src),
+      .raddr(read_src[`GSL_AGENT_W-1:LW]),
       .rdata(table_rdata)
   );
 
@@ -121,15 +128,33 @@ module gsl_rx_exec_bord #(
   end
 
   // LIST UPDATE
-  wire [EW-1:0] entry = (last_valid_reg && (last_src_reg == ev_src_reg)) ? last_entry_reg : table_rdata;
+  // The row written in the previous cycle is not yet visible to the read.
+  wire [LANES*EW-1:0] row_data = (last_valid_reg && (last_row_reg == ev_row)) ? last_data_reg :
+      table_rdata;
+  wire [EW-1:0] entry = row_data[ev_lane*EW+:EW];
+  wire [EW-1:0] entry_next;
   wire [SW-1:0] head = entry[SW-1:0];
   wire [SW-1:0] tail = entry[EW-1:SW];
   wire tail_owned = linked_reg[tail] && (src_flat[tail*`GSL_AGENT_W+:`GSL_AGENT_W] == ev_src_reg);
   wire do_append = ev_valid_reg && ev_append_reg;
   wire do_pop = ev_valid_reg && !ev_append_reg;
 
-  assign table_wdata = ev_append_reg ? (tail_owned ? {ev_slot_reg, head} : {ev_slot_reg, ev_slot_reg}) :
+  assign entry_next = ev_append_reg ? (tail_owned ? {ev_slot_reg, head} : {ev_slot_reg, ev_slot_reg}) :
       {tail, next_reg[head]};
+
+  integer lane;
+  reg [LANES*EW-1:0] row_next;
+
+  always @(*) begin
+    row_next = row_data;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (ev_lane == lane[LW-1:0]) begin
+        row_next[lane*EW+:EW] = entry_next;
+      end
+    end
+  end
+
+  assign table_wdata = row_next;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -151,8 +176,8 @@ module gsl_rx_exec_bord #(
       next_reg[tail] <= ev_slot_reg;
     end
     if (ev_valid_reg) begin
-      last_src_reg   <= ev_src_reg;
-      last_entry_reg <= table_wdata;
+      last_row_reg  <= ev_row;
+      last_data_reg <= table_wdata;
     end
   end
 

@@ -8,8 +8,8 @@ module gsl_rx_exec_slot #(
     input  wire                          clk,
     input  wire                          rst,
     input  wire                          link_rst,
-    input  wire [                  15:0] tick,
-    input  wire [                  15:0] lifetime,
+    input  wire [                  23:0] now,          // free-running cycle count
+    input  wire [                  15:0] lifetime,     // units of 256 cycles
     // ALLOCATION
     output wire                          free_ok,
     output wire [                SW-1:0] free_slot,
@@ -46,7 +46,7 @@ module gsl_rx_exec_slot #(
 
   reg [`GSL_TAG_W-1:0] tag_reg[0:SLOTS-1];
   reg [`GSL_AGENT_W-1:0] src_reg[0:SLOTS-1];
-  reg [15:0] stamp_reg[0:SLOTS-1];
+  reg [23:0] stamp_reg[0:SLOTS-1];
   reg [1:0] status_reg[0:SLOTS-1];
 
   integer slot;
@@ -85,7 +85,7 @@ module gsl_rx_exec_slot #(
     if (alloc) begin
       tag_reg[free_slot_reg]   <= alloc_tag;
       src_reg[free_slot_reg]   <= alloc_src;
-      stamp_reg[free_slot_reg] <= tick;
+      stamp_reg[free_slot_reg] <= now;
     end
     for (port = 0; port < MARKS; port = port + 1) begin
       if (mark_valid[port]) begin
@@ -136,10 +136,11 @@ module gsl_rx_exec_slot #(
   assign dead = dead_reg;
 
   // LIFETIME SWEEP
-  // One slot is checked per cycle. The age is kept modulo 2^16 ticks, so the
-  // expired flag is sticky and cannot wrap back to young.
-  wire [15:0] sweep_age = tick - stamp_reg[sweep_reg];
-  wire        sweep_old = busy_reg[sweep_reg] && (sweep_age >= lifetime);
+  // One slot is checked per cycle, at full cycle resolution. The age is kept
+  // modulo 2^24 cycles, so the expired flag is sticky and cannot wrap back to
+  // young; the largest lifetime plus one sweep round stays below 2^24.
+  wire [23:0] sweep_age = now - stamp_reg[sweep_reg];
+  wire        sweep_old = busy_reg[sweep_reg] && (sweep_age >= {lifetime, 8'd0});
 
   always @(posedge clk) begin
     if (rst) begin

@@ -163,7 +163,7 @@ module gsl_top #(
   localparam ING_DEPTH = (LAYOUT != 0) ? 32 : 256;
   localparam MGT_DEPTH = 4;
   localparam SNP_DEPTH = (LAYOUT != 0) ? 16 : 64;
-  localparam EXEC_OPS = (LAYOUT != 0) ? 16 : 64;
+  localparam EXEC_OPS = (LAYOUT != 0) ? 64 : 128;
   localparam WINDOWS = (LAYOUT != 0) ? 16 : 64;
 
   // CONFIG

@@ -321,7 +321,7 @@ class Env:
         self.tags = 64 if layout else 512
         self.replay_depth = 32 if layout else 256
         self.ingress = 32 if layout else 256
-        self.m_limit = 16 if layout else 64
+        self.m_limit = 64 if layout else 128
         self.model = GslModel()
         self.link = LinkModel(delay=delay, seed=seed + 1000, elastic_depth=elastic_depth, log=self.log)
         self.link.periods = {"a": periods[0], "b": periods[1]}
@@ -830,7 +830,7 @@ class Env:
                            f"cache {cache} prot {prot} breaks the master rules")
             if channel == "aw" and axid >> 10:
                 self.error(f"{side}: m_axi AWID {axid:#x} has bit 10 set on a plain write")
-            if channel == "ar" and axid >> 6:
+            if channel == "ar" and axid >> 7:
                 self.error(f"{side}: m_axi ARID {axid:#x} is not a read slot")
         queue = self.issue_queue[side][channel]
         if not queue:
