@@ -231,10 +231,22 @@ Completer
 Window table. Entries are written whole from ``gsl_csr`` (``cs_win_we``) and
 read back combinationally for ``cs_win_idx``. Bounds are address bits 53:8.
 
-Response rows. ``gsl_rx_exec`` keeps read data in two 64 x 1024-bit arrays,
-one per beat, indexed by read slot. The ``rsp0``/``rsp1`` reservation for a
+Response rows. ``gsl_rx_exec`` keeps read data in two ``EXEC_OPS`` x
+1024-bit arrays (128 rows at full size, 64 at layout size), one per beat,
+indexed by read slot. The ``rsp0``/``rsp1`` reservation for a
 read completion names the slot in ``res_row``. The slot is reused once the
 row fetch has returned it.
+
+B order. ``gsl_rx_exec_bord`` keeps a list of issued writes per source agent.
+Its head and tail table has eight sources to a row (128 rows of 96 or 112
+bits), so it maps to a 1R1W macro. Each append or B reads the row and writes
+it back whole a cycle later, and the row written in the previous cycle is
+bypassed to the next read of the same row.
+
+Response age. Each slot records the 24-bit cycle count at which it was taken.
+A sweep visits one slot per cycle and sets a sticky expired flag once the age
+reaches ``RESP_LIFETIME`` x 256 cycles, which gives the window of ``EXEC_OPS``
+cycles stated in the specification.
 
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.

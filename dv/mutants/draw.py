@@ -20,7 +20,9 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"
 
 # UNITS AND THEIR TESTS
 UNIT_PREFIXES = [
+    ("gsl_atomic", "gsl_atomic"),
     ("gsl_axi_tx", "gsl_axi_tx"),
+    ("gsl_coh", "gsl_coh"),
     ("gsl_cpl", "gsl_cpl"),
     ("gsl_crc32", "gsl_crc32"),
     ("gsl_credit", "gsl_credit"),
@@ -29,6 +31,7 @@ UNIT_PREFIXES = [
     ("gsl_link_tx", "gsl_link_tx"),
     ("gsl_mgmt", "gsl_mgmt"),
     ("gsl_rx_exec", "gsl_rx_exec"),
+    ("gsl_time", "gsl_time"),
     ("gsl_win_table", "gsl_rx_exec"),
     ("gsl_xfr_cal", "gsl_xfr_tx"),
     ("gsl_xfr_rx", "gsl_xfr_rx"),
@@ -508,13 +511,13 @@ def unit_of(name):
 
 
 # DRAW
-def random_source(path, size=1 << 20):
+def random_source(path, seed=SEED, size=1 << 20):
     """A fixed byte stream for shuf, so the draw repeats exactly."""
     with open(path, "wb") as stream:
         counter = 0
         written = 0
         while written < size:
-            block = hashlib.sha256(f"{SEED}:{counter}".encode()).digest()
+            block = hashlib.sha256(f"{seed}:{counter}".encode()).digest()
             stream.write(block)
             written += len(block)
             counter += 1
@@ -532,33 +535,40 @@ def quotas(counts, total):
     return result
 
 
-def elaborates(rtl, files):
-    commands = [
-        ["slang", "-q", "-I", str(rtl), "--top", "gsl_top", "-G", "COHERENT=0"] + files,
-        ["slang", "-q", "-I", str(rtl), "--top", "gsl_top", "-G", "COHERENT=1"] + files,
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", f"-I{rtl}",
-         "--top-module", "gsl_top", "-GCOHERENT=0"] + files,
-    ]
+def elaborates(rtl, files, builds=(0, 1)):
+    commands = []
+    for coherent in builds:
+        commands.append(["slang", "-q", "-I", str(rtl), "--top", "gsl_top", "-G", f"COHERENT={coherent}"] + files)
+    commands.append(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", f"-I{rtl}",
+                     "--top-module", "gsl_top", f"-GCOHERENT={builds[0]}"] + files)
     return all(subprocess.run(command, capture_output=True).returncode == 0 for command in commands)
 
 
-def design_files(rtl):
+def design_files(rtl, name="gsl_mem.f"):
     listed = []
-    for line in (rtl / "gsl_mem.f").read_text().splitlines():
+    for line in (rtl / name).read_text().splitlines():
         line = line.split("//")[0].strip()
         if line and not line.startswith("+"):
             listed.append(str(rtl.parent / line))
     return listed
 
 
-def pick_fault(rtl, name, number, lines, site, work):
+def build_of(rtl, name):
+    """File list and builds that elaborate a file; files of the coherent build alone use gsl_coh.f."""
+    files = design_files(rtl)
+    if str(rtl / name) in files:
+        return files, (0, 1)
+    return design_files(rtl, "gsl_coh.f"), (1,)
+
+
+def pick_fault(rtl, name, number, lines, site, work, seed=SEED):
     """Choose an operator that applies, then a place for it, until the design elaborates."""
-    chooser = random.Random(f"{SEED}:{name}:{number}")
+    chooser = random.Random(f"{seed}:{name}:{number}")
     line = lines[number - 1]
     choices = [(operator, op(line, site)) for operator, op in OPERATORS]
     choices = [(operator, [text for text in texts if text != line]) for operator, texts in choices]
     choices = [(operator, texts) for operator, texts in choices if texts]
-    files = design_files(rtl)
+    files, builds = build_of(rtl, name)
     original = str(rtl / name)
     copy = work / "mutant" / name
     copy.parent.mkdir(exist_ok=True)
@@ -569,7 +579,7 @@ def pick_fault(rtl, name, number, lines, site, work):
             mutated = list(lines)
             mutated[number - 1] = text
             copy.write_text("\n".join(mutated) + "\n")
-            if elaborates(rtl, [str(copy) if f == original else f for f in files]):
+            if elaborates(rtl, [str(copy) if f == original else f for f in files], builds):
                 return operator, text
     return None
 
@@ -578,10 +588,27 @@ def main():
     parser = argparse.ArgumentParser(description="Draw the mutant lines with shuf and pick a fault for each one.")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--force", action="store_true", help="overwrite an existing table")
+    parser.add_argument("--add", nargs="+", metavar="UNIT",
+                        help="append rows for these new units to the existing table, leaving its rows as they are")
+    parser.add_argument("--per-class", type=int, default=None,
+                        help="rows of each class to draw (15 for a whole table, 3 for an added draw)")
     args = parser.parse_args()
 
-    if args.table.exists() and not args.force:
-        sys.exit(f"draw: {args.table} exists; later draws only add rows")
+    existing = []
+    if args.add:
+        if not args.table.exists():
+            sys.exit(f"draw: {args.table} does not exist; --add appends to it")
+        existing = read_rows(args.table)
+        present = sorted({row["unit"] for row in existing} & set(args.add))
+        if present:
+            sys.exit(f"draw: {', '.join(present)} already in {args.table}; later draws only add new units")
+        seed = f"{SEED}:add:{'+'.join(sorted(args.add))}"
+        per_class = 3 if args.per_class is None else args.per_class
+    else:
+        if args.table.exists() and not args.force:
+            sys.exit(f"draw: {args.table} exists; later draws only add rows (use --add)")
+        seed = SEED
+        per_class = PER_CLASS if args.per_class is None else args.per_class
 
     rows = []
     with tempfile.TemporaryDirectory() as scratch:
@@ -598,6 +625,9 @@ def main():
         sources = {}
         sites = {}
         for path in sorted(p for p in rtl.glob("gsl_*.v") if p.name not in EXCLUDED):
+            unit = unit_of(path.name)
+            if args.add and unit not in args.add:
+                continue
             lines = path.read_text().splitlines()
             sources[path.name] = lines
             for number, site, line_class in scan_file(lines):
@@ -606,20 +636,23 @@ def main():
                     continue
                 if not any(text != line for _, op in OPERATORS for text in op(line, site)):
                     continue
-                unit = unit_of(path.name)
                 candidates[line_class].append(f"{unit}\t{path.name}\t{number}")
                 sites[(path.name, number)] = site
+        if args.add:
+            missing = sorted(set(args.add) - {entry.split("\t")[0] for pool in candidates.values() for entry in pool})
+            if missing:
+                sys.exit(f"draw: no candidate lines for {', '.join(missing)}")
 
         # DRAW PER CLASS
         source = work / "random_source"
-        random_source(source)
+        random_source(source, seed)
         for line_class in ("control", "datapath"):
             pool = candidates[line_class]
             counts = {}
             for entry in pool:
                 unit = entry.split("\t")[0]
                 counts[unit] = counts.get(unit, 0) + 1
-            wanted = quotas(counts, PER_CLASS)
+            wanted = quotas(counts, per_class)
             listing = work / f"{line_class}.txt"
             listing.write_text("\n".join(pool) + "\n")
             drawn = subprocess.run(
@@ -633,7 +666,7 @@ def main():
                     continue
                 number = int(number)
                 lines = sources[name]
-                fault = pick_fault(rtl, name, number, lines, sites[(name, number)], work)
+                fault = pick_fault(rtl, name, number, lines, sites[(name, number)], work, seed)
                 if fault is None:
                     continue
                 wanted[unit] -= 1
@@ -642,6 +675,17 @@ def main():
                 sys.exit(f"draw: too few {line_class} lines for {wanted}")
 
     # TABLE
+    if args.add:
+        first = 1 + max(int(row["id"][1:]) for row in existing)
+        with open(args.table, "a") as table:
+            for index, (unit, name, number, line_class, old, new) in enumerate(rows, start=first):
+                test = UNIT_TESTS.get(unit, TOP_TEST)
+                fields = [f"m{index:02d}", unit, f"rtl/{name}", str(number), line_class, old, new, test, "not run",
+                          f"drawn with seed {seed}"]
+                table.write("\t".join(fields) + "\n")
+        print(f"draw: {len(rows)} rows added to {args.table}")
+        return
+
     with open(args.table, "w") as table:
         table.write("# Deliberate test bugs. run.py applies each row to a copy of rtl/, never to the product.\n")
         table.write(f"# Lines drawn by draw.py with shuf, random source SHA-256 counter stream of seed {SEED}.\n")
@@ -651,6 +695,19 @@ def main():
             fields = [f"m{index:02d}", unit, f"rtl/{name}", str(number), line_class, old, new, test, "not run", ""]
             table.write("\t".join(fields) + "\n")
     print(f"draw: {len(rows)} rows in {args.table}")
+
+
+def read_rows(path):
+    header = None
+    rows = []
+    for line in path.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        if header is None:
+            header = line.split("\t")
+            continue
+        rows.append(dict(zip(header, line.split("\t"))))
+    return rows
 
 
 if __name__ == "__main__":

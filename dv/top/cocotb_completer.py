@@ -9,7 +9,7 @@ from cocotbext.axi.axi_slave import AxiSlaveRead, AxiSlaveWrite
 
 import gsl_codec as codec
 import gsl_env
-from gsl_env import R_CNT, R_QUAR_THRESH, R_RESP_LIFETIME, R_TAG_TIMEOUT, Env
+from gsl_env import MAP, R_CNT, R_QUAR_THRESH, R_RESP_LIFETIME, R_TAG_TIMEOUT, Env
 from gsl_linkmodel import PEER
 from gsl_model import ST_OKAY, ST_SLVERR
 from gsl_traffic import Traffic
@@ -97,6 +97,10 @@ class DelayedMemory:
         self.read_if = DelayedRead(bus.read, clock, reset, target=target)
 
 
+def full_row(rng):
+    return [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(2)]
+
+
 async def setup_plain(dut, **kwargs):
     env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
     await env.start()
@@ -126,6 +130,8 @@ async def completer_stalls(env, side, counts):
         popped = int(exec_unit.ex_req_pop.value) != 0
         rd_full = not int(exec_unit.rd_free_ok.value)
         wr_full = not int(exec_unit.wr_free_ok.value)
+        counts["read slot cycles"] += bin(int(exec_unit.u_rd_slot.busy_reg.value)).count("1")
+        counts["write slot cycles"] += bin(int(exec_unit.u_wr_slot.busy_reg.value)).count("1")
         counts["read slots used up"] += rd_full
         counts["write slots used up"] += wr_full
         if head and not popped:
@@ -167,7 +173,11 @@ async def sustained_rate(dut, write):
     env.log.info(f"figure issue latency in the window: {len(env.lat['issue']) - exact} at exactly 16 cycles, "
                  f"{len(env.lat['issue_loose']) - loose} waited")
     for side in ("a", "b"):
-        env.log.info(f"figure completer {side} stalls: {dict(stalls[side])}")
+        counts = stalls[side]
+        executed = len([entry for entry in env.m_axi_issues[side][first[side]:] if entry[1] == kind])
+        # Little's law over the window
+        held = counts["write slot cycles" if write else "read slot cycles"] / max(executed, 1)
+        env.log.info(f"figure completer {side}: slot held {held:.0f} cycles on average, stalls {dict(counts)}")
 
     for task in tasks:
         task.cancel()
@@ -352,3 +362,43 @@ async def register_write_back(dut):
     await env.csr_write("a", 0x058, 1024)
     await env.csr_write("b", 0x058, 1024)
     await env.finish(drain=False, memory=False)
+
+
+# SHORT AND LONG REQUEST FORMS
+@cocotb.test()
+async def request_forms(dut):
+    env = await setup_plain(dut)
+    await env.bring_up()
+    seen = {}
+
+    def listen(record):
+        if record.side != "a":
+            return
+        for message in record.messages:
+            if message.op in codec.REQUESTS:
+                seen.setdefault(message["addr"] >> 8, []).append(message.op)
+
+    env.link.tx_listeners.append(listen)
+    rng = random.Random(7)
+    high = MAP["high"][0]
+    sparse = [(rng.getrandbits(1024), (1 << 128) - 1), (rng.getrandbits(1024), (1 << 128) - 2)]
+    # remote address, write beats or None for a read, expected opcode
+    cases = [
+        (0x3000, full_row(rng), codec.OP_WR_S),
+        (0x3100, None, codec.OP_RD_S),
+        (0x3200, sparse, codec.OP_WR_L),
+        (high + 0x300, full_row(rng), codec.OP_WR_L),
+        (high + 0x400, None, codec.OP_RD_L),
+    ]
+    for index, (raddr, beats, _) in enumerate(cases):
+        if beats is None:
+            env.req["a"].read(env.remote("a", raddr), length=1, arid=index)
+        else:
+            env.req["a"].write(env.remote("a", raddr), beats, awid=index)
+        await env.drain()
+    for raddr, _, op in cases:
+        got = seen.get(raddr >> 8)
+        if got != [op]:
+            names = None if got is None else [codec.OP_NAMES[o] for o in got]
+            env.error(f"request to {raddr:#x} went as {names}, expected {codec.OP_NAMES[op]}")
+    await env.finish()
