@@ -1252,7 +1252,8 @@ for such a tag is dropped. Completers drop any response older than their own
 response lifetime (``RESP_LIFETIME``), so no response to a request from
 before the link reset can complete a later request with the same tag, even
 when only this side's link was reset. ``RESET_QUAR`` must exceed the peer's
-``RESP_LIFETIME`` plus the transit time of the switch.
+``RESP_LIFETIME`` plus one (the completer's sweep window) plus the transit
+time of the switch.
 
 A response for a tag that is neither outstanding nor quarantined is dropped
 and recorded as the uncorrectable error ``UNEXP_CPL``.
@@ -1284,16 +1285,18 @@ the packer fetches them.
 
 Slot sizing. We size the slots for one request per flit (two cycles) in each
 direction with a local memory latency of 200 cycles, measured from the
-``m_axi`` address handshake to the first R beat or the B. A read slot is held
-for that latency plus about 50 cycles: 8 cycles from REQ ingress to
-``ARVALID``, two R beats, the pick and offer of the completion, its wait for a
-place in the calendar, and 14 cycles from the grant to the row fetch. A write
-slot is held for about as long. At one request every two cycles, 128 slots
-cover a hold of 256 cycles, which leaves room for the completion to wait for
-the calendar while the return direction is loaded. Past about 200 cycles of
-latency the slots bound the rate to ``EXEC_OPS`` / (latency + 50) requests
-per cycle. The layout size has 64 slots of each kind, as many as a peer of the
-same size has tags, so a request never waits there for a slot.
+``m_axi`` address handshake to the first R beat or the B. A slot is held for
+that latency plus about 20 cycles when its completion does not wait (222
+cycles for a read and 219 for a write at 200 cycles of latency, measured by
+``make test`` in ``test_read_rate`` and ``test_write_rate``). At one request
+every two cycles, 128 slots cover a hold of 256 cycles, so the full size
+covers about 230 cycles of latency at the full request rate. The layout size has 64 slots of each kind, as many as a peer of
+the same size has tags, so a request never waits there for a slot.
+
+Note that when the outbound flits are full, completions wait for the
+calendar, the slots are held longer, and a request can wait at the head of
+REQ ingress for a slot. The rate is then set by the flit format, not by the
+slots.
 
 Responses to requests received before a link reset are dropped, and so is any
 response older than the completer's response lifetime; both are counted as

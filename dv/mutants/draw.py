@@ -591,7 +591,7 @@ def main():
     parser.add_argument("--add", nargs="+", metavar="UNIT",
                         help="append rows for these new units to the existing table, leaving its rows as they are")
     parser.add_argument("--per-class", type=int, default=None,
-                        help="rows of each class to draw (15 for a whole table, 3 for an added draw)")
+                        help="rows of each class to draw (15 for a whole table, one per unit for an added draw)")
     args = parser.parse_args()
 
     existing = []
@@ -603,7 +603,7 @@ def main():
         if present:
             sys.exit(f"draw: {', '.join(present)} already in {args.table}; later draws only add new units")
         seed = f"{SEED}:add:{'+'.join(sorted(args.add))}"
-        per_class = 3 if args.per_class is None else args.per_class
+        per_class = len(args.add) if args.per_class is None else args.per_class
     else:
         if args.table.exists() and not args.force:
             sys.exit(f"draw: {args.table} exists; later draws only add rows (use --add)")
