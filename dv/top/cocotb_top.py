@@ -1221,6 +1221,8 @@ async def credit_starved_reads(dut):
     for side in ("a", "b"):
         rng = random.Random(env.rng.getrandbits(32))
         env.slave[side].read_if.r_channel.set_pause_generator(pauses(random.Random(rng.getrandbits(32)), 0.6))
+        # AR stalls keep reads in REQ ingress, as the completer has a read slot for every tag of its peer
+        env.slave[side].read_if.ar_channel.set_pause_generator(pauses(random.Random(rng.getrandbits(32)), 0.9))
         env.issue_exact[side] = False
         tasks.append(cocotb.start_soon(Traffic(env, side, rng, full_rows=True, regions=[("rw", 1)])
                                        .run(300, outstanding=env.tags - 4, write=False)))
