@@ -41,9 +41,12 @@ selected by ``LAYOUT``.
    * - SNP ingress entries (coherent build)
      - 64
      - 16
-   * - completer reads and writes outstanding on ``m_axi``
+   * - completer reads and writes outstanding on ``m_axi`` (``EXEC_OPS`` each)
+     - 128 and 128
      - 64 and 64
-     - 16 and 16
+   * - local memory latency the completer slots cover at one request per flit
+     - 200 cycles
+     - any (as many slots as the peer has tags)
    * - window table entries (``WINDOWS``)
      - 64
      - 16
@@ -200,8 +203,8 @@ request's coherent flag.
 
 * A write has ``AWID = {1'b0, source agent}``, so writes from one source stay
   in order in the memory system.
-* A read has ``ARID = {1'b0, 4'b0000, read slot}``, where the read slot (0 to
-  63) is local to the completer.
+* A read has ``ARID = {1'b0, 3'b000, read slot}``, where the read slot (0 to
+  127, or 0 to 63 at the layout size) is local to the completer.
 * The read and write of an atomic use the same ID ``{1'b1, 5'b00000, hazard
   entry}``.
 
@@ -1256,7 +1259,8 @@ for such a tag is dropped. Completers drop any response older than their own
 response lifetime (``RESP_LIFETIME``), so no response to a request from
 before the link reset can complete a later request with the same tag, even
 when only this side's link was reset. ``RESET_QUAR`` must exceed the peer's
-``RESP_LIFETIME`` plus the transit time of the switch.
+``RESP_LIFETIME`` plus one (the completer's sweep window) plus the transit
+time of the switch.
 
 A response for a tag that is neither outstanding nor quarantined is dropped
 and recorded as the uncorrectable error ``UNEXP_CPL``.
@@ -1282,15 +1286,43 @@ with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
 A completer slot (``EXEC_OPS`` for reads, ``EXEC_OPS`` for writes) is held from
 the cycle the request leaves REQ ingress until its completion is granted in
 the calendar, or for a ``CPL_D`` until its row has been fetched. A request
-waits at the head of REQ ingress while no slot of its kind is free.
+waits at the head of REQ ingress while no slot of its kind is free. Each read
+slot has its own 256-byte response-data row, which holds the two R beats until
+the packer fetches them.
+
+Slot sizing. We size the slots for one request per flit (two cycles) in each
+direction with a local memory latency of 200 cycles, measured from the
+``m_axi`` address handshake to the first R beat or the B. A slot is held for
+that latency plus about 20 cycles when its completion does not wait (222
+cycles for a read and 219 for a write at 200 cycles of latency, measured by
+``make test`` in ``test_read_rate`` and ``test_write_rate``). At one request
+every two cycles, 128 slots cover a hold of 256 cycles, so the full size
+covers about 230 cycles of latency at the full request rate. The layout size has 64 slots of each kind, as many as a peer of
+the same size has tags, so a request never waits there for a slot.
+
+Note that when the outbound flits are full, completions wait for the
+calendar, the slots are held longer, and a request can wait at the head of
+REQ ingress for a slot. The rate is then set by the flit format, not by the
+slots.
 
 Responses to requests received before a link reset are dropped, and so is any
-response older than ``RESP_LIFETIME`` x 256 cycles from the request's
-arrival; both are counted as dropped responses. A completion already granted
-in the calendar before the link reset is lost with the replay buffer and is
-not counted. The age is counted in steps of 256 cycles from
-the cycle the request leaves REQ ingress, so a response may be dropped up to
-256 cycles early. A read's status is the worse of its two R beats, and EXOKAY
+response older than the completer's response lifetime; both are counted as
+dropped responses. A completion already granted in the calendar before the
+link reset is lost with the replay buffer and is not counted. The age of a
+response is counted in cycles from the cycle its request leaves REQ ingress
+to the cycle its completion is offered. A request that issues at the 16-cycle
+figure leaves REQ ingress 8 cycles before its ``ARVALID``, and a completion
+that has no other completion ahead of it is offered 2 cycles after the last R
+beat is taken. A sweep compares one slot per cycle against the lifetime, so
+the bound is a window of ``EXEC_OPS`` cycles. With ``RESP_LIFETIME`` of 1 or
+more:
+
+* a response whose age is at most ``RESP_LIFETIME`` x 256 cycles is never
+  dropped for age;
+* a response whose age is ``RESP_LIFETIME`` x 256 + ``EXEC_OPS`` cycles or
+  more is always dropped.
+
+A read's status is the worse of its two R beats, and EXOKAY
 counts as OKAY. Until atomics are executed, an atomic gets DECERR on a window
 miss and SLVERR otherwise.
 
