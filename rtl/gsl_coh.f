@@ -1,4 +1,6 @@
 +incdir+rtl
+rtl/gsl_atomic.v
+rtl/gsl_atomic_alu.v
 rtl/gsl_axi_tx.v
 rtl/gsl_axi_tx_rd.v
 rtl/gsl_axi_tx_stage.v

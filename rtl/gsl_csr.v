@@ -5,7 +5,8 @@ module gsl_csr #(
     parameter TAGS         = 512,
     parameter REPLAY_DEPTH = 256,
     parameter ING_DEPTH    = 256,
-    parameter WINDOWS      = 64
+    parameter WINDOWS      = 64,
+    parameter ATOM_ENTRIES = 32
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -74,6 +75,11 @@ module gsl_csr #(
     input  wire                    ev_link_reset,
     input  wire                    ev_rsp_drop,
     input  wire                    ev_refused,
+    input  wire [             5:0] ex_atom_used,
+    input  wire                    ev_atom_done,
+    input  wire                    ev_atom_retry,
+    input  wire                    ev_atom_error,
+    input  wire                    ev_atom_wait,
     // INTERRUPT AND ERROR PULSES
     output wire                    irq,
     output wire                    err_cor,
@@ -108,6 +114,9 @@ module gsl_csr #(
   localparam [11:0] A_ERR_UNCOR_MASK = 12'h08C;
   localparam [11:0] A_FIRST_ERR = 12'h090;
   localparam [11:0] A_CNT_BASE = 12'h100;
+  localparam [11:0] A_ATOM_STATUS = 12'h0A0;
+  localparam [11:0] A_ATOM_PEAK = 12'h0A4;
+  localparam [11:0] A_ATOM_CNT_BASE = 12'h140;
   localparam [11:0] A_WIN_INDEX = 12'h200;
   localparam [11:0] A_WIN_BASE_LO = 12'h204;
   localparam [11:0] A_WIN_BASE_HI = 12'h208;
@@ -376,6 +385,36 @@ module gsl_csr #(
     end
   endgenerate
 
+  // ATOMIC STATUS AND COUNTERS
+  localparam [5:0] ATOM_SIZE = ATOM_ENTRIES[5:0];
+
+  reg [5:0] atom_peak_reg;
+  reg [31:0] atom_count_reg[0:3];
+  wire [3:0] atom_event = {ev_atom_wait, ev_atom_error, ev_atom_retry, ev_atom_done};
+  wire atom_count_hit = (addr[11:4] == A_ATOM_CNT_BASE[11:4]);
+
+  always @(posedge clk) begin
+    if (rst || (wr && (addr == A_ATOM_PEAK))) begin
+      atom_peak_reg <= 6'd0;
+    end else if (ex_atom_used > atom_peak_reg) begin
+      atom_peak_reg <= ex_atom_used;
+    end
+  end
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_atom_counter
+      always @(posedge clk) begin
+        if (rst) begin
+          atom_count_reg[g] <= 32'd0;
+        end else if (wr && atom_count_hit && (addr[3:2] == g)) begin
+          atom_count_reg[g] <= 32'd0;
+        end else if (atom_event[g]) begin
+          atom_count_reg[g] <= atom_count_reg[g] + 32'd1;
+        end
+      end
+    end
+  endgenerate
+
   // READ DATA
   reg [31:0] rdata;
   reg        decode_ok;
@@ -416,8 +455,13 @@ module gsl_csr #(
       A_WIN_LIMIT_LO: rdata = {ex_win_limit[23:0], 8'd0};
       A_WIN_LIMIT_HI: rdata = {10'd0, ex_win_limit[45:24]};
       A_WIN_CTRL: rdata = {{(32 - `GSL_WCTRL_W) {1'b0}}, ex_win_ctrl};
+      A_ATOM_STATUS:
+      rdata = {10'd0, ATOM_SIZE, 7'd0, (ex_atom_used == ATOM_SIZE), 2'd0, ex_atom_used};
+      A_ATOM_PEAK: rdata = {26'd0, atom_peak_reg};
       default: begin
-        if (counter_hit) begin
+        if (atom_count_hit) begin
+          rdata = atom_count_reg[addr[3:2]];
+        end else if (counter_hit) begin
           rdata = counter_reg[counter_word[3:0]];
         end else begin
           decode_ok = 1'b0;

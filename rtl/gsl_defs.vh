@@ -232,4 +232,27 @@
 `define GSL_TB_FRAC_W 32
 `define GSL_TB_W 96
 
+// ATOMIC HAZARD ENTRY STATES
+`define GSL_AS_W 4
+`define GSL_AS_FREE 4'd0
+`define GSL_AS_PEND 4'd1
+`define GSL_AS_WAIT_B 4'd2
+`define GSL_AS_RD_REQ 4'd3
+`define GSL_AS_RD_WAIT 4'd4
+`define GSL_AS_ALU 4'd5
+`define GSL_AS_WR_REQ 4'd6
+`define GSL_AS_WR_WAIT 4'd7
+`define GSL_AS_CPL 4'd8
+`define GSL_AS_GRANT 4'd9
+
+// atomic store and load operations
+`define GSL_AOP_ADD 3'd0
+`define GSL_AOP_CLR 3'd1
+`define GSL_AOP_EOR 3'd2
+`define GSL_AOP_SET 3'd3
+`define GSL_AOP_SMAX 3'd4
+`define GSL_AOP_SMIN 3'd5
+`define GSL_AOP_UMAX 3'd6
+`define GSL_AOP_UMIN 3'd7
+
 `endif

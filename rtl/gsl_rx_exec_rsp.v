@@ -53,6 +53,8 @@ module gsl_rx_exec_rsp #(
     output wire [   `GSL_CH_W-1:0] rsp1_res_chan,
     output wire [   `GSL_MC_W-1:0] rsp1_res_class,
     input  wire                    rsp1_res_grant,
+    output wire                    rsp0_write,
+    output wire                    rsp1_write,
     // EVENTS
     output wire                    ex_rsp_drop
 );
@@ -313,6 +315,9 @@ module gsl_rx_exec_rsp #(
   assign rsp1_res_row       = row1;
   assign rsp1_res_chan      = RSP_CHAN;
   assign rsp1_res_class     = entry1[E_DATA] ? `GSL_MC_DCPL : `GSL_MC_RSP;
+
+  assign rsp0_write         = entry0[E_WRITE];
+  assign rsp1_write         = entry1[E_WRITE];
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_first = ^{first_upper, first_any};

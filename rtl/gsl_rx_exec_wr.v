@@ -19,6 +19,7 @@ module gsl_rx_exec_wr #(
     input  wire                       push_coh,
     input  wire [   `GSL_AGENT_W-1:0] push_src,
     input  wire [          SLOTS-1:0] dead,
+    input  wire                       hold,           // atomic hazard or atomic write
     // DAT INGRESS
     output wire                       ex_dat_req,
     output wire [                7:0] ex_dat_row,
@@ -143,8 +144,8 @@ module gsl_rx_exec_wr #(
   wire aw_dead = dead[tok_slot_reg[aw_tok]];
   wire aw_zero = tok_zero_reg[aw_tok];
   wire aw_open = !aw_valid_reg || m_axi_awready;
-  wire aw_skip = aw_has && aw_accept && aw_ready && (aw_dead || aw_zero);
-  wire aw_issue = aw_has && aw_accept && aw_ready && !aw_dead && !aw_zero && aw_open;
+  wire aw_skip = aw_has && aw_accept && aw_ready && !hold && (aw_dead || aw_zero);
+  wire aw_issue = aw_has && aw_accept && aw_ready && !hold && !aw_dead && !aw_zero && aw_open;
   wire aw_step = (aw_has && !aw_accept) || aw_skip || aw_issue;
 
   // W STAGE

@@ -165,6 +165,7 @@ module gsl_top #(
   localparam SNP_DEPTH = (LAYOUT != 0) ? 16 : 64;
   localparam EXEC_OPS = (LAYOUT != 0) ? 16 : 64;
   localparam WINDOWS = (LAYOUT != 0) ? 16 : 64;
+  localparam ATOM_ENTRIES = (LAYOUT != 0) ? 8 : 32;
 
   // CONFIG
   wire                       cfg_link_en;
@@ -405,6 +406,11 @@ module gsl_top #(
   wire                       ex_drained;
   wire                       ex_refused;
   wire                       ex_rsp_drop;
+  wire [                5:0] ex_atom_used;
+  wire                       ex_atom_done;
+  wire                       ex_atom_retry;
+  wire                       ex_atom_error;
+  wire                       ex_atom_wait;
   wire                       cs_win_we;
   wire [                5:0] cs_win_idx;
   wire [    `GSL_WIN_AW-1:0] cs_win_base;
@@ -475,7 +481,8 @@ module gsl_top #(
       .TAGS        (TAGS),
       .REPLAY_DEPTH(REPLAY_DEPTH),
       .ING_DEPTH   (ING_DEPTH),
-      .WINDOWS     (WINDOWS)
+      .WINDOWS     (WINDOWS),
+      .ATOM_ENTRIES(ATOM_ENTRIES)
   ) u_csr (
       .clk(clk),
       .rst(rst),
@@ -541,6 +548,11 @@ module gsl_top #(
       .ev_link_reset(link_rst),
       .ev_rsp_drop(ex_rsp_drop),
       .ev_refused(ex_refused),
+      .ex_atom_used(ex_atom_used),
+      .ev_atom_done(ex_atom_done),
+      .ev_atom_retry(ex_atom_retry),
+      .ev_atom_error(ex_atom_error),
+      .ev_atom_wait(ex_atom_wait),
       .irq(irq),
       .err_cor(err_cor),
       .err_uncor(err_uncor)
@@ -1034,8 +1046,9 @@ module gsl_top #(
 
   // COMPLETER
   gsl_rx_exec #(
-      .EXEC_OPS(EXEC_OPS),
-      .WINDOWS (WINDOWS)
+      .EXEC_OPS    (EXEC_OPS),
+      .WINDOWS     (WINDOWS),
+      .ATOM_ENTRIES(ATOM_ENTRIES)
   ) u_rx_exec (
       .clk               (clk),
       .rst               (rst),
@@ -1127,7 +1140,12 @@ module gsl_top #(
       .ex_rrow_data      (ex_rrow_data),
       .ex_drained        (ex_drained),
       .ex_refused        (ex_refused),
-      .ex_rsp_drop       (ex_rsp_drop)
+      .ex_rsp_drop       (ex_rsp_drop),
+      .ex_atom_used      (ex_atom_used),
+      .ex_atom_done      (ex_atom_done),
+      .ex_atom_retry     (ex_atom_retry),
+      .ex_atom_error     (ex_atom_error),
+      .ex_atom_wait      (ex_atom_wait)
   );
 
 endmodule

@@ -824,6 +824,13 @@ class Env:
         prot = int(sig(prefix + "prot").value)
         self.m_axi_issues[side].append((cycle, channel, addr, axid))
         self.checks["m_axi"] += 1
+        if axid >> 10:
+            # atomic read or write: one beat of the operand size at an aligned address
+            if length != 0 or size not in (2, 3) or burst != 1 or (cache, prot) != (3, 0) or \
+                    addr & ((1 << size) - 1) or addr >> 54 or (channel == "ar" and not lock):
+                self.error(f"{side}: m_axi atomic {channel} {addr:#x} id {axid:#x} len {length} "
+                           f"size {size} lock {lock} breaks the master rules")
+            return
         if not lock:
             if (length, size, burst, cache, prot) != (1, 7, 1, 3, 0) or addr & 0xFF or addr >> 54:
                 self.error(f"{side}: m_axi {channel} {addr:#x} len {length} size {size} burst {burst} "

@@ -65,8 +65,6 @@ def test_local_errors():
     run("local_errors")
 
 
-@pytest.mark.xfail(reason="gsl_atomic is not built: atomics complete with SLVERR at the completer",
-                   strict=True)
 def test_atomics():
     run("atomics")
 

@@ -116,8 +116,9 @@ module gsl_rx_exec_sva #(
   logic [        15:0] w_count;
   logic [        15:0] b_count;
 
-  wire                 ar_fire = m_axi_arvalid && m_axi_arready;
-  wire                 r_fire = m_axi_rvalid && m_axi_rready;
+  // Atomic accesses carry the top ID bit and are checked by the atomic checker.
+  wire                 ar_fire = m_axi_arvalid && m_axi_arready && !m_axi_arid[10];
+  wire                 r_fire = m_axi_rvalid && m_axi_rready && !m_axi_rid[10];
   wire                 aw_fire = m_axi_awvalid && m_axi_awready;
   wire                 w_last = m_axi_wvalid && m_axi_wready && m_axi_wlast;
   wire                 b_fire = m_axi_bvalid && m_axi_bready;
