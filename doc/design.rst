@@ -42,6 +42,9 @@ Units
    * - ``gsl_rx_exec``
      - ``ex_``, ``rsp0_res_``, ``rsp1_res_``
      - window table, ``m_axi`` issue, completer responses
+   * - ``gsl_atomic`` (inside ``gsl_rx_exec``)
+     - ``ex_atom_``
+     - hazard table, locked read-modify-write, atomic arithmetic
    * - ``gsl_csr``
      - ``cfg_``, ``cs_``
      - APB registers, errors, counters
@@ -49,7 +52,7 @@ Units
      -
      - RAM wrappers
 
-``gsl_atomic``, ``gsl_time`` and ``gsl_coh`` are not built yet. Their inputs
+``gsl_time`` and ``gsl_coh`` are not built yet. Their inputs
 to other units are tied off in ``gsl_top``. ``gsl_xfr_rx`` has no output
 ports for snoops, snoop responses and GOs yet; they are added with
 ``gsl_coh``.
@@ -222,8 +225,10 @@ burst is sent when that piece's entry is released. ``at_rpc_addr`` is the
 address of the piece's first beat within the row, ``at_rpc_size`` the beat
 size and ``at_rpc_beats`` the beat count; beat ``i`` takes its data from the
 row half selected by bit 7 of its address. ``at_wpc_atomic_r`` marks an
-atomic that also returns one R beat, with ``RID`` equal to the write ID, taken
-from the row half selected by ``at_wpc_addr[7]``.
+atomic that also returns R beats, with ``RID`` equal to the write ID, taken
+from the row half selected by ``at_wpc_addr[7]``. ``at_wpc_rextra`` is the
+number of R beats after the first. It is nonzero only for a locally refused
+atomic with ``AWLEN`` above 0, whose beats carry zero data.
 
 Completer
 ---------
@@ -238,3 +243,84 @@ row fetch has returned it.
 
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
+gsl_atomic
+----------
+
+``gsl_atomic`` sits inside ``gsl_rx_exec`` and shares its write slots, DAT
+rows, response path and ``m_axi``. Every atomic owns one entry of the hazard
+table from its decision in the lookup pipeline until its completion has been
+granted or dropped. The table has ``ATOM_ENTRIES`` entries (32, or 8 at
+``LAYOUT=1``), each a small state machine, so atomics to different rows are in
+flight together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - holds
+     - leaves when
+   * - ``PEND``
+     - reads
+     - the atomic passes the AW stage of the write lane
+   * - ``WAIT_B``
+     - reads, writes
+     - every plain write issued before the pass has returned B
+   * - ``RD_REQ``, ``RD_WAIT``
+     - reads, writes
+     - the exclusive read is granted, then answered
+   * - ``ALU``
+     - reads, writes
+     - the new value leaves the ALU (four stages)
+   * - ``WR_REQ``, ``WR_WAIT``
+     - reads, writes
+     - the write is issued, then answered B
+   * - ``CPL``
+     -
+     - the completion mark is taken by the write slot
+   * - ``GRANT``
+     -
+     - the write slot is released, after the ``CPL`` or ``CPL_A`` is granted
+
+Entry credits. Popping an atomic from REQ ingress takes a credit, and a
+refused atomic or a freed entry returns it. The lookup therefore always finds
+a free entry, and a full table stops atomics at the head of REQ ingress.
+
+Operand. The write lane reads the atomic's DAT row like a write row.
+``gsl_rx_exec`` keeps the order of accepted writes and atomics in a small
+queue with two pointers, one following the DAT reads and one following the AW
+stage. A DAT row that belongs to an atomic is written into the operand array
+(``gsl_ram_1r1w``, 128 bits per entry) and shown to the write lane with all
+strobes clear, so the lane skips the atomic like an empty write. The skip
+with a live slot is the pass. A skip of a dead slot completes the atomic with
+SLVERR without executing it.
+
+Earlier writes. ``gsl_atomic`` keeps a vector of plain write slots that owe a
+B. At the pass the entry copies it, and bits clear as B responses return. The
+read starts when the copy is empty. The lane issues writes in arrival order,
+so every earlier write has issued its AW by the pass. This waits for earlier
+writes to any row, which is more than the ordering rule asks.
+
+Probes. The head of the read queue and the head of the write lane order queue
+are compared against every entry row in parallel, and the result is
+registered. A queue head is held for one cycle after it changes, so the
+registered compare always belongs to it. The write lane is also held while
+the engine wants or owns AW and W.
+
+Arithmetic. ``gsl_atomic_alu`` takes the aligned 8-byte word of the R beat and
+the operand. Stage one aligns, byte-swaps for the big-endian forms and extends
+to 65 bits (sign or zero). Stage two adds and subtracts the low 32 bits, stage
+three the high 33 bits with the carry and borrow, and stage four selects the
+result and swaps it back. One subtractor gives the signed and unsigned compares
+of both sizes. A compare that does not match asks for no write.
+
+Write channels. The engine takes AW and W only when the plain lane has no AW
+pending and owes no W beat, and holds the lane until both of its handshakes
+are done. The value is repeated across the beat, so it lies in the lanes of
+the aligned address, and the strobes select 4 or 8 bytes.
+
+Completion. A finished entry marks its write slot on a fourth mark port of
+the write slot table. The response path sees a write completion, and
+``gsl_rx_exec`` turns it into a ``CPL_A`` with one data unit and the
+data-completion class when the slot belongs to an entry with return data.
+

@@ -205,6 +205,15 @@ request's coherent flag.
 * The read and write of an atomic use the same ID ``{1'b1, 5'b00000, hazard
   entry}``.
 
+An atomic's accesses are single beats at the atomic's byte address
+(``AxADDR = {10'b0, A}`` with ``A`` aligned to the operand), with
+``AxLEN=0``, ``AxSIZE`` 2 for 32 bits or 3 for 64 bits, ``AxBURST`` INCR and
+``AxUSER`` the request's coherent flag. The read always has ``ARLOCK=1``. The
+write has ``AWLOCK=1`` when the read was answered EXOKAY and ``AWLOCK=0`` when
+it was answered OKAY. Its one W beat has ``WLAST`` set, the new value in the
+byte lanes of the address (``A`` modulo 128) and ``WSTRB`` set for exactly
+those 4 or 8 bytes.
+
 APB slave
 ~~~~~~~~~
 
@@ -1173,8 +1182,8 @@ Local completions. These requests complete on ``s_axi`` without a message:
      - response
    * - ``AxBURST`` FIXED or reserved
      - SLVERR
-   * - ``AWATOP`` nonzero with size other than 32 or 64 bits, length other
-       than one beat, a burst other than INCR, or an unaligned address
+   * - ``AWATOP`` nonzero with size other than 32 or 64 bits, ``AWLEN``
+       above 0, a burst other than INCR, or an unaligned address
      - SLVERR
    * - ``AWATOP`` with a reserved encoding
      - SLVERR
@@ -1187,9 +1196,11 @@ Local completions. These requests complete on ``s_axi`` without a message:
 
 A locally completed read returns zero data with its full beat count. A
 locally completed write whose ``AWATOP`` is in the ``0b10xxxx`` or
-``0b11xxxx`` group returns one R beat of zero data with ``RLAST`` besides its
-B. A locally
-completed write has its W beats taken and discarded. A WRAP burst whose length
+``0b11xxxx`` group also returns R beats of zero data with SLVERR, ``RID =
+AWID`` and ``RLAST`` on the last, as many as AXI5 gives for the inbound data:
+``AWLEN+1`` beats, except an AtomicCompare, which returns ``(AWLEN+2)/2``
+beats (rounded down), because its inbound data is half its outbound data.
+A locally completed write has its W beats taken and discarded. A WRAP burst whose length
 is not 2, 4, 8 or 16 beats completes locally with SLVERR. The beat count of a
 write comes from ``AWLEN``; ``WLAST`` is not used to end a burst. Strobes
 outside a beat's byte lanes are ignored, and row bytes a piece does not write
@@ -1205,7 +1216,12 @@ An AtomicStore completes on B only. AtomicLoad, AtomicSwap and AtomicCompare
 return one R beat with ``RID = AWID`` and ``RLAST`` set, holding the original
 value in the lanes of the address, and also a B. Sizes are 4 or 8 bytes
 (``AWSIZE`` 2 or 3), and for AtomicCompare 8 or 16 bytes of outbound data
-(``AWSIZE`` 3 or 4).
+(``AWSIZE`` 3 or 4). Only the single-beat form is executed. An atomic with
+``AWLEN`` above 0 (a narrow multi-beat form, such as a 16-byte AtomicCompare
+sent as two beats of 8 bytes) is completed locally with SLVERR and the R beat
+count above. We chose this because every atomic that AXI5 allows as one beat
+on a 1024-bit bus is carried, and the multi-beat forms would need the operand
+gathered across beats for no gain in function.
 
 Timing. ``s_axi`` takes one handshake per cycle on AW and W, and one AR
 every two cycles, since at most one read request ends in a flit. An AW is
@@ -1284,18 +1300,42 @@ in the calendar before the link reset is lost with the replay buffer and is
 not counted. The age is counted in steps of 256 cycles from
 the cycle the request leaves REQ ingress, so a response may be dropped up to
 256 cycles early. A read's status is the worse of its two R beats, and EXOKAY
-counts as OKAY. Until atomics are executed, an atomic gets DECERR on a window
-miss and SLVERR otherwise.
+counts as OKAY.
 
-Atomics run as a locked read-modify-write: an exclusive single-beat read and an
-exclusive single-beat write with the same ID. A write answered OKAY (exclusive
-failure) restarts from the read. A slave that answers the exclusive read with
-OKAY has no exclusive support, and the write is then issued unlocked; in that
-case atomicity holds only among link requests. A hazard table holds the
-256-byte row of every atomic in flight. A later request of any source to a
-held row waits at issue, and an atomic waits until every earlier write to its
-row has returned B. The issue-latency figure does not apply while a request
-waits.
+Atomics. An ``ATOM`` request with A permission and an address aligned to its
+size is executed. It takes a write slot and an entry of the hazard table (32
+entries, 8 in the layout size) when it leaves REQ ingress. When every entry is
+taken, the atomic waits at the head of REQ ingress, so no atomic is dropped.
+It runs as a locked read-modify-write on ``m_axi``: an exclusive single-beat
+read and an exclusive single-beat write with the same ID.
+
+* A write answered OKAY is an exclusive failure and restarts from the read.
+* A slave that answers the exclusive read with OKAY has no exclusive support,
+  and the write is then issued unlocked. In that case atomicity holds only
+  among link requests.
+* An AtomicCompare whose compare value differs from memory issues no write
+  and completes OKAY with the original value.
+* A read or write answered SLVERR or DECERR ends the atomic with SLVERR. A
+  failed read is never followed by a write, so memory is not changed.
+
+Completions: AtomicStore gets ``CPL``, the others ``CPL_A`` with the original
+value. A window miss gives DECERR. No A permission, a misaligned address or
+an ``m_axi`` error gives SLVERR as a ``CPL``.
+
+Hazards. The hazard table holds the 256-byte row of every atomic from its
+arrival until its write has completed (or it has ended without one).
+
+* Reads, writes and atomics that arrive later and whose row is held wait at
+  issue until the row is released. Requests to other rows are not held by
+  the table, but writes and atomics issue in arrival order and reads issue in
+  arrival order, so a request behind a waiting one waits too.
+* An atomic starts its read only when every write that arrived before it has
+  returned B.
+* Two atomics to one row are never in flight together. The later one waits
+  until the earlier one's write has completed.
+
+The issue-latency figure does not apply while a request waits, nor to the
+first request after an atomic has passed the write lane.
 
 Ordering
 --------
@@ -1314,7 +1354,10 @@ Ordering
    * - a write and a later atomic to one row
      - the atomic waits for the write's B, so it sees the write
    * - an atomic and a later request to its row, any source
-     - the request waits until the atomic is complete
+     - the request waits until the atomic's write has completed, so it sees
+       the atomic's result
+   * - an atomic and an earlier read of its row
+     - order free
    * - two atomics (for example compare-and-swaps) to one address from two
        agents
      - executed one after the other in arrival order; the second sees the
@@ -1561,6 +1604,16 @@ WC any write clears. Unlisted bits read zero.
      - RO
      - 0
      - [31] valid, [8] uncorrectable, [4:0] bit number
+   * - 0x0A0
+     - ``ATOM_STATUS``
+     - RO
+     - by parameters
+     - [5:0] hazard table entries in use, [8] table full, [21:16] table size
+   * - 0x0A4
+     - ``ATOM_PEAK``
+     - WC
+     - 0
+     - [5:0] highest count of entries in use since reset or the last write
    * - 0x100 to 0x134
      - counters
      - WC
@@ -1571,6 +1624,14 @@ WC any write clears. Unlisted bits read zero.
        ``CNT_LATE_RSP``, 0x120 ``CNT_MGT_POISON``, 0x124 ``CNT_MGT_UNKNOWN``,
        0x128 ``CNT_CREDIT_STALL``, 0x12C ``CNT_LINK_RESET``, 0x130
        ``CNT_RSP_DROP``, 0x134 ``CNT_REFUSED``
+   * - 0x140 to 0x14C
+     - atomic counters
+     - WC
+     - 0
+     - 32 bits, wrapping: 0x140 ``CNT_ATOM_DONE`` (completed OKAY), 0x144
+       ``CNT_ATOM_RETRY`` (exclusive failures), 0x148 ``CNT_ATOM_ERR``
+       (ended by an ``m_axi`` error), 0x14C ``CNT_ATOM_WAIT`` (cycles in which
+       the head of the read or write issue queue waited on the hazard table)
    * - 0x200
      - ``WIN_INDEX``
      - RW

@@ -280,6 +280,38 @@ On the receive side it checks REQ entries on ``xr_req0`` and ``xr_req1`` at
 ``r+8``, DAT rows and strobes, read-buffer rows before their RSP entries, MGT
 and grant outputs, and one free per entry removed.
 
+Unit testbench for gsl_atomic
+-----------------------------
+
+``dv/atomic`` drives ``gsl_atomic`` alone, with Python in the place of
+``gsl_rx_exec`` and of an ``m_axi`` slave that has an exclusive monitor per
+hazard entry. Each written value is checked against a reference of the AXI5
+atomic operations written in the test file, applied to the value that the
+atomic last read. The ``CPL_A`` data is checked on the completion port
+before the slot is released. Most tests run with 8 entries and 16 write
+slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``alu_all_operations``
+     - 400 atomics of every kind, operation, size and endianness over 64 rows
+   * - ``table_full`` (8 and 32 entries)
+     - with reads stalled, exactly ``ENTRIES`` atomics are taken, the rest wait
+       and all complete once reads flow
+   * - ``exclusive_failures``
+     - stores between the exclusive read and write; every failure restarts from
+       the read and is counted once
+   * - ``errors_no_update``
+     - SLVERR on reads and writes ends the atomic with SLVERR and no write
+       after a failed read
+   * - ``no_exclusive_support``
+     - reads answered OKAY give unlocked writes that complete
+   * - ``write_order``
+     - no atomic read while a plain write issued before its pass owes B
+
 Running
 -------
 

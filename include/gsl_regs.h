@@ -53,6 +53,17 @@
 #define GSL_CNT_RSP_DROP       0x130u
 #define GSL_CNT_REFUSED        0x134u
 
+/* atomics */
+#define GSL_ATOM_STATUS        0x0A0u
+#define GSL_ATOM_PEAK          0x0A4u
+#define GSL_CNT_ATOM_DONE      0x140u
+#define GSL_CNT_ATOM_RETRY     0x144u
+#define GSL_CNT_ATOM_ERR       0x148u
+#define GSL_CNT_ATOM_WAIT      0x14Cu
+#define GSL_ATOM_STATUS_USED(v)  ((v) & 0x3Fu)
+#define GSL_ATOM_STATUS_FULL     (1u << 8)
+#define GSL_ATOM_STATUS_SIZE(v)  (((v) >> 16) & 0x3Fu)
+
 #define GSL_ID_VALUE           0x47534C01u
 
 /* BUILD */

@@ -85,6 +85,7 @@ module gsl_axi_tx #(
     output wire [      `GSL_ID_W-1:0] at_wpc_id,
     output wire                       at_wpc_last,
     output wire                       at_wpc_atomic_r,
+    output wire [                7:0] at_wpc_rextra,     // R beats after the first
     output wire [                7:0] at_wpc_addr,
     output wire [                2:0] at_wpc_size,
     // READ PIECES
@@ -205,6 +206,7 @@ module gsl_axi_tx #(
   reg  [ QUEUE_DEPTH-1:0] queue_wide;  // 64-bit operand
   reg  [ QUEUE_DEPTH-1:0] queue_two_units;  // 64-bit compare
   reg  [ QUEUE_DEPTH-1:0] queue_returns;  // atomic with an R beat
+  reg  [             7:0] queue_rextra                            [0:QUEUE_DEPTH-1];
   reg  [    QUEUE_AW-1:0] queue_wr_ptr_reg;
   reg  [    QUEUE_AW-1:0] queue_rd_ptr_reg;
   reg  [      QUEUE_AW:0] queue_count_reg;
@@ -236,6 +238,7 @@ module gsl_axi_tx #(
       queue_wide[queue_wr_ptr_reg] <= aw_compare ? (s_axi_awsize == 3'd4) : (s_axi_awsize == 3'd3);
       queue_two_units[queue_wr_ptr_reg] <= aw_compare && (s_axi_awsize == 3'd4);
       queue_returns[queue_wr_ptr_reg] <= s_axi_awatop[5];
+      queue_rextra[queue_wr_ptr_reg] <= aw_compare ? {1'b0, s_axi_awlen[7:1]} : s_axi_awlen;
     end
   end
 
@@ -283,6 +286,7 @@ module gsl_axi_tx #(
   reg                     burst_wide_reg;
   reg                     burst_two_units_reg;
   reg                     burst_returns_reg;
+  reg  [             7:0] burst_rextra_reg;
   reg  [            11:0] beat_addr_reg;
   reg  [            11:0] beat_next_reg;
   reg  [             7:0] beat_left_reg;
@@ -377,6 +381,7 @@ module gsl_axi_tx #(
       burst_wide_reg      <= queue_wide[queue_rd_ptr_reg];
       burst_two_units_reg <= queue_two_units[queue_rd_ptr_reg];
       burst_returns_reg   <= queue_returns[queue_rd_ptr_reg];
+      burst_rextra_reg    <= queue_rextra[queue_rd_ptr_reg];
       beat_addr_reg       <= head_low;
       beat_next_reg       <= head_next;
       beat_left_reg       <= queue_len[queue_rd_ptr_reg];
@@ -502,6 +507,7 @@ module gsl_axi_tx #(
   assign at_wpc_id = burst_id_reg;
   assign at_wpc_last = beat_burst_last_reg;
   assign at_wpc_atomic_r = burst_returns_reg;
+  assign at_wpc_rextra = burst_rextra_reg;
   assign at_wpc_addr = piece_addr_reg;
   assign at_wpc_size = burst_size_reg;
 

@@ -25,6 +25,7 @@ module gsl_cpl #(
     input  wire [  `GSL_ID_W-1:0] at_wpc_id,
     input  wire                   at_wpc_last,
     input  wire                   at_wpc_atomic_r,
+    input  wire [            7:0] at_wpc_rextra,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only bit 7 selects the row half of an atomic's R beat, and the size of a
     // write piece is not needed here.
@@ -213,6 +214,7 @@ module gsl_cpl #(
   reg [IW-1:0] write_stage1_id_reg;
   reg write_stage1_last_reg;
   reg write_stage1_atomic_reg;
+  reg [7:0] write_stage1_rextra_reg;
   reg write_stage1_half_reg;
   reg read_stage1_valid_reg;
   reg [EW-1:0] read_stage1_entry_reg;
@@ -242,6 +244,7 @@ module gsl_cpl #(
     write_stage1_id_reg <= at_wpc_id;
     write_stage1_last_reg <= at_wpc_last;
     write_stage1_atomic_reg <= at_wpc_atomic_r;
+    write_stage1_rextra_reg <= at_wpc_rextra;
     write_stage1_half_reg <= at_wpc_addr[7];
     read_stage1_entry_reg   <= at_rpc_local ? LOCAL_BASE + {{(EW - LW) {1'b0}}, local_offer_read} :
                                               {{(EW - TW) {1'b0}}, tag_offer_read};
@@ -464,6 +467,7 @@ module gsl_cpl #(
   wire [EW-1:0] atomic_entry;
   wire [IW-1:0] atomic_id;
   wire atomic_half;
+  wire [7:0] atomic_rextra;
   wire [1:0] atomic_status;
   wire atomic_zero;
   wire atomic_return;
@@ -479,6 +483,7 @@ module gsl_cpl #(
       .desc_last     (write_stage1_last_reg),
       .desc_atomic   (write_stage1_atomic_reg),
       .desc_half     (write_stage1_half_reg),
+      .desc_rextra   (write_stage1_rextra_reg),
       .link          (write_link),
       .link_tail     (write_prev_tail),
       .link_entry    (write_stage2_entry_reg),
@@ -510,6 +515,7 @@ module gsl_cpl #(
       .atomic_entry  (atomic_entry),
       .atomic_id     (atomic_id),
       .atomic_half   (atomic_half),
+      .atomic_rextra (atomic_rextra),
       .atomic_status (atomic_status),
       .atomic_zero   (atomic_zero),
       .atomic_return (atomic_return)
@@ -600,6 +606,7 @@ module gsl_cpl #(
       .atomic_entry (atomic_entry),
       .atomic_id    (atomic_id),
       .atomic_half  (atomic_half),
+      .atomic_rextra(atomic_rextra),
       .atomic_status(atomic_status),
       .atomic_zero  (atomic_zero),
       .atomic_return(atomic_return),

@@ -25,6 +25,7 @@ module gsl_cpl_rdata #(
     input  wire [         EW-1:0] atomic_entry,
     input  wire [  `GSL_ID_W-1:0] atomic_id,
     input  wire                   atomic_half,
+    input  wire [            7:0] atomic_rextra,
     input  wire [            1:0] atomic_status,
     input  wire                   atomic_zero,
     input  wire                   atomic_return,
@@ -171,7 +172,8 @@ module gsl_cpl_rdata #(
       slot_last_reg[alloc_slot_reg] <= take_atomic ? 1'b1 : piece_last;
       slot_addr_reg[alloc_slot_reg*8+:8] <= take_atomic ? {atomic_half, 7'd0} : piece_addr;
       slot_size_reg[alloc_slot_reg*3+:3] <= take_atomic ? 3'd7 : piece_size;
-      slot_beats_reg[alloc_slot_reg*9+:9] <= take_atomic ? 9'd1 : piece_beats;
+      slot_beats_reg[alloc_slot_reg*9+:9] <= take_atomic ? {1'b0, atomic_rextra} + 9'd1 :
+          piece_beats;
       slot_status_reg[alloc_slot_reg*2+:2] <= take_atomic ? atomic_status : piece_status;
       slot_zero_reg[alloc_slot_reg] <= select_zero;
     end

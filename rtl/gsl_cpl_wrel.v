@@ -15,6 +15,7 @@ module gsl_cpl_wrel #(
     input  wire                 desc_last,
     input  wire                 desc_atomic,
     input  wire                 desc_half,
+    input  wire [          7:0] desc_rextra,
     // LINKS
     input  wire                 link,
     input  wire [       EW-1:0] link_tail,
@@ -52,6 +53,7 @@ module gsl_cpl_wrel #(
     output wire [       EW-1:0] atomic_entry,
     output wire [`GSL_ID_W-1:0] atomic_id,
     output wire                 atomic_half,
+    output wire [          7:0] atomic_rextra,
     output wire [          1:0] atomic_status,
     output wire                 atomic_zero,
     output wire                 atomic_return
@@ -59,8 +61,8 @@ module gsl_cpl_wrel #(
 
   localparam IW = `GSL_ID_W;
   localparam IDS = 1 << IW;
-  localparam DESC_W = IW + 3;
-  localparam ATOMIC_W = EW + IW + 5;
+  localparam DESC_W = IW + 11;
+  localparam ATOMIC_W = EW + IW + 13;
   localparam [EW-1:0] LOCAL_BASE = TAGS[EW-1:0];
   localparam [2:0] QUEUE_DEPTH = 3'd4;
 
@@ -168,7 +170,7 @@ module gsl_cpl_wrel #(
       .clk  (clk),
       .we   (desc_we),
       .waddr(desc_entry),
-      .wdata({desc_id, desc_last, desc_atomic, desc_half}),
+      .wdata({desc_rextra, desc_id, desc_last, desc_atomic, desc_half}),
       .re   (select_go),
       .raddr(select_entry),
       .rdata(desc)
@@ -211,6 +213,7 @@ module gsl_cpl_wrel #(
   wire release_last = desc[2];
   wire release_atomic = desc[1];
   wire release_half = desc[0];
+  wire [7:0] release_rextra = desc[DESC_W-1:DESC_W-8];
   wire [1:0] release_status = status[2*release_entry_reg+:2];
   wire [1:0] prior_worst = worst_reg[2*release_id+:2];
   wire [1:0] worst = (release_status > prior_worst) ? release_status : prior_worst;
@@ -222,7 +225,7 @@ module gsl_cpl_wrel #(
 
   assign release_valid  = release_valid_reg;
   assign release_entry  = release_entry_reg;
-  assign release_id     = desc[DESC_W-1:3];
+  assign release_id     = desc[DESC_W-9:3];
   assign release_linked = linked[release_entry_reg];
   assign successor      = forward_reg ? forward_entry_reg : next_rdata;
   assign chain_push     = release_valid_reg && release_linked && successor_done;
@@ -269,7 +272,13 @@ module gsl_cpl_wrel #(
       .rst(rst),
       .push(release_valid_reg && release_atomic),
       .push_data({
-        release_entry_reg, release_id, release_half, release_status, !row_needed, row_needed
+        release_entry_reg,
+        release_id,
+        release_rextra,
+        release_half,
+        release_status,
+        !row_needed,
+        row_needed
       }),
       .pop(atomic_pop),
       .head_valid(atomic_valid),
@@ -278,7 +287,8 @@ module gsl_cpl_wrel #(
   );
 
   assign atomic_entry  = atomic_head[ATOMIC_W-1:ATOMIC_W-EW];
-  assign atomic_id     = atomic_head[IW+4:5];
+  assign atomic_id     = atomic_head[IW+12:13];
+  assign atomic_rextra = atomic_head[12:5];
   assign atomic_half   = atomic_head[4];
   assign atomic_status = atomic_head[3:2];
   assign atomic_zero   = atomic_head[1];

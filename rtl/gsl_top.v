@@ -367,6 +367,7 @@ module gsl_top #(
   wire [      `GSL_ID_W-1:0] at_wpc_id;
   wire                       at_wpc_last;
   wire                       at_wpc_atomic_r;
+  wire [                7:0] at_wpc_rextra;
   wire [                7:0] at_wpc_addr;
   wire [                2:0] at_wpc_size;
   wire                       at_rpc_valid;
@@ -975,6 +976,7 @@ module gsl_top #(
       .at_wpc_id       (at_wpc_id),
       .at_wpc_last     (at_wpc_last),
       .at_wpc_atomic_r (at_wpc_atomic_r),
+      .at_wpc_rextra   (at_wpc_rextra),
       .at_wpc_addr     (at_wpc_addr),
       .at_wpc_size     (at_wpc_size),
       .at_rpc_valid    (at_rpc_valid),
@@ -1010,6 +1012,7 @@ module gsl_top #(
       .at_wpc_id      (at_wpc_id),
       .at_wpc_last    (at_wpc_last),
       .at_wpc_atomic_r(at_wpc_atomic_r),
+      .at_wpc_rextra  (at_wpc_rextra),
       .at_wpc_addr    (at_wpc_addr),
       .at_wpc_size    (at_wpc_size),
       .at_rpc_valid   (at_rpc_valid),

@@ -75,7 +75,7 @@ class Bench:
 
     async def start(self):
         for name in (
-            "link_rst at_wpc_valid at_wpc_local at_wpc_status at_wpc_id at_wpc_last at_wpc_atomic_r "
+            "link_rst at_wpc_valid at_wpc_local at_wpc_status at_wpc_id at_wpc_last at_wpc_atomic_r at_wpc_rextra "
             "at_wpc_addr at_wpc_size at_rpc_valid at_rpc_local at_rpc_status at_rpc_id at_rpc_last "
             "at_rpc_addr at_rpc_size at_rpc_beats xr_rsp_valid xr_rsp xr_rbuf_we xr_rbuf_tag "
             "xr_rbuf_data s_axi_bready s_axi_rready"

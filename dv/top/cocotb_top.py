@@ -324,6 +324,11 @@ async def local_errors(dut):
     req.write(at(0x4000), one, awid=2, size=5, atop=0b010000)
     req.write(at(0x4004), one, awid=2, size=3, atop=0b110000)
     req.write(at(0x4000), [(0, 0xFF), (0, 0xFF)], awid=2, size=3, atop=0b100001)
+    # multi-beat atomics are refused with the R beat count of their inbound data
+    req.write(at(0x4000), [(0, 0xFF), (0, 0xFF)], awid=4, size=3, atop=0b110001)
+    req.write(at(0x4000), [(0, 0xF)] * 4, awid=4, size=2, atop=0b110000)
+    req.write(at(0x4000), [(0, 0xF)] * 4, awid=5, size=2, atop=0b110001)
+    req.write(at(0x4000), [(0, 0xFF)] * 3, awid=5, size=3, atop=0b010000)
     req.write(at(0x4000), one, awid=3, size=3, atop=0b100010, burst=BURST_WRAP)
     req.write(at(0x4000), one, awid=3, size=2, atop=0b110001)
     req.write(at(0x4000), one, awid=3, size=3, atop=0b110010)

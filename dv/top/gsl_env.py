@@ -118,6 +118,14 @@ def clog2(value):
     return (value - 1).bit_length()
 
 
+def local_atomic_beats(txn):
+    """R beats of a locally completed atomic: AWLEN+1, or half that rounded up for
+    AtomicCompare, whose inbound data is half its outbound data."""
+    if txn.atop == 0b110001:
+        return (txn.length + 2) // 2
+    return txn.length + 1
+
+
 @dataclass
 class Txn:
     """One AXI burst seen on s_axi, with what the model expects of it."""
@@ -732,18 +740,32 @@ class Env:
             if txn.expect is None:
                 local = self.model.local_status(txn.burst, txn.user, txn.link_state, txn.atop,
                                                 txn.size, txn.length, txn.addr & ((1 << 54) - 1))
+                beat = getattr(txn, "rbeats", 0)
+                last = beat == local_atomic_beats(txn) - 1
                 if local is None:
                     self.error(f"{side}: atomic R for {txn.addr:#x} before its write data")
-                elif not self._allowed(txn, rresp, local) or not rlast or rdata:
-                    self.error(f"{side}: local atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast} "
-                               f"data {'zero' if not rdata else 'nonzero'}, expected {local} with RLAST "
-                               f"and zero data")
-                queue.popleft()
-                txn.rbeats = 1
-                txn.early_r = True
+                elif not self._allowed(txn, rresp, local) or rlast != last or rdata:
+                    self.error(f"{side}: local atomic R beat {beat} for {txn.addr:#x}: RRESP {rresp} "
+                               f"RLAST {rlast} data {'zero' if not rdata else 'nonzero'}, expected {local} "
+                               f"with RLAST {int(last)} and zero data")
+                txn.rbeats = beat + 1
+                if last:
+                    queue.popleft()
+                    txn.early_r = True
                 return
             atom = txn.expect.atomic
             expected = txn.expect.status
+            if not txn.expect.remote:
+                beat = getattr(txn, "rbeats", 0)
+                last = beat == local_atomic_beats(txn) - 1
+                if not self._allowed(txn, rresp, expected) or rlast != last or rdata:
+                    self.error(f"{side}: local atomic R beat {beat} for {txn.addr:#x}: RRESP {rresp} "
+                               f"RLAST {rlast}, expected {expected} with RLAST {int(last)} and zero data")
+                txn.rbeats = beat + 1
+                if last:
+                    queue.popleft()
+                    self._finish(txn, "r")
+                return
             if not self._allowed(txn, rresp, expected) or not rlast:
                 self.error(f"{side}: atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast}, "
                            f"expected {expected} with RLAST")
