@@ -56,7 +56,8 @@ First review
      - medium
      - Exclusive read and write pair with restart; unlocked only on a slave
        without exclusive support, as the specification states.
-     - ``gsl_atomic`` not built yet
+     - ``test_atomic.py::test_atomic[exclusive_failures]``,
+       ``test_atomic.py::test_atomic[no_exclusive_support]``
    * - DR-06
      - A link reset flushes a write before its WLAST, and the remaining W
        beats are taken as the next write's data.
@@ -127,7 +128,7 @@ First review
      - medium
      - Data-carrying atomic completions count under the one
        data-completion-per-flit cap.
-     - ``test_xfr.py::test_packed_mix``
+     - ``test_xfr.py::test_packed_mix``, ``test_top.py::test_atomics``
    * - DR-15
      - Time-sync rounding exceeds one cycle over a one-interval rate
        baseline.

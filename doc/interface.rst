@@ -137,7 +137,7 @@ AXI master (completer)
 ``m_axi`` is an AXI4 master to local memory with 11-bit IDs, 64-bit addresses
 and 1024-bit data. It issues only INCR bursts of two 128-byte beats
 (``AxLEN=1``, ``AxSIZE=7``) on 256-byte aligned addresses, and, for atomics,
-single-beat exclusive accesses (``AxLEN=0``, ``AxLOCK=1``). ``AxCACHE`` is
+the single-beat accesses described below the ID list. ``AxCACHE`` is
 ``0011``, ``AxPROT`` is ``000``. ``m_axi_awuser`` and ``m_axi_aruser`` carry the
 request's coherent flag.
 

@@ -542,3 +542,43 @@ async def write_order(dut):
     cocotb.start_soon(slot_feeder(bench))
     queue_atomics(bench, 120, rows=16)
     await run_until_done(bench, 120)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    bench = await setup(dut, seed=7)
+    bench.ready_rate = 0.7
+    cocotb.start_soon(slot_feeder(bench))
+    queue_atomics(bench, 60, rows=16)
+    for _ in range(150):
+        await FallingEdge(dut.clk)
+        bench.step()
+    if not bench.inflight:
+        raise AssertionError("no atomic in flight when reset was applied")
+
+    # Reset with atomics in every state, then start again from an empty bench.
+    dut.rst.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    for name in ("pending", "pipe", "passing", "reads", "bresp", "release_queue"):
+        getattr(bench, name).clear()
+    bench.inflight.clear()
+    bench.monitor.clear()
+    bench.plain_out.clear()
+    bench.aw_seen = None
+    bench.w_seen = None
+    bench.cpl_head = None
+    bench.done = []
+    bench.probe_hold = 0
+    dut.rst.value = 0
+    if bench.read("used") != 0 or bench.read("aw_valid") or bench.read("w_valid") or \
+            bench.read("mark_valid") or bench.read("ar_req"):
+        raise AssertionError("engine not idle after reset")
+
+    # an atomic is reserved in the first cycle after reset
+    queue_atomics(bench, 60, rows=16)
+    assign_slots(bench)
+    bench.step()
+    if not bench.reserved or bench.pipe == deque():
+        raise AssertionError("no reservation in the first cycle after reset")
+    await run_until_done(bench, 60)

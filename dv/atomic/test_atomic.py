@@ -36,7 +36,8 @@ def run_case(testcase, entries, seed=1):
 
 
 @pytest.mark.parametrize("testcase", ["alu_all_operations", "table_full", "exclusive_failures",
-                                      "errors_no_update", "write_order", "no_exclusive_support"])
+                                      "errors_no_update", "write_order", "no_exclusive_support",
+                                      "reset_mid_traffic"])
 def test_atomic(testcase):
     run_case(testcase, 8)
 
