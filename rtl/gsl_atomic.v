@@ -137,7 +137,9 @@ module gsl_atomic #(
       {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] dead_map = (pass && pass_dead) ? ({{ENTRIES - 1{1'b0}}, 1'b1} << pass_entry) :
       {ENTRIES{1'b0}};
-  wire [ENTRIES-1:0] free_next = (is_free & ~alloc_map) | released | dead_map;
+  // Released entries are offered from the cycle after, when their state
+  // reads free, which keeps the slot release off the allocation path.
+  wire [ENTRIES-1:0] free_next = (is_free & ~alloc_map) | dead_map;
   wire [ENTRIES-1:0] free_first;
   wire [EW-1:0] free_index;
   wire free_any;
@@ -156,23 +158,30 @@ module gsl_atomic #(
 
   // Every atomic popped from REQ ingress takes a credit, so the decision
   // always finds a free entry. Refused atomics and freed entries return it.
-  wire [CW-1:0] freed_count;
-  reg  [CW-1:0] freed_sum;
+  wire [     CW-1:0] freed_count;
+  reg  [     CW-1:0] freed_sum;
+
+  reg  [ENTRIES-1:0] released_reg;
+  reg                dead_pass_reg;
 
   always @(*) begin
     freed_sum = {CW{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      freed_sum = freed_sum + {{CW - 1{1'b0}}, released[e]};
+      freed_sum = freed_sum + {{CW - 1{1'b0}}, released_reg[e]};
     end
   end
 
-  assign freed_count = freed_sum + {{CW - 1{1'b0}}, pass && pass_dead};
+  assign freed_count = freed_sum + {{CW - 1{1'b0}}, dead_pass_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       credit_reg     <= ENTRIES[CW-1:0];
       free_entry_reg <= {EW{1'b0}};
+      released_reg   <= {ENTRIES{1'b0}};
+      dead_pass_reg  <= 1'b0;
     end else begin
+      released_reg <= released;
+      dead_pass_reg <= pass && pass_dead;
       credit_reg <= credit_reg - {{CW - 1{1'b0}}, reserve} + {{CW - 1{1'b0}}, unreserve} + freed_count;
       free_entry_reg <= free_index;
     end
