@@ -11,6 +11,7 @@ from gsl_env import (
     R_CTRL, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_ID, R_PEER_CAP0_HI,
     R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_QUAR_THRESH, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
     R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Env, clog2,
+    R_ATOM_PEAK, R_ATOM_STATUS, R_CNT_ATOM,
 )
 from gsl_linkmodel import PEER
 from gsl_model import (
@@ -377,6 +378,20 @@ async def atomics(dut):
             env.req[side].write(env.remote(side, raddr), [(data, (1 << 128) - 1)], awid=0x40 + index,
                                 size=size, atop=atop)
             await env.drain()
+    # the completer's atomic registers
+    for side in ("a", "b"):
+        executed = sum(1 for txn in env.completed[PEER[side]] if txn.atop and txn.status == ST_OKAY)
+        done = await env.csr_read(side, R_CNT_ATOM["DONE"])
+        errors = await env.csr_read(side, R_CNT_ATOM["ERR"])
+        status = await env.csr_read(side, R_ATOM_STATUS)
+        peak = await env.csr_read(side, R_ATOM_PEAK)
+        if done != executed or errors:
+            env.error(f"{side}: CNT_ATOM_DONE {done}, CNT_ATOM_ERR {errors}, expected {executed} and 0")
+        if status != (8 if LAYOUT else 32) << 16 or not 1 <= peak <= (8 if LAYOUT else 32):
+            env.error(f"{side}: ATOM_STATUS {status:#x}, ATOM_PEAK {peak}")
+        await env.csr_write(side, R_ATOM_PEAK, 0)
+        if await env.csr_read(side, R_ATOM_PEAK):
+            env.error(f"{side}: ATOM_PEAK not cleared by a write")
     await env.finish()
 
 
