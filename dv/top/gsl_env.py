@@ -63,6 +63,9 @@ R_CNT = {
     "MGT_POISON": 0x120, "MGT_UNKNOWN": 0x124, "CREDIT_STALL": 0x128,
     "LINK_RESET": 0x12C, "RSP_DROP": 0x130, "REFUSED": 0x134,
 }
+R_ATOM_STATUS = 0x0A0
+R_ATOM_PEAK = 0x0A4
+R_CNT_ATOM = {"DONE": 0x140, "RETRY": 0x144, "ERR": 0x148, "WAIT": 0x14C}
 R_WIN_INDEX = 0x200
 R_WIN_BASE_LO = 0x204
 R_WIN_BASE_HI = 0x208
@@ -116,6 +119,14 @@ WINDOWS = [
 
 def clog2(value):
     return (value - 1).bit_length()
+
+
+def local_atomic_beats(txn):
+    """R beats of a locally completed atomic: AWLEN+1, or half that rounded up for
+    AtomicCompare, whose inbound data is half its outbound data."""
+    if txn.atop == 0b110001:
+        return (txn.length + 2) // 2
+    return txn.length + 1
 
 
 @dataclass
@@ -732,18 +743,32 @@ class Env:
             if txn.expect is None:
                 local = self.model.local_status(txn.burst, txn.user, txn.link_state, txn.atop,
                                                 txn.size, txn.length, txn.addr & ((1 << 54) - 1))
+                beat = getattr(txn, "rbeats", 0)
+                last = beat == local_atomic_beats(txn) - 1
                 if local is None:
                     self.error(f"{side}: atomic R for {txn.addr:#x} before its write data")
-                elif not self._allowed(txn, rresp, local) or not rlast or rdata:
-                    self.error(f"{side}: local atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast} "
-                               f"data {'zero' if not rdata else 'nonzero'}, expected {local} with RLAST "
-                               f"and zero data")
-                queue.popleft()
-                txn.rbeats = 1
-                txn.early_r = True
+                elif not self._allowed(txn, rresp, local) or rlast != last or rdata:
+                    self.error(f"{side}: local atomic R beat {beat} for {txn.addr:#x}: RRESP {rresp} "
+                               f"RLAST {rlast} data {'zero' if not rdata else 'nonzero'}, expected {local} "
+                               f"with RLAST {int(last)} and zero data")
+                txn.rbeats = beat + 1
+                if last:
+                    queue.popleft()
+                    txn.early_r = True
                 return
             atom = txn.expect.atomic
             expected = txn.expect.status
+            if not txn.expect.remote:
+                beat = getattr(txn, "rbeats", 0)
+                last = beat == local_atomic_beats(txn) - 1
+                if not self._allowed(txn, rresp, expected) or rlast != last or rdata:
+                    self.error(f"{side}: local atomic R beat {beat} for {txn.addr:#x}: RRESP {rresp} "
+                               f"RLAST {rlast}, expected {expected} with RLAST {int(last)} and zero data")
+                txn.rbeats = beat + 1
+                if last:
+                    queue.popleft()
+                    self._finish(txn, "r")
+                return
             if not self._allowed(txn, rresp, expected) or not rlast:
                 self.error(f"{side}: atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast}, "
                            f"expected {expected} with RLAST")
@@ -824,6 +849,13 @@ class Env:
         prot = int(sig(prefix + "prot").value)
         self.m_axi_issues[side].append((cycle, channel, addr, axid))
         self.checks["m_axi"] += 1
+        if axid >> 10:
+            # atomic read or write: one beat of the operand size at an aligned address
+            if length != 0 or size not in (2, 3) or burst != 1 or (cache, prot) != (3, 0) or \
+                    addr & ((1 << size) - 1) or addr >> 54 or (channel == "ar" and not lock):
+                self.error(f"{side}: m_axi atomic {channel} {addr:#x} id {axid:#x} len {length} "
+                           f"size {size} lock {lock} breaks the master rules")
+            return
         if not lock:
             if (length, size, burst, cache, prot) != (1, 7, 1, 3, 0) or addr & 0xFF or addr >> 54:
                 self.error(f"{side}: m_axi {channel} {addr:#x} len {length} size {size} burst {burst} "
