@@ -1528,7 +1528,7 @@ WC any write clears. Unlisted bits read zero.
    * - 0x068
      - ``TSYNC_CFG``
      - RW
-     - 0x0000004E
+     - 0x0000006E
      - [4:0] ``K`` (exchange every 2^K cycles), [9:5] ``J`` (rate baseline
        2^J exchanges), [10] ``EN``
    * - 0x06C
@@ -1561,6 +1561,41 @@ WC any write clears. Unlisted bits read zero.
      - RO
      - 0
      - [31] valid, [8] uncorrectable, [4:0] bit number
+   * - 0x0B0
+     - ``TB_FRAC``
+     - RO
+     - 0
+     - timebase fraction. A read also copies the nanoseconds into
+       ``TB_NS_LO`` and ``TB_NS_HI``, so reading the three in this order
+       gives one time.
+   * - 0x0B4, 0x0B8
+     - ``TB_NS_LO``, ``_HI``
+     - RO
+     - 0
+     - nanoseconds copied by the last read of ``TB_FRAC``
+   * - 0x0BC
+     - ``TSYNC_INCR_NS``
+     - RO
+     - 2
+     - [7:0] nanoseconds of the increment in use
+   * - 0x0C0
+     - ``TSYNC_INCR_FRAC``
+     - RO
+     - 0x80000000
+     - fraction of the increment in use
+   * - 0x0C4
+     - ``TSYNC_OFFSET``
+     - RO
+     - 0
+     - offset of the last completed exchange in units of 2^-16 ns, signed,
+       saturated
+   * - 0x0C8
+     - ``TSYNC_STATUS``
+     - RO
+     - 0
+     - [7:0] exchange number of the last request (at the root, of the last
+       request answered), [8] exchange open, [9] locked, [11:10] rate updates
+       since the start (0 to 2)
    * - 0x100 to 0x134
      - counters
      - WC
@@ -1571,6 +1606,14 @@ WC any write clears. Unlisted bits read zero.
        ``CNT_LATE_RSP``, 0x120 ``CNT_MGT_POISON``, 0x124 ``CNT_MGT_UNKNOWN``,
        0x128 ``CNT_CREDIT_STALL``, 0x12C ``CNT_LINK_RESET``, 0x130
        ``CNT_RSP_DROP``, 0x134 ``CNT_REFUSED``
+   * - 0x150 to 0x15C
+     - time-sync counters
+     - WC
+     - 0
+     - 32 bits, wrapping: 0x150 ``CNT_TSYNC_DONE`` (endpoint: exchanges
+       completed; root: responses granted), 0x154 ``CNT_TSYNC_LOST``, 0x158
+       ``CNT_TSYNC_STALE``, 0x15C ``CNT_TSYNC_UNLOCK`` (``tb_locked`` cleared
+       by an offset)
    * - 0x200
      - ``WIN_INDEX``
      - RW
@@ -1608,11 +1651,26 @@ The C header ``include/gsl_regs.h`` gives these offsets and fields.
 Timebase
 --------
 
-The timebase is 64 bits of nanoseconds and 32 bits of fraction. Every cycle
-``{TB_INCR_NS, TB_INCR_FRAC}`` is added, so the default increment is 2.5 ns.
-The root is the time master, and its timebase runs free. The endpoint, when
-``TSYNC_CFG.EN`` is set and the link is ``ACTIVE``, sends a ``TSYNC_REQ``
-every 2^K of its own cycles:
+The timebase is 64 bits of nanoseconds and 32 bits of fraction, so a time is
+a 96-bit count of 2^-32 ns. It is the value on ``tb_ns`` and ``tb_frac``, and
+"the time at a beat" is that value in the cycle the beat is on the pins.
+``rst`` clears it, and then every cycle adds the increment. The root's
+increment is ``{TB_INCR_NS, TB_INCR_FRAC}`` (2.5 ns by default), and its
+timebase runs free. The endpoint starts from the same increment and corrects
+its offset and rate from time-sync exchanges. A link reset keeps the time and
+the endpoint's corrected increment, which is reloaded only when
+``TB_INCR_NS`` or ``TB_INCR_FRAC`` changes value.
+
+Exchanges
+~~~~~~~~~
+
+The endpoint runs exchanges while ``TSYNC_CFG.EN`` is set, ``CTRL.ROOT`` is
+clear and the link is ``ACTIVE``. We call the first cycle in which all three
+hold a start. The endpoint offers a ``TSYNC_REQ`` in that cycle and then once
+per interval of its own cycles. The interval is 2^(K+J) cycles until two rate
+updates have been made since the start, and 2^K cycles after that. Each
+request carries an exchange number in the ``index`` field, one more than the
+previous request's (8 bits, wrapping). Four times are taken:
 
 * ``t1``: the endpoint's time at the first beat of the request's flit on
   ``pcs_tx``.
@@ -1621,19 +1679,74 @@ every 2^K of its own cycles:
   ``pcs_tx``, written into the message when the flit is built.
 * ``t4``: the endpoint's time at the last beat of that flit on ``pcs_rx``.
 
-The endpoint adds the offset ``((t2 - t1) - (t4 - t3)) / 2`` to its
-timebase. Over a baseline of 2^J exchanges it sets its increment to the root
-time elapsed divided by 2^(K+J), a shift. A message in a replayed flit is
-ignored and the exchange is retried at the next interval. ``tb_locked`` is
-set after three exchanges in a row whose offset was below one cycle, and
-cleared by a larger offset, a link reset or ``rst``. The exchange number
-matches each response to its request; a response with another number is
-ignored.
+The root answers every ``TSYNC_REQ`` with a ``TSYNC_RSP`` that has the same
+exchange number and carries ``t2`` and ``t3``. A request that arrives while
+the root is still answering the previous one is dropped. The root never
+changes its own time, and its ``tb_locked`` stays low.
+
+Correction
+~~~~~~~~~~
+
+When the response to the open exchange arrives, the endpoint computes, in
+96-bit two's complement,
+
+``offset = (t2 + t3 - t1 - t4) >>> 1``
+
+(an arithmetic shift, so the result is rounded down). About 40 cycles after
+the last beat of the response, one cycle adds ``increment + offset`` instead
+of the increment. The increment used in that cycle is already the new one
+when the exchange ends a rate window.
+
+The rate is measured over windows. The first exchange completed after a
+start opens a window, with a sum of zero and a tick count of zero. Every
+interval tick adds one to the count. Every later completed exchange adds its
+offset to the sum, and if the count then equals the window length (1 before
+the second rate update, 2^J after it), the increment becomes
+``increment + (sum >>> (K+J))`` and a new window opens at this exchange. A
+window whose last exchange is lost closes, and the next completed exchange
+opens a new one. The two start-up windows and every later window each span
+2^(K+J) cycles, so the rate is always a shift of the drift over that span.
+
+``tb_locked`` is set after three completed exchanges in a row whose offset
+lies strictly between minus and plus the increment. It is cleared by an
+exchange outside that range, a link reset, ``rst`` or the end of the
+conditions for running exchanges.
+
+Lost and stale messages
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* A time-sync message in a replayed flit is ignored, so its exchange is
+  lost. Poisoned messages are dropped as any other management message.
+* An exchange still open at the next interval tick is abandoned, counted in
+  ``CNT_TSYNC_LOST``, and the tick sends a new request.
+* A ``TSYNC_RSP`` whose number is not the open exchange's, or that arrives
+  with no exchange open, is ignored and counted in ``CNT_TSYNC_STALE``. So is
+  a ``TSYNC_REQ`` at the endpoint, a ``TSYNC_RSP`` at the root and a request
+  dropped by a busy root.
+* A link reset, ``rst`` or the end of the conditions above abandons an open
+  exchange and closes the window. The next start runs the start-up intervals
+  again.
+
+K and J come from ``TSYNC_CFG``. Values of K above 24 act as 24 and values
+of J above 7 act as 7. 2^K must exceed the round trip of an exchange (about
+twice the one-way delay plus 100 cycles), or every exchange is lost.
+
+Agreement
+~~~~~~~~~
 
 The timebases of the two ends agree within one cycle (2.5 ns at the default
 increment) after three exchanges, with symmetric path delays of 100 to 5,000
 cycles and clocks 100 ppm apart. Agreement is measured against simulation
 time, interpolating each timebase linearly between its own clock edges.
+
+We chose K = 14 and J = 3 with the numerical model of the loop (``make
+test``, ``dv/model/test_timemodel.py``). It runs the exact arithmetic above
+on both clocks and checks every instant after the third exchange. Its worst
+disagreement is 0.60 cycle over one-way delays of 100, 300, 1,000, 2,500 and
+5,000 cycles, clocks 100 ppm fast and slow and eight start phases. Most of it
+is the half cycle by which each receive stamp can round. On the same grid
+J = 2 gives 0.70 cycle, and J = 0 (rate over one interval) gives 1.59
+cycles.
 
 Coherent-attach build
 ---------------------

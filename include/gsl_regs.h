@@ -95,6 +95,25 @@
 #define GSL_TSYNC_J(j)         (((uint32_t)(j) & 0x1Fu) << 5)
 #define GSL_TSYNC_EN           (1u << 10)
 
+/* timebase; read GSL_TB_FRAC first, it latches the nanoseconds */
+#define GSL_TB_FRAC            0x0B0u
+#define GSL_TB_NS_LO           0x0B4u
+#define GSL_TB_NS_HI           0x0B8u
+#define GSL_TSYNC_INCR_NS      0x0BCu
+#define GSL_TSYNC_INCR_FRAC    0x0C0u
+#define GSL_TSYNC_OFFSET       0x0C4u
+#define GSL_TSYNC_STATUS       0x0C8u
+#define GSL_CNT_TSYNC_DONE     0x150u
+#define GSL_CNT_TSYNC_LOST     0x154u
+#define GSL_CNT_TSYNC_STALE    0x158u
+#define GSL_CNT_TSYNC_UNLOCK   0x15Cu
+
+/* TSYNC_STATUS */
+#define GSL_TSYNC_STATUS_NUMBER(v)  ((v) & 0xFFu)
+#define GSL_TSYNC_STATUS_OPEN       (1u << 8)
+#define GSL_TSYNC_STATUS_LOCKED     (1u << 9)
+#define GSL_TSYNC_STATUS_RATES(v)   (((v) >> 10) & 0x3u)
+
 /* correctable error bits */
 #define GSL_ERRC_BAD_FLIT      (1u << 0)
 #define GSL_ERRC_REPLAY        (1u << 1)

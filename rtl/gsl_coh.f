@@ -34,4 +34,6 @@ rtl/gsl_xfr_rx_parse.v
 rtl/gsl_xfr_tx.v
 rtl/gsl_xfr_tx_place.v
 rtl/gsl_xfr_tx_row.v
+rtl/gsl_time.v
+rtl/gsl_time_acc.v
 rtl/gsl_top.v

@@ -54,6 +54,14 @@ module gsl_csr #(
     input  wire                    mg_rstprep_rx,
     input  wire [`GSL_AGENT_W-1:0] cr_agent_id,
     input  wire                    tm_locked,
+    input  wire [   `GSL_TB_W-1:0] tm_time,
+    input  wire [`GSL_TB_INCR_W-1:0] tm_incr,
+    input  wire [            31:0] tm_offset,
+    input  wire [            11:0] tm_status,
+    input  wire                    ev_tsync_done,
+    input  wire                    ev_tsync_lost,
+    input  wire                    ev_tsync_stale,
+    input  wire                    ev_tsync_unlock,
     input  wire [             9:0] cp_quar_count,
     input  wire [ `GSL_UNIT_W-1:0] mg_peer_cap0,
     input  wire [ `GSL_UNIT_W-1:0] mg_peer_cap1,
@@ -108,6 +116,14 @@ module gsl_csr #(
   localparam [11:0] A_ERR_UNCOR_MASK = 12'h08C;
   localparam [11:0] A_FIRST_ERR = 12'h090;
   localparam [11:0] A_CNT_BASE = 12'h100;
+  localparam [11:0] A_TB_FRAC = 12'h0B0;
+  localparam [11:0] A_TB_NS_LO = 12'h0B4;
+  localparam [11:0] A_TB_NS_HI = 12'h0B8;
+  localparam [11:0] A_TSYNC_INCR_NS = 12'h0BC;
+  localparam [11:0] A_TSYNC_INCR_FRAC = 12'h0C0;
+  localparam [11:0] A_TSYNC_OFFSET = 12'h0C4;
+  localparam [11:0] A_TSYNC_STATUS = 12'h0C8;
+  localparam [11:0] A_TSYNC_CNT_BASE = 12'h150;
   localparam [11:0] A_WIN_INDEX = 12'h200;
   localparam [11:0] A_WIN_BASE_LO = 12'h204;
   localparam [11:0] A_WIN_BASE_HI = 12'h208;
@@ -212,7 +228,7 @@ module gsl_csr #(
       reset_quar_reg <= 16'd2048;
       tb_incr_ns_reg <= 8'd2;
       tb_incr_frac_reg <= 32'h8000_0000;
-      tsync_reg <= 11'h04E;
+      tsync_reg <= 11'h06E;
       link_hold_reg <= 16'd1024;
       win_index_reg <= 6'd0;
       win_base_reg <= {`GSL_WIN_AW{1'b0}};
@@ -376,6 +392,37 @@ module gsl_csr #(
     end
   endgenerate
 
+  // TIMEBASE SNAPSHOT AND COUNTERS
+  // Reading TB_FRAC latches the nanoseconds, so TB_FRAC, TB_NS_LO and TB_NS_HI
+  // read in that order give one consistent time.
+  reg  [`GSL_TB_NS_W-1:0] tb_snap_reg;
+  reg  [            31:0] tsync_counter_reg[0:3];
+  wire [             3:0] tsync_event = {ev_tsync_unlock, ev_tsync_stale, ev_tsync_lost, ev_tsync_done};
+  wire [             7:0] tsync_word = addr[9:2] - A_TSYNC_CNT_BASE[9:2];
+  wire                    tsync_hit = (addr >= A_TSYNC_CNT_BASE) && (addr < A_TSYNC_CNT_BASE + 12'd16);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tb_snap_reg <= {`GSL_TB_NS_W{1'b0}};
+    end else if (access && !wait_done_reg && !s_apb_pwrite && (addr == A_TB_FRAC)) begin
+      tb_snap_reg <= tm_time[`GSL_TB_W-1:`GSL_TB_FRAC_W];
+    end
+  end
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_tsync_counter
+      always @(posedge clk) begin
+        if (rst) begin
+          tsync_counter_reg[g] <= 32'd0;
+        end else if (wr && tsync_hit && (tsync_word == g)) begin
+          tsync_counter_reg[g] <= 32'd0;
+        end else if (tsync_event[g]) begin
+          tsync_counter_reg[g] <= tsync_counter_reg[g] + 32'd1;
+        end
+      end
+    end
+  endgenerate
+
   // READ DATA
   reg [31:0] rdata;
   reg        decode_ok;
@@ -410,6 +457,13 @@ module gsl_csr #(
       A_ERR_UNCOR: rdata = {{(32 - `GSL_ERRU_W) {1'b0}}, uncor_status_reg};
       A_ERR_UNCOR_MASK: rdata = {{(32 - `GSL_ERRU_W) {1'b0}}, uncor_mask_reg};
       A_FIRST_ERR: rdata = {first_valid_reg, 22'd0, first_uncor_reg, 3'd0, first_bit_reg};
+      A_TB_FRAC: rdata = tm_time[`GSL_TB_FRAC_W-1:0];
+      A_TB_NS_LO: rdata = tb_snap_reg[31:0];
+      A_TB_NS_HI: rdata = tb_snap_reg[63:32];
+      A_TSYNC_INCR_NS: rdata = {24'd0, tm_incr[`GSL_TB_INCR_W-1:`GSL_TB_FRAC_W]};
+      A_TSYNC_INCR_FRAC: rdata = tm_incr[`GSL_TB_FRAC_W-1:0];
+      A_TSYNC_OFFSET: rdata = tm_offset;
+      A_TSYNC_STATUS: rdata = {20'd0, tm_status};
       A_WIN_INDEX: rdata = {26'd0, win_index_reg};
       A_WIN_BASE_LO: rdata = {ex_win_base[23:0], 8'd0};
       A_WIN_BASE_HI: rdata = {10'd0, ex_win_base[45:24]};
@@ -419,6 +473,8 @@ module gsl_csr #(
       default: begin
         if (counter_hit) begin
           rdata = counter_reg[counter_word[3:0]];
+        end else if (tsync_hit) begin
+          rdata = tsync_counter_reg[tsync_word[1:0]];
         end else begin
           decode_ok = 1'b0;
         end
@@ -478,6 +534,7 @@ module gsl_csr #(
     s_apb_pprot,
     s_apb_paddr[1:0],
     counter_word[7:4],
+    tsync_word[7:2],
     base_lo_w[7:0],
     base_hi_w[31:22],
     limit_lo_w[7:0],

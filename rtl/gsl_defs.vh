@@ -231,5 +231,6 @@
 `define GSL_TB_NS_W 64
 `define GSL_TB_FRAC_W 32
 `define GSL_TB_W 96
+`define GSL_TB_INCR_W 40
 
 `endif

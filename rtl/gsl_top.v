@@ -411,14 +411,54 @@ module gsl_top #(
   wire [    `GSL_WIN_AW-1:0] cs_win_limit;
   wire [   `GSL_WCTRL_W-1:0] cs_win_ctrl;
 
-  // TIMEBASE, NOT YET BUILT
+  // TIMEBASE
   wire [      `GSL_TB_W-1:0] tm_tx_time;
   wire                       tm_locked;
-  assign tm_tx_time        = {`GSL_TB_W{1'b0}};
-  assign tm_locked         = 1'b0;
-  assign tb_ns             = {`GSL_TB_NS_W{1'b0}};
-  assign tb_frac           = {`GSL_TB_FRAC_W{1'b0}};
-  assign tb_locked         = 1'b0;
+  wire                       tm_req_valid;
+  wire [    `GSL_UNIT_W-1:0] tm_req_hdr;
+  wire [              191:0] tm_req_inl;
+  wire [                1:0] tm_req_inl_units;
+  wire                       xr_tsync_push;
+  wire [  `GSL_TB_INCR_W-1:0] tm_incr;
+  wire [               31:0] tm_offset;
+  wire [               11:0] tm_status;
+  wire                       tm_ev_done;
+  wire                       tm_ev_lost;
+  wire                       tm_ev_stale;
+  wire                       tm_ev_unlock;
+
+  gsl_time u_time (
+      .clk             (clk),
+      .rst             (rst),
+      .link_rst        (link_rst),
+      .ls_state        (ls_state),
+      .cfg_root        (cfg_root),
+      .cfg_tb_incr_ns  (cfg_tb_incr_ns),
+      .cfg_tb_incr_frac(cfg_tb_incr_frac),
+      .cfg_tsync       (cfg_tsync),
+      .tm_req_valid    (tm_req_valid),
+      .tm_req_hdr      (tm_req_hdr),
+      .tm_req_inl      (tm_req_inl),
+      .tm_req_inl_units(tm_req_inl_units),
+      .mg_tm_grant     (mg_tm_grant),
+      .mg_tsync_valid  (mg_tsync_valid),
+      .mg_tsync_hdr    (mg_tsync_hdr),
+      .mg_tsync_pay    (mg_tsync_pay),
+      .xt_stamp_sent   (xt_stamp_sent),
+      .tm_tx_time      (tm_tx_time),
+      .xr_tsync_push   (xr_tsync_push),
+      .tb_ns           (tb_ns),
+      .tb_frac         (tb_frac),
+      .tm_locked       (tm_locked),
+      .tm_incr         (tm_incr),
+      .tm_offset       (tm_offset),
+      .tm_status       (tm_status),
+      .ev_tsync_done   (tm_ev_done),
+      .ev_tsync_lost   (tm_ev_lost),
+      .ev_tsync_stale  (tm_ev_stale),
+      .ev_tsync_unlock (tm_ev_unlock)
+  );
+  assign tb_locked = tm_locked;
 
   // COHERENCE PORT, NOT YET BUILT
   assign coh_snp_tx_ready  = 1'b0;
@@ -458,15 +498,7 @@ module gsl_top #(
     coh_snp_rx_ready,
     coh_srsp_rx_ready,
     coh_go_rx_ready,
-    cm_res_grant,
-    mg_tm_grant,
-    mg_tsync_valid,
-    mg_tsync_hdr,
-    mg_tsync_pay,
-    xt_stamp_sent,
-    cfg_tb_incr_ns,
-    cfg_tb_incr_frac,
-    cfg_tsync
+    cm_res_grant
   };
 
   // REGISTERS
@@ -520,6 +552,14 @@ module gsl_top #(
       .mg_rstprep_rx(mg_rstprep_rx),
       .cr_agent_id(cr_agent_id),
       .tm_locked(tm_locked),
+      .tm_time({tb_ns, tb_frac}),
+      .tm_incr(tm_incr),
+      .tm_offset(tm_offset),
+      .tm_status(tm_status),
+      .ev_tsync_done(tm_ev_done),
+      .ev_tsync_lost(tm_ev_lost),
+      .ev_tsync_stale(tm_ev_stale),
+      .ev_tsync_unlock(tm_ev_unlock),
       .cp_quar_count(cp_quar_count),
       .mg_peer_cap0(mg_peer_cap0),
       .mg_peer_cap1(mg_peer_cap1),
@@ -600,10 +640,10 @@ module gsl_top #(
       .mgt_res_class    (mgt_res_class),
       .mgt_res_grant    (mgt_res_grant),
       .mgt_res_stamp    (mgt_res_stamp),
-      .tm_req_valid     (1'b0),
-      .tm_req_hdr       ({`GSL_UNIT_W{1'b0}}),
-      .tm_req_inl       (192'd0),
-      .tm_req_inl_units (2'd0),
+      .tm_req_valid     (tm_req_valid),
+      .tm_req_hdr       (tm_req_hdr),
+      .tm_req_inl       (tm_req_inl),
+      .tm_req_inl_units (tm_req_inl_units),
       .mg_tm_grant      (mg_tm_grant),
       .mg_tsync_valid   (mg_tsync_valid),
       .mg_tsync_hdr     (mg_tsync_hdr),
@@ -874,6 +914,7 @@ module gsl_top #(
       .xr_mgt_pay      (xr_mgt_pay),
       .xr_mgt_replayed (xr_mgt_replayed),
       .mg_mgt_pop      (mg_mgt_pop),
+      .xr_tsync_push   (xr_tsync_push),
       .xr_grant_valid  (xr_grant_valid),
       .xr_grant        (xr_grant),
       .xr_free_req     (xr_free_req),

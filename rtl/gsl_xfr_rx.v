@@ -40,6 +40,7 @@ module gsl_xfr_rx #(
     output wire [              191:0] xr_mgt_pay,
     output wire                       xr_mgt_replayed,
     input  wire                       mg_mgt_pop,
+    output wire                       xr_tsync_push,
     // GRANT
     output wire                       xr_grant_valid,
     output wire [              127:0] xr_grant,
@@ -326,6 +327,12 @@ module gsl_xfr_rx #(
   assign xr_mgt_pay = mgt_head[`GSL_UNIT_W+:192];
   assign xr_mgt_replayed = mgt_head[MGT_W-1];
   assign xr_free_mgt = mg_mgt_pop;
+
+  // The timebase stamps a time-sync message as it enters the queue, a fixed
+  // time after its flit, because the queue itself can delay it.
+  wire [7:0] mgt_push_type = mgt_push_hdr[`GSL_MH_TYPE];
+  assign xr_tsync_push = mgt_write && !mgt_push_replayed &&
+      ((mgt_push_type == `GSL_MT_TSYNC_REQ) || (mgt_push_type == `GSL_MT_TSYNC_RSP));
 
   // STATUS
   reg proto_err_reg;

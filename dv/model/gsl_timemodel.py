@@ -27,7 +27,7 @@ class LinkTiming:
 
     delay_cycles: int = 1000  # one-way path delay, in nominal cycles
     root_turn: int = 48  # last beat of the request to the first beat of the response
-    apply_lag: int = 30  # last beat of the response to the cycle the step is added
+    apply_lag: int = 44  # last beat of the response to the cycle the step is added
     send_jitter: int = 8  # grant wait of the request, 0 to this many cycles
 
 

@@ -31,7 +31,7 @@ def test_agreement_random():
         ppm = rng.choice([100, -100, rng.randint(-100, 100)])
         phase = rng.randrange(tm.NOMINAL_PERIOD_FS)
         timing = tm.LinkTiming(delay_cycles=delay, root_turn=rng.randint(40, 70),
-                               apply_lag=rng.randint(25, 40))
+                               apply_lag=rng.randint(40, 60))
         value, _ = tm.run_case(delay, ppm, phase, seed=seed, timing=timing)
         worst = max(worst, value)
     assert worst < TARGET_CYCLES, worst
