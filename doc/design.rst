@@ -45,11 +45,14 @@ Units
    * - ``gsl_csr``
      - ``cfg_``, ``cs_``
      - APB registers, errors, counters
+   * - ``gsl_time``
+     - ``tm_``, ``tb_``
+     - timebase, time-sync exchange, offset and rate correction
    * - ``gsl_ram_sp``, ``gsl_ram_1r1w``
      -
      - RAM wrappers
 
-``gsl_atomic``, ``gsl_time`` and ``gsl_coh`` are not built yet. Their inputs
+``gsl_atomic`` and ``gsl_coh`` are not built yet. Their inputs
 to other units are tied off in ``gsl_top``. ``gsl_xfr_rx`` has no output
 ports for snoops, snoop responses and GOs yet; they are added with
 ``gsl_coh``.
@@ -238,3 +241,44 @@ row fetch has returned it.
 
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
+Timebase
+--------
+
+``gsl_time_acc`` holds the 96-bit time as three 32-bit limbs. Each limb adds
+one cycle after the limb below it and takes that limb's carry from a
+register, so no add is wider than 33 bits. The limbs are realigned at the
+output, so ``tb_ns`` and ``tb_frac`` show the sum of the addends up to two
+cycles earlier. The addend is a register that normally holds the increment
+and, for one cycle per exchange, the increment plus the offset.
+
+Stamp points:
+
+* ``tm_tx_time`` leads the output by four cycles, the handover-to-``pcs_tx``
+  latency of ``gsl_link_tx``. A second limb-skewed adder adds five times the
+  increment to the accumulator of three cycles before, which gives the time
+  of beat 0 of the flit handed over in the same cycle. ``gsl_xfr_tx`` writes
+  it into the response (``t3``) and the endpoint keeps it at
+  ``xt_stamp_sent`` (``t1``).
+* ``xr_tsync_push`` marks a non-replayed time-sync message entering the MGT
+  queue of ``gsl_xfr_rx``, eight cycles after the last beat of its flit. The
+  time is taken there and moved back by eight increments (``t2`` at the
+  root, ``t4`` at the endpoint). The stamp is taken at the queue input
+  because a message can wait in the queue.
+
+The offset, the rate window sum and the new increment are worked out by a
+32-bit ALU that does one limb per cycle, with operand multiplexers in front
+of it. The endpoint sequence is ``t2 + t3``, minus ``t1``, minus the raw
+``t4``, plus eight increments, the two range checks for the lock, the window
+sum, the shift, the new increment and the step. It takes 30 cycles from the
+response leaving the MGT queue, and the step reaches the output 44 cycles
+after the last beat of the response. The root runs one operation (``t2``)
+and then offers the response. The shift by K+J is a barrel shift of the
+96-bit sum in one cycle.
+
+Only one exchange is open at a time, and the step and the rate change are
+made only after a response, so the increment is constant between a stamp
+and the moment it is moved by the lead or lag. A write to ``TB_INCR_*``
+within a few cycles of a stamp can spoil that stamp, which then shows up as
+one poor exchange.
+

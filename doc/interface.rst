@@ -1654,7 +1654,9 @@ Timebase
 The timebase is 64 bits of nanoseconds and 32 bits of fraction, so a time is
 a 96-bit count of 2^-32 ns. It is the value on ``tb_ns`` and ``tb_frac``, and
 "the time at a beat" is that value in the cycle the beat is on the pins.
-``rst`` clears it, and then every cycle adds the increment. The root's
+``rst`` clears it. The first three rising edges of ``clk`` with ``rst`` low
+leave it at zero, because the adder is pipelined, and the fourth and every
+later edge add the increment. The root's
 increment is ``{TB_INCR_NS, TB_INCR_FRAC}`` (2.5 ns by default), and its
 timebase runs free. The endpoint starts from the same increment and corrects
 its offset and rate from time-sync exchanges. A link reset keeps the time and
@@ -1670,7 +1672,8 @@ hold a start. The endpoint offers a ``TSYNC_REQ`` in that cycle and then once
 per interval of its own cycles. The interval is 2^(K+J) cycles until two rate
 updates have been made since the start, and 2^K cycles after that. Each
 request carries an exchange number in the ``index`` field, one more than the
-previous request's (8 bits, wrapping). Four times are taken:
+previous request's (8 bits, wrapping). A link reset and ``rst`` set the
+number to zero, so the first request after them is number 1. Four times are taken:
 
 * ``t1``: the endpoint's time at the first beat of the request's flit on
   ``pcs_tx``.

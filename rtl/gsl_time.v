@@ -134,13 +134,21 @@ module gsl_time (
   wire [ 5:0] interval_shift = {1'b0, k_used} + (startup ? {1'b0, j_used} : 6'd0);
   wire        tick = run && (count_reg == 32'd0);
 
+  // The interval length is kept up to date while stopped, so the cycle after
+  // a start does not see a stale length of one and tick a second time.
   always @(posedge clk) begin
-    if (rst || link_rst || !run) begin
-      count_reg      <= 32'd0;
+    if (rst) begin
       count_last_reg <= 32'd0;
     end else begin
       count_last_reg <= (32'd1 << interval_shift[4:0]) - 32'd1;
-      count_reg      <= (count_reg >= count_last_reg) ? 32'd0 : count_reg + 32'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || link_rst || !run) begin
+      count_reg <= 32'd0;
+    end else begin
+      count_reg <= (count_reg >= count_last_reg) ? 32'd0 : count_reg + 32'd1;
     end
   end
 
@@ -285,6 +293,7 @@ module gsl_time (
   // OFFSET AND LOCK
   wire shift_update = window_open_reg && (window_ticks_reg == window_target);
   wire [5:0] rate_shift = {1'b0, k_used} + {1'b0, j_used};
+  wire signed [TW-1:0] sum_shifted = $signed(sum_reg) >>> rate_shift;
   wire offset_small = below_reg && !above_sign_reg && !above_zero_reg;
   wire [1:0] good_next = offset_small ? ((good_reg == 2'd3) ? 2'd3 : good_reg + 2'd1) : 2'd0;
   wire offset_fits = (offset[TW-1:47] == {(TW - 47) {1'b0}}) ||
@@ -409,7 +418,7 @@ module gsl_time (
           end
         end else if (op_reg == OP_SHIFT) begin
           update_reg <= shift_update;
-          delta_reg  <= shift_update ? ($signed(sum_reg) >>> rate_shift) : {TW{1'b0}};
+          delta_reg  <= shift_update ? sum_shifted : {TW{1'b0}};
           op_reg     <= OP_INCR;
         end else if (op_reg == OP_APPLY) begin
           busy_reg        <= 1'b0;

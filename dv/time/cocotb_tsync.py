@@ -20,7 +20,7 @@ PPM = int(os.environ.get("TSYNC_PPM", "100"))
 K = int(os.environ.get("TSYNC_K", "11"))
 J = int(os.environ.get("TSYNC_J", "3"))
 EXCHANGES = int(os.environ.get("TSYNC_EXCHANGES", "12"))
-ROOT_PERIOD = 10000
+ROOT_PERIOD = 20000
 
 
 def timebase(dut, side):
@@ -71,6 +71,13 @@ class Watch:
                 self.done += 1
                 self.done_cycle = cycle
                 self.check_stamps(top, cycle)
+                root_time, root_value = self.root_sample
+                root_now = root_value + INCR * (now - root_time) / ROOT_PERIOD
+                offset = int(top.u_time.offset_view_reg.value)
+                offset -= (1 << 32) if offset >> 31 else 0
+                self.dut._log.info(f"exchange {self.done}: offset {offset / 65536 / 2.5:.3f} cycles, "
+                                   f"error before the step {(value - root_now) / INCR:.3f} cycles, "
+                                   f"increment {int(top.u_time.incr_reg.value):#x}")
             if self.done >= 3 and cycle > self.done_cycle + 8 or self.done > 3:
                 root_time, root_value = self.root_sample
                 root_now = root_value + INCR * (now - root_time) / ROOT_PERIOD
