@@ -280,6 +280,34 @@ On the receive side it checks REQ entries on ``xr_req0`` and ``xr_req1`` at
 ``r+8``, DAT rows and strobes, read-buffer rows before their RSP entries, MGT
 and grant outputs, and one free per entry removed.
 
+Time-sync model and pair check
+------------------------------
+
+``dv/model/test_timemodel.py`` runs the numerical model of the time-sync
+loop (``dv/model/gsl_timemodel.py``) without a simulator. It carries both
+timebases as exact integers on their own clocks, takes the four stamps at the
+clock edges where the specification puts them, and applies the offset step
+and the rate windows with the same shifts as the RTL. Between changes both
+timebases are linear in time, so the worst disagreement is found at the ends
+of each segment. It checks:
+
+* every instant after the third exchange within one cycle, for one-way
+  delays of 100, 300, 1,000, 2,500 and 5,000 cycles, clocks 100 ppm fast and
+  slow, eight start phases and three seeds of request jitter;
+* the same over 300 random delays, offsets up to 100 ppm and turnaround
+  times;
+* the increment converging to the true rate;
+* a rate taken over one interval missing the target, so the baseline choice
+  stays justified.
+
+``dv/time/test_tsync.py`` runs ``tb_pair`` with A as root and B 100 ppm slow
+or fast, sets ``TSYNC_CFG`` on B and follows the exchanges from inside the
+design. It checks that ``t1``, ``t2`` and ``t3`` equal the timebase at the
+pins the specification names, that B locks, and that B's timebase stays
+within one cycle of A's, interpolated to B's clock edges, after the third
+exchange. It uses K = 11 or 12 to keep the run short. The top-level time
+tests that follow the specification alone are separate.
+
 Running
 -------
 
@@ -335,7 +363,7 @@ met its conditions.
      - SLVERR R beat 3059 cycles after the AR handshake
 
 ``atomics`` and ``peer_cap_features`` are expected to fail until
-``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
+``gsl_atomic`` is built. ``stop_gap_replay_limit`` fails:
 after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
 the hole comes up to four cycles late. The coherent-attach build is not
 simulated yet.
