@@ -421,13 +421,12 @@ module gsl_time (
           delta_reg  <= shift_update ? sum_shifted : {TW{1'b0}};
           op_reg     <= OP_INCR;
         end else if (op_reg == OP_APPLY) begin
-          busy_reg        <= 1'b0;
-          apply_reg       <= 1'b1;
-          ev_done_reg     <= 1'b1;
-          good_reg        <= good_next;
-          locked_reg      <= (good_next == 2'd3);
-          ev_unlock_reg   <= locked_reg && !offset_small;
-          offset_view_reg <= offset_clamped;
+          busy_reg      <= 1'b0;
+          apply_reg     <= 1'b1;
+          ev_done_reg   <= 1'b1;
+          good_reg      <= good_next;
+          locked_reg    <= (good_next == 2'd3);
+          ev_unlock_reg <= locked_reg && !offset_small;
           if (!window_open_reg || update_reg) begin
             window_open_reg  <= 1'b1;
             window_ticks_reg <= 8'd0;
@@ -441,6 +440,14 @@ module gsl_time (
           offer_reg <= 1'b1;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offset_view_reg <= 32'd0;
+    end else if (busy_reg && (op_reg == OP_APPLY)) begin
+      offset_view_reg <= offset_clamped;
     end
   end
 

@@ -90,9 +90,12 @@ class Watch:
         t1 = int(time.t1_reg.value)
         t2 = int(time.t2_reg.value)
         t3 = int(time.t3_reg.value)
+        # the ALU keeps t2 + t3 - t1 - t4 after the step
+        t4 = (t2 + t3 - t1 - int(time.acc_reg.value)) % (1 << 96)
         for name, stamp, side, cycles in (("t1", t1, "b", self.tx_sof["b"]),
                                           ("t2", t2, "a", self.rx_last["a"]),
-                                          ("t3", t3, "a", self.tx_sof["a"])):
+                                          ("t3", t3, "a", self.tx_sof["a"]),
+                                          ("t4", t4, "b", self.rx_last["b"])):
             where = [c for c, v in self.history[side].items() if v == stamp]
             if not where or where[0] not in cycles:
                 self.stamp_errors.append(f"exchange {self.done}: {name} {stamp:#x} at cycles {where}")
