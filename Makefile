@@ -11,6 +11,7 @@ export TMPDIR := /tmp
 MEM_F := rtl/gsl_mem.f
 COH_F := rtl/gsl_coh.f
 RTL_SRC = $(shell grep -v '^+' $(MEM_F))
+COH_SRC = $(shell grep -v '^+' $(COH_F))
 
 .PHONY: all ci lint test elab model mutants clean
 
@@ -24,7 +25,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(COH_F) --top-module gsl_top -GCOHERENT=1
 	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(MEM_F) --top-module gsl_top -GLAYOUT=1
 	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=0 $(RTL_SRC)
-	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=1 $(RTL_SRC)
+	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=1 $(COH_SRC)
 
 # TEST
 test:
@@ -34,7 +35,7 @@ test:
 elab:
 	mkdir -p $(BUILD)
 	$(YOSYS) -q -l $(BUILD)/elab_mem.log -p 'read_slang -I rtl -G COHERENT=0 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
-	$(YOSYS) -q -l $(BUILD)/elab_coh.log -p 'read_slang -I rtl -G COHERENT=1 --top gsl_top $(RTL_SRC); tcl syn/elab_check.tcl'
+	$(YOSYS) -q -l $(BUILD)/elab_coh.log -p 'read_slang -I rtl -G COHERENT=1 --top gsl_top $(COH_SRC); tcl syn/elab_check.tcl'
 
 # MODEL
 include model/model.mk

@@ -45,14 +45,17 @@ Units
    * - ``gsl_csr``
      - ``cfg_``, ``cs_``
      - APB registers, errors, counters
+   * - ``gsl_coh`` (coherent build)
+     - ``co_``, ``cm_res_``
+     - GO tracker, snoop pool, coherence bundles, snoop release, port stages
    * - ``gsl_ram_sp``, ``gsl_ram_1r1w``
      -
      - RAM wrappers
 
-``gsl_atomic``, ``gsl_time`` and ``gsl_coh`` are not built yet. Their inputs
-to other units are tied off in ``gsl_top``. ``gsl_xfr_rx`` has no output
-ports for snoops, snoop responses and GOs yet; they are added with
-``gsl_coh``.
+``gsl_atomic`` and ``gsl_time`` are not built yet. Their inputs to other
+units are tied off in ``gsl_top``. In the memory build ``gsl_coh`` is not
+instantiated, the ``cm`` port is tied off and the coherence port is held
+inactive.
 
 Link reset and link state
 -------------------------
@@ -103,12 +106,18 @@ message takes (one each) and ``res_class`` its class for the per-flit caps.
 placed when ``res_valid`` and ``res_grant`` are both high. ``wr`` and ``rd``
 are granted only for the flit starting exactly 14 cycles later. ``rsp1`` is
 granted only together with ``rsp0``. A source keeps its offer stable until it
-is granted, with two exceptions: ``wr`` and ``rd`` follow the ``s_axi``
-inputs, and when ``rsp0`` alone is granted the ``rsp1`` offer moves up to
-``rsp0``.
+is granted, with three exceptions: ``wr`` and ``rd`` follow the ``s_axi``
+inputs, when ``rsp0`` alone is granted the ``rsp1`` offer moves up to
+``rsp0``, and ``cm`` may withdraw an offer by dropping ``cm_res_valid`` for a
+cycle with its contents unchanged. A grant in that cycle still counts, since
+it answers the previous cycle's offer.
 
 Offer limits. Header and inline units together are at most 4 on ``wr`` and
-``mgt`` and at most 2 on ``rd``, ``rsp0``, ``rsp1`` and ``cm``. Only ``wr``,
+``mgt``, at most 5 on ``cm`` and at most 2 on ``rd``, ``rsp0`` and ``rsp1``.
+``cm_res_rsp2`` marks a ``cm`` offer that takes two RSP credits (a ``GO`` and
+an ``SRSP``), so ``xt_take_rsp`` counts up to four. The placer writes the
+first two units of a ``cm`` offer, and ``gsl_xfr_tx_coh`` (coherent build)
+keeps the other three per flit image and merges them in at the merge stage. Only ``wr``,
 ``rsp0`` and ``rsp1`` carry rows. ``gsl_xfr_tx`` decides the placement of
 ``rsp0``, ``rsp1``, ``mgt`` and ``cm`` one cycle before their grant from
 their offers, and grants ``wr`` and ``rd`` against that decision in the cycle
@@ -199,9 +208,19 @@ MGT ingress and grants. MGT messages enter a four-entry queue read by
 ``gsl_credit`` applies a grant only in ``BOOT``; ``gsl_mgmt`` treats any other
 grant as a protocol error.
 
+Coherence messages (coherent build). ``GO`` and ``SRSP`` entries enter RSP
+ingress with the completions, in stream order. The head goes to ``gsl_cpl``
+(``xr_rsp_valid``) or to ``gsl_coh`` (``xr_crsp_valid``) by its opcode, and
+either pops it. Snoops enter SNP ingress, a ``gsl_xfr_rx_fifo`` of
+``SNP_DEPTH`` entries, at ``r+8``. In that cycle ``xr_go_count`` and
+``xr_srsp_count`` give the GOs and SRSPs of the flit, and ``xr_snp_gos`` the
+GOs ahead of the flit's snoop (one carried in from the previous flit
+included). The credit unit is placed by ``lr_flit_cu`` from the link layer,
+the only source of that fact.
+
 Credit frees. ``xr_free_*`` pulses when an ingress entry leaves its buffer:
-REQ on ``ex_req_pop``, RSP on ``cp_rsp_pop``, DAT on ``ex_dat_free``, MGT on
-``mg_mgt_pop``. ``gsl_credit`` adds them to the freed counts that
+REQ on ``ex_req_pop``, RSP on ``cp_rsp_pop`` or ``co_rsp_pop``, DAT on
+``ex_dat_free``, MGT on ``mg_mgt_pop``, SNP on ``co_snp_pop``. ``gsl_credit`` adds them to the freed counts that
 ``cr_cu`` carries. These are the ``rx_free_*`` inputs of ``gsl_credit``, where
 the 32-cycle credit figure is measured from.
 
@@ -238,3 +257,90 @@ row fetch has returned it.
 
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
+Coherence port
+--------------
+
+``gsl_coh`` exists in the coherent build only. ``gsl_coh_tx`` holds what
+this side sends, ``gsl_coh_rx`` releases what the peer sent, and ``gsl_coh``
+keeps the registers and counters that ``gsl_csr`` reads (``co_regs``,
+``co_counts``, cleared by ``cs_coh_clear``).
+
+GO tracker. The tracker is a ring of ``GO_DEPTH`` entries in flops, since GOs
+leave in acceptance order. A GO is written at the tail in its handshake cycle
+and leaves the head when its bundle is granted.
+
+Snoop compare. A snoop is registered in its handshake cycle (``s1``). In the
+next cycle its line is compared with the line of every tracker entry in
+parallel, against the registered tracker, which holds exactly the GOs
+accepted up to the snoop's own cycle. Entries granted in that cycle are
+masked out. The result is the snoop's wait mask, written with the snoop into
+a free pool entry at the end of that cycle. From then on every grant of a GO
+clears its bit in all masks, and a snoop is ready when its mask is zero. The
+compare is one 48-bit equality per entry and an AND, so it fits a cycle at
+400 MHz without a search.
+
+Snoop pool. ``POOL`` entries with an age matrix. The oldest ready snoop is
+offered, so a snoop held by one line never holds back a ready snoop to
+another, and snoops to one line (whose masks only grow with age) leave in
+order. ``coh_snp_tx_ready`` is low while the pool and ``s1`` are full.
+
+Bundles. The offer to the ``cm`` port is a register that holds up to one GO
+(tracker head), one snoop (oldest ready) and one SRSP (queue head), in the
+stream order GO, SNP, SRSP. A bundle is built only when the previous one was
+granted or when no offer is valid, and a member is put in only when the
+registered credit counts cover it. An offer whose credits have gone (taken by
+the completer's responses, for example) is withdrawn for one cycle and
+rebuilt, so no message waits on another's credits. A grant takes the GO and
+the SRSP from their queues and frees the snoop's pool entry.
+
+Transmit timing, from the handshake in cycle ``a``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - GO or SRSP
+     - snoop
+   * - ``a``
+     - handshake, written to the tracker or queue
+     - handshake, registered in ``s1``
+   * - ``a+1``
+     - bundle built into the offer register
+     - compare, written to the pool
+   * - ``a+2``
+     - offered, placed by the calendar's P stage
+     - ready, bundle built
+   * - ``a+3``
+     - granted (14 cycles before beat 0)
+     - offered
+   * - ``a+4``
+     -
+     - granted
+   * - first beat on ``pcs_tx``
+     - ``a+17``
+     - ``a+18``
+
+Snoop release. ``gsl_coh_rx`` counts GOs unpacked (``xr_go_count``) and GOs
+delivered (handshakes on ``coh_go_rx``) in 12 bits. Each snoop's count, the
+unpacked count plus ``xr_snp_gos``, is kept in a flops array in SNP ingress
+order beside the queue. The delivered count moves by at most one a cycle, so
+an equality compare per entry sets a sticky done bit in the cycle it reaches
+the snoop's count, and no count can wrap past it. The snoop at the head of
+SNP ingress is popped once its done bit is set.
+
+Port stages. Each ``coh_*_rx`` channel has a two-entry stage in flops. An
+ingress pop depends only on the registered stage count, never on the agent's
+ready. Receive timing from the last beat ``r`` of the flit: ``r+8`` push into
+ingress, ``r+9`` head valid and pop into the stage, ``r+10``
+``coh_*_rx_valid``.
+
+Link reset. All of the above is cleared on ``link_rst`` and ``rst``. In the
+cycle of ``link_rst``, ``co_tx_held`` and ``co_rx_held`` give the messages
+held on each side, and their sum is added to ``CNT_COH_DROP`` in the next
+cycle.
+
+Refusals. ``gsl_win_table`` reports a coherent lookup whose lowest matching
+window is non-coherent (``result_noncoh``), and ``gsl_rx_exec`` passes it out
+with the request's source and row at its decision stage (``ex_coh_refused``,
+``ex_refused_src``, ``ex_refused_row``) for the log and counter.

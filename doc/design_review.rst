@@ -50,7 +50,8 @@ First review
      - high
      - The receiver counts GOs unpacked before each snoop; the tracker stays
        on the transmit side.
-     - coherent build not built yet; Murphi GO model (``make model``)
+     - ``test_coh_unit.py::test_order``, checker ``a_snoop_count`` in
+       ``gsl_coh_sva``; Murphi GO model (``make model``)
    * - DR-05
      - A remote atomic's read-modify-write loses a concurrent local update.
      - medium
@@ -173,8 +174,10 @@ Second review
        deadlock both sides.
      - high
      - Snoops ride their own SNP channel with their own credits and ingress
-       queue.
-     - coherent build not built yet; Murphi GO model (``make model``)
+       queue. A bundle holds a GO or SRSP only while RSP credits cover it, so
+       a snoop never waits on RSP credits either.
+     - ``test_coh.py::test_snoop_deadlock_320`` (not written yet); Murphi GO
+       model (``make model``, CE-7)
    * - R2-4
      - A sender whose clock is 100 ppm faster overruns the receiver's elastic
        buffer, since the PCS has no ready.

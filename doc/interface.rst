@@ -843,7 +843,8 @@ end in one flit. A flit that breaks one of the caps on messages ending in it,
 or carries more than one ``MGT`` or ``GRANT``, is a protocol error at the
 receiver. A flit whose requests do not all fit in REQ ingress, or a write
 that finds DAT ingress full, is a protocol error too, and none of that flit's
-requests are taken.
+requests are taken. A ``SNP`` that continues into the next flit is a protocol
+error.
 
 Channels and credits
 --------------------
@@ -1107,7 +1108,8 @@ only if the flit is within the replay buffer limit and the per-flit caps.
 Every message is placed in the flit that starts exactly 14 cycles after its
 grant. Within a flit the units come in this order: the continuation of the
 previous flit's data-carrying message, then messages without row data in the
-order ``MGT`` or ``GRANT``, coherence messages, completions without row data
+order ``MGT`` or ``GRANT``, coherence messages (``GO``, ``SNP``, then
+``SRSP``), completions without row data
 (``CPL`` and ``CPL_A``), reads, atomics, and last at most one message with 32 data units (``WR_S``,
 ``WR_L`` or ``CPL_D``). A message without row data lies wholly in one flit.
 The header of a row message lies in its first flit, and only its byte enable
@@ -1149,6 +1151,23 @@ Measured figures:
      - the cycle an ingress entry is freed (``u_credit.rx_free_*`` pulse)
      - the first beat on ``pcs_tx`` of a flit whose credit unit counts it
      - at most 32
+   * - GO and SRSP send latency (coherent build)
+     - the handshake on ``coh_go_tx`` or ``coh_srsp_tx``, with credits, no
+       replay and nothing held ahead of it in the coherence transmit path
+     - ``pcs_tx_valid`` with ``pcs_tx_sof`` of the flit holding the message
+     - exactly 17
+   * - snoop send latency (coherent build)
+     - the handshake on ``coh_snp_tx``, as above, with no GO to its line in
+       the tracker
+     - as above
+     - exactly 18
+   * - coherence delivery latency (coherent build)
+     - the last beat on ``pcs_rx`` of the flit holding a ``SNP``, ``GO`` or
+       ``SRSP``, with the port's earlier messages taken, nothing ahead of a
+       ``GO`` or ``SRSP`` in RSP ingress, and for a snoop every GO unpacked
+       before it delivered
+     - ``coh_snp_rx_valid``, ``coh_go_rx_valid`` or ``coh_srsp_rx_valid``
+     - exactly 10
 
 Requester
 ---------
@@ -1324,6 +1343,16 @@ Ordering
        unless one of the rows above applies
    * - a snoop and an earlier GO to the same line, one direction
      - the snoop is never packed before the GO, and is delivered only after it
+   * - a GO and a snoop to the same line accepted in the same cycle
+     - the GO counts as earlier
+   * - two GOs, or two SRSPs, one direction
+     - delivered in acceptance order
+   * - two snoops to the same line, one direction
+     - delivered in acceptance order
+   * - two snoops to different lines, one direction
+     - order free; a snoop waiting for a GO does not hold back the other
+   * - a GO or SRSP and a completion, one direction
+     - delivered in arrival order through RSP ingress
 
 Resets
 ------
@@ -1414,6 +1443,14 @@ Errors
      - none at this side
      - DECERR or SLVERR completion
      - ``CNT_REFUSED``
+   * - coherent request to a non-coherent window (coherent build)
+     - none at this side
+     - SLVERR completion, ``COH_REFUSE_LOG``
+     - ``CNT_REFUSED`` and ``CNT_COH_REFUSED``
+   * - coherence message dropped (coherent build)
+     - none
+     - dropped
+     - ``CNT_COH_DROP``
 
 The first error recorded after both status registers were clear is kept in
 ``FIRST_ERR`` until both are clear again. Of errors recorded in the same
@@ -1571,6 +1608,38 @@ WC any write clears. Unlisted bits read zero.
        ``CNT_LATE_RSP``, 0x120 ``CNT_MGT_POISON``, 0x124 ``CNT_MGT_UNKNOWN``,
        0x128 ``CNT_CREDIT_STALL``, 0x12C ``CNT_LINK_RESET``, 0x130
        ``CNT_RSP_DROP``, 0x134 ``CNT_REFUSED``
+   * - 0x0D0
+     - ``COH_STATUS``
+     - RO
+     - 0
+     - coherent build: [6:0] GOs in the transmit tracker, [11:8] snoops in
+       the transmit pool, [22:16] snoops in SNP ingress
+   * - 0x0D4
+     - ``COH_SNP_CREDIT``
+     - RO
+     - 0
+     - coherent build: [8:0] SNP credits held for sending, [24:16] GOs
+       unpacked and not yet delivered on ``coh_go_rx``
+   * - 0x0D8
+     - ``COH_REFUSE_LOG``
+     - RO, WC
+     - 0
+     - coherent build: the first coherent request refused for a non-coherent
+       window since the last write. [31] valid, [25:16] source agent. Any
+       write clears it and ``COH_REFUSE_ADDR``.
+   * - 0x0DC
+     - ``COH_REFUSE_ADDR``
+     - RO
+     - 0
+     - coherent build: address bits 39 to 8 of that request
+   * - 0x160 to 0x16C
+     - coherence counters
+     - WC
+     - 0
+     - coherent build, 32 bits, wrapping: 0x160 ``CNT_GO_TX`` (GOs granted in
+       the calendar), 0x164 ``CNT_SNP_HELD`` (snoops that waited for an
+       earlier GO to their line), 0x168 ``CNT_COH_DROP``, 0x16C
+       ``CNT_COH_REFUSED``
    * - 0x200
      - ``WIN_INDEX``
      - RW
@@ -1599,7 +1668,8 @@ write to ``WIN_CTRL`` stores the staged base and limit with the written
 control bits into entry ``WIN_INDEX``; with ``WIN_INDEX`` beyond the table it
 returns ``pslverr`` and stores nothing. Reads of ``WIN_BASE_*``,
 ``WIN_LIMIT_*`` and ``WIN_CTRL`` return the stored entry ``WIN_INDEX``, not the
-staging registers. ``CNT_CREDIT_STALL`` counts cycles in which a source
+staging registers. In the memory build 0x0D0 to 0x0DC and 0x160 to 0x16C have
+no register. ``CNT_CREDIT_STALL`` counts cycles in which a source
 waited only for a credit. ``CNT_FLIT_TX`` counts every flit sent, replays
 included.
 
@@ -1638,25 +1708,64 @@ time, interpolating each timebase linearly between its own clock edges.
 Coherent-attach build
 ---------------------
 
-The coherence port's ``*_tx`` channels accept messages for the peer. Snoops
-ride the SNP channel with their own credits and ingress queue, so a snoop
-never waits behind requests that may themselves wait for snoops. GOs and
-snoop responses ride RSP.
+The local agent hands messages for the peer to the ``coh_*_tx`` channels, and
+the port delivers the peer's on ``coh_*_rx``. Snoops ride the SNP channel
+with their own credits and ingress queue, so a snoop never waits behind
+requests that may themselves wait for snoops. GOs and snoop responses ride
+RSP and share RSP ingress with completions. Every header carries this side's
+agent ID as source and the port's ``agent`` as destination. On receipt
+``agent`` is the message's source.
 
-GO rules:
+Sending:
 
 * Every GO accepted on ``coh_go_tx`` is held in the transmit GO tracker until
-  it is packed into a flit. The tracker has 64 entries; ``coh_go_tx_ready``
-  is low while it is full.
-* A snoop accepted on ``coh_snp_tx`` is not packed while the tracker holds a
-  GO to the same line accepted before it. A GO and a snoop accepted in the
-  same cycle count the GO as earlier.
-* At the receiver each snoop records the number of GOs unpacked before it and
-  is delivered on ``coh_snp_rx`` only after that many GOs have been delivered
-  on ``coh_go_rx``.
+  it is granted in the calendar. The tracker has 64 entries (16 at the layout
+  size), and ``coh_go_tx_ready`` is low while it is full. GOs leave in
+  acceptance order.
+* A snoop accepted on ``coh_snp_tx`` is not offered to the calendar while the
+  tracker holds a GO to the same line accepted before it or in the same
+  cycle. Snoops wait in a pool of 8 (4 at the layout size), and
+  ``coh_snp_tx_ready`` is low while it is full. The oldest snoop that no GO
+  holds back goes first, so a snoop held by one line does not hold back
+  snoops to other lines, and snoops to one line keep their order.
+* Snoop responses wait in a queue of two and leave in acceptance order.
+* One flit carries at most one ``GO``, one ``SNP`` and one ``SRSP`` from the
+  port, in that order. Each leaves as soon as its own credits allow, so no
+  coherence message waits on another one's credits. Full rate is one of each
+  kind per flit.
+
+Receiving:
+
+* Each snoop records the number of GOs unpacked before it in the unit stream
+  (a GO earlier in the same flit included) and is delivered on
+  ``coh_snp_rx`` only after that many GOs have been delivered on
+  ``coh_go_rx``. Snoops are delivered in arrival order.
+* GOs and SRSPs are delivered in arrival order, in the order of RSP ingress,
+  where a GO or SRSP at the head holds back the completions behind it until
+  the port takes it.
 * The local agent must accept ``coh_go_rx`` and ``coh_srsp_rx`` without
   waiting on link traffic.
 
+Link state and resets:
+
+* ``coh_*_tx_ready`` is low from the second cycle of ``rst`` and in the cycle
+  of a link reset, and ``coh_*_rx_valid`` is low then too.
+* Messages are sent only in ``ACTIVE`` and ``RSTPREP`` and only when the
+  peer's capability vector 1 has bit 2 (snoop channel) set. A message
+  presented at any other time is accepted, dropped and counted in
+  ``CNT_COH_DROP``, so the agent never hangs on a dead link.
+* A link reset drops every coherence message this side holds: GOs in the
+  tracker, snoops in the pool, SRSPs not yet granted, snoops in SNP ingress,
+  and GOs and SRSPs in RSP ingress or waiting on ``coh_*_rx``. Their number
+  is added to ``CNT_COH_DROP`` one cycle after the link reset. Messages
+  already granted in the calendar or on the wire are lost with the replay
+  buffer and are not counted. Nothing is replayed across a link reset, and
+  the GO counts of the receiver start again at zero. The agent learns of the
+  loss from ``STATUS.LINK_STATE`` and the counter.
+* ``rst`` clears all of this, counters included.
+
 In the memory build a request with ``AxUSER`` set completes with SLVERR, and
 the coherence port is inactive. In both builds a coherent request to a window
-marked non-coherent gets an SLVERR completion.
+marked non-coherent gets an SLVERR completion. The coherent build also logs
+the first such request in ``COH_REFUSE_LOG`` and counts it in
+``CNT_COH_REFUSED``.

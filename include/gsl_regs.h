@@ -124,4 +124,22 @@
 #define GSL_WIN_CTRL_A         (1u << 3)
 #define GSL_WIN_CTRL_NONCOH    (1u << 4)
 
+/* coherent-attach build; these offsets have no register in the memory build */
+#define GSL_COH_STATUS         0x0D0u
+#define GSL_COH_SNP_CREDIT     0x0D4u
+#define GSL_COH_REFUSE_LOG     0x0D8u
+#define GSL_COH_REFUSE_ADDR    0x0DCu
+#define GSL_CNT_GO_TX          0x160u
+#define GSL_CNT_SNP_HELD       0x164u
+#define GSL_CNT_COH_DROP       0x168u
+#define GSL_CNT_COH_REFUSED    0x16Cu
+#define GSL_COH_STATUS_GOS(v)      ((v) & 0x7Fu)
+#define GSL_COH_STATUS_POOL(v)     (((v) >> 8) & 0xFu)
+#define GSL_COH_STATUS_SNP_ING(v)  (((v) >> 16) & 0x7Fu)
+#define GSL_COH_SNP_CREDITS(v)     ((v) & 0x1FFu)
+#define GSL_COH_GO_PENDING(v)      (((v) >> 16) & 0x1FFu)
+#define GSL_COH_REFUSE_VALID       (1u << 31)
+#define GSL_COH_REFUSE_SRC(v)      (((v) >> 16) & 0x3FFu)
+#define GSL_CAP1_SNOOP             (1u << 2)
+
 #endif

@@ -35,3 +35,7 @@ rtl/gsl_xfr_tx.v
 rtl/gsl_xfr_tx_place.v
 rtl/gsl_xfr_tx_row.v
 rtl/gsl_top.v
+rtl/gsl_xfr_tx_coh.v
+rtl/gsl_coh.v
+rtl/gsl_coh_tx.v
+rtl/gsl_coh_rx.v

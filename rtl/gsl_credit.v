@@ -23,7 +23,7 @@ module gsl_credit #(
     /* verilator lint_on UNUSEDSIGNAL */
     // TRANSMIT CREDITS
     input  wire [             1:0] xt_take_req,
-    input  wire [             1:0] xt_take_rsp,
+    input  wire [             2:0] xt_take_rsp,
     input  wire [             1:0] xt_take_dat,
     input  wire                    xt_take_mgt,
     input  wire                    xt_take_snp,
@@ -143,8 +143,8 @@ module gsl_credit #(
     grant_unit1[`GSL_GR_REQ]
   };
   wire [CH*CNT_W-1:0] back = {back_snp_reg, back_mgt_reg, back_dat_reg, back_rsp_reg, back_req_reg};
-  wire [CH*2-1:0] take = {
-    1'b0, xt_take_snp, 1'b0, xt_take_mgt, xt_take_dat, xt_take_rsp, xt_take_req
+  wire [CH*3-1:0] take = {
+    2'd0, xt_take_snp, 2'd0, xt_take_mgt, 1'b0, xt_take_dat, xt_take_rsp, 1'b0, xt_take_req
   };
   wire [CH-1:0] over;
   // MGT credits never exceed the four-bit granted count, so their upper bits stay zero.
@@ -157,7 +157,7 @@ module gsl_credit #(
     for (c = 0; c < CH; c = c + 1) begin : g_chan
       reg [W-1:0] credit_reg;
       reg [W-1:0] init_reg;
-      wire [W-1:0] base = credit_reg - {{W - 2{1'b0}}, take[2*c+:2]};
+      wire [W-1:0] base = credit_reg - {{W - 3{1'b0}}, take[3*c+:3]};
       wire [CNT_W:0] sum = {{CNT_W + 1 - W{1'b0}}, base} +
           (return_valid_reg ? {1'b0, back[CNT_W*c+:CNT_W]} : {CNT_W + 1{1'b0}});
       wire high = (sum > {{CNT_W + 1 - W{1'b0}}, init_reg});

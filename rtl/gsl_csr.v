@@ -74,6 +74,10 @@ module gsl_csr #(
     input  wire                    ev_link_reset,
     input  wire                    ev_rsp_drop,
     input  wire                    ev_refused,
+    // COHERENT BUILD
+    input  wire [        4*32-1:0] co_regs,
+    input  wire [        4*32-1:0] co_counts,
+    output wire [             4:0] cs_coh_clear,
     // INTERRUPT AND ERROR PULSES
     output wire                    irq,
     output wire                    err_cor,
@@ -108,6 +112,8 @@ module gsl_csr #(
   localparam [11:0] A_ERR_UNCOR_MASK = 12'h08C;
   localparam [11:0] A_FIRST_ERR = 12'h090;
   localparam [11:0] A_CNT_BASE = 12'h100;
+  localparam [11:0] A_COH_BASE = 12'h0D0;
+  localparam [11:0] A_COH_CNT_BASE = 12'h160;
   localparam [11:0] A_WIN_INDEX = 12'h200;
   localparam [11:0] A_WIN_BASE_LO = 12'h204;
   localparam [11:0] A_WIN_BASE_HI = 12'h208;
@@ -376,6 +382,25 @@ module gsl_csr #(
     end
   endgenerate
 
+  // COHERENT BUILD REGISTERS
+  // Four registers and four counters, kept in gsl_coh. They exist only in the
+  // coherent-attach build.
+  wire coh_reg_hit = (COHERENT != 0) && (addr[11:4] == A_COH_BASE[11:4]);
+  wire coh_cnt_hit = (COHERENT != 0) && (addr[11:4] == A_COH_CNT_BASE[11:4]);
+  reg [4:0] coh_clear_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      coh_clear_reg <= 5'd0;
+    end else begin
+      coh_clear_reg <= {
+        {4{wr && coh_cnt_hit}} & (4'd1 << addr[3:2]), wr && coh_reg_hit && (addr[3:2] == 2'd2)
+      };
+    end
+  end
+
+  assign cs_coh_clear = coh_clear_reg;
+
   // READ DATA
   reg [31:0] rdata;
   reg        decode_ok;
@@ -419,6 +444,10 @@ module gsl_csr #(
       default: begin
         if (counter_hit) begin
           rdata = counter_reg[counter_word[3:0]];
+        end else if (coh_reg_hit) begin
+          rdata = co_regs[addr[3:2]*32+:32];
+        end else if (coh_cnt_hit) begin
+          rdata = co_counts[addr[3:2]*32+:32];
         end else begin
           decode_ok = 1'b0;
         end

@@ -203,6 +203,19 @@
 `define GSL_RS_STATUS 24:23
 `define GSL_RS_DATA 88:25
 
+// SRSP and GO in RSP ingress
+`define GSL_RS_CTXN 34:23
+`define GSL_RS_CTYPE 37:35
+`define GSL_RS_CLINE 85:38
+
+// COHERENCE MESSAGE ENTRY (SNP ingress and the coherence port)
+`define GSL_CM_W 73
+`define GSL_CM_AGENT 9:0
+`define GSL_CM_TXN 21:10
+`define GSL_CM_TYPE 24:22
+`define GSL_CM_LINE 72:25
+`define GSL_GOCNT_W 12
+
 // ERROR STATUS BITS
 `define GSL_ERRC_W 6
 `define GSL_ERRC_BAD_FLIT 0

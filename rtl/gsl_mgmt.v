@@ -176,7 +176,7 @@ module gsl_mgmt #(
   wire [`GSL_UNIT_W-1:0] own_cap0 = {
     37'd0, cr_agent_id, REPLAY_LOG2, TAG_LOG2, (COHERENT != 0), 4'd0, `GSL_PROTO_VERSION
   };
-  wire [`GSL_UNIT_W-1:0] own_cap1 = {32'd0, cfg_resp_lifetime, 16'd0};
+  wire [`GSL_UNIT_W-1:0] own_cap1 = {32'd0, cfg_resp_lifetime, 13'd0, (COHERENT != 0), 2'd0};
 
   // NEXT MESSAGE TO OFFER
   reg [2:0] pick;

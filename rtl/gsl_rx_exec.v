@@ -106,6 +106,9 @@ module gsl_rx_exec #(
     // STATUS AND EVENTS
     output wire                       ex_drained,
     output wire                       ex_refused,
+    output wire                       ex_coh_refused,
+    output wire [   `GSL_AGENT_W-1:0] ex_refused_src,
+    output wire [    `GSL_WIN_AW-1:0] ex_refused_row,
     output wire                       ex_rsp_drop
 );
 
@@ -245,6 +248,7 @@ module gsl_rx_exec #(
   wire lk1_bad = lk1_lane_reg[L_BAD];
   wire win_hit;
   wire win_allowed;
+  wire win_noncoh;
 
   gsl_win_table #(
       .WINDOWS(WINDOWS)
@@ -265,7 +269,8 @@ module gsl_rx_exec #(
       .lookup_atomic (lk1_atomic),
       .lookup_coh    (lk1_lane_reg[L_COH]),
       .result_hit    (win_hit),
-      .result_allowed(win_allowed)
+      .result_allowed(win_allowed),
+      .result_noncoh (win_noncoh)
   );
 
   // LOOKUP STAGE TWO
@@ -301,6 +306,7 @@ module gsl_rx_exec #(
   reg dec_skew_reg;
   reg [1:0] dec_status_reg;
   reg dec_refused_reg;
+  reg dec_noncoh_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -316,6 +322,7 @@ module gsl_rx_exec #(
     dec_skew_reg    <= lk2_skew_reg;
     dec_status_reg  <= lk2_status;
     dec_refused_reg <= !lk2_bad && !(win_hit && win_allowed);
+    dec_noncoh_reg  <= !lk2_bad && win_hit && win_noncoh;
   end
 
   wire dec_wclass = dec_lane_reg[L_WCLASS];
@@ -327,6 +334,9 @@ module gsl_rx_exec #(
   wire dec_wr_refuse = dec_wr && !dec_accept;
 
   assign ex_refused = dec_valid_reg && dec_refused_reg;
+  assign ex_coh_refused = dec_valid_reg && dec_noncoh_reg;
+  assign ex_refused_src = dec_lane_reg[L_SRC+:`GSL_AGENT_W];
+  assign ex_refused_row = dec_lane_reg[L_ROW+:`GSL_WIN_AW];
 
   // SLOTS
   wire [             EXEC_OPS-1:0] rd_done;

@@ -165,6 +165,8 @@ module gsl_top #(
   localparam SNP_DEPTH = (LAYOUT != 0) ? 16 : 64;
   localparam EXEC_OPS = (LAYOUT != 0) ? 16 : 64;
   localparam WINDOWS = (LAYOUT != 0) ? 16 : 64;
+  localparam GO_DEPTH = (LAYOUT != 0) ? 16 : 64;
+  localparam SNP_POOL = (LAYOUT != 0) ? 4 : 8;
 
   // CONFIG
   wire                       cfg_link_en;
@@ -235,7 +237,7 @@ module gsl_top #(
   wire [                7:0] xt_rrow_idx;
   wire                       xt_stamp_sent;
   wire [                1:0] xt_take_req;
-  wire [                1:0] xt_take_rsp;
+  wire [                2:0] xt_take_rsp;
   wire [                1:0] xt_take_dat;
   wire                       xt_take_mgt;
   wire                       xt_take_snp;
@@ -298,6 +300,14 @@ module gsl_top #(
   wire [      `GSL_MC_W-1:0] mgt_res_class;
   wire                       mgt_res_grant;
   wire                       mgt_res_stamp;
+  wire                       cm_res_valid;
+  wire [              127:0] cm_res_hdr;
+  wire [                1:0] cm_res_hdr_units;
+  wire [              191:0] cm_res_inl;
+  wire [                1:0] cm_res_inl_units;
+  wire [      `GSL_CH_W-1:0] cm_res_chan;
+  wire [      `GSL_MC_W-1:0] cm_res_class;
+  wire                       cm_res_rsp2;
   wire                       cm_res_grant;
 
   // UNPACKER
@@ -326,6 +336,21 @@ module gsl_top #(
   wire                       xr_free_snp;
   wire                       xr_empty;
   wire                       xr_proto_err;
+  wire                       xr_crsp_valid;
+  wire                       xr_snp_valid;
+  wire [      `GSL_CM_W-1:0] xr_snp;
+  wire [                6:0] xr_snp_count;
+  wire                       xr_snp_push;
+  wire [                2:0] xr_snp_gos;
+  wire [                2:0] xr_go_count;
+  wire [                2:0] xr_srsp_count;
+
+  // COHERENCE
+  wire                       co_rsp_pop;
+  wire                       co_snp_pop;
+  wire [           4*32-1:0] co_regs;
+  wire [           4*32-1:0] co_counts;
+  wire [                4:0] cs_coh_clear;
 
   // CREDITS
   wire [    `GSL_CRED_W-1:0] cr_req;
@@ -404,6 +429,9 @@ module gsl_top #(
   wire [     `GSL_ROW_W-1:0] ex_rrow_data;
   wire                       ex_drained;
   wire                       ex_refused;
+  wire                       ex_coh_refused;
+  wire [   `GSL_AGENT_W-1:0] ex_refused_src;
+  wire [    `GSL_WIN_AW-1:0] ex_refused_row;
   wire                       ex_rsp_drop;
   wire                       cs_win_we;
   wire [                5:0] cs_win_idx;
@@ -414,51 +442,158 @@ module gsl_top #(
   // TIMEBASE, NOT YET BUILT
   wire [      `GSL_TB_W-1:0] tm_tx_time;
   wire                       tm_locked;
-  assign tm_tx_time        = {`GSL_TB_W{1'b0}};
-  assign tm_locked         = 1'b0;
-  assign tb_ns             = {`GSL_TB_NS_W{1'b0}};
-  assign tb_frac           = {`GSL_TB_FRAC_W{1'b0}};
-  assign tb_locked         = 1'b0;
+  assign tm_tx_time = {`GSL_TB_W{1'b0}};
+  assign tm_locked  = 1'b0;
+  assign tb_ns      = {`GSL_TB_NS_W{1'b0}};
+  assign tb_frac    = {`GSL_TB_FRAC_W{1'b0}};
+  assign tb_locked  = 1'b0;
 
-  // COHERENCE PORT, NOT YET BUILT
-  assign coh_snp_tx_ready  = 1'b0;
-  assign coh_srsp_tx_ready = 1'b0;
-  assign coh_go_tx_ready   = 1'b0;
-  assign coh_snp_rx_valid  = 1'b0;
-  assign coh_snp_rx_agent  = {`GSL_AGENT_W{1'b0}};
-  assign coh_snp_rx_txn    = {`GSL_TXN_W{1'b0}};
-  assign coh_snp_rx_type   = {`GSL_CTYPE_W{1'b0}};
-  assign coh_snp_rx_line   = {`GSL_LINE_W{1'b0}};
-  assign coh_srsp_rx_valid = 1'b0;
-  assign coh_srsp_rx_agent = {`GSL_AGENT_W{1'b0}};
-  assign coh_srsp_rx_txn   = {`GSL_TXN_W{1'b0}};
-  assign coh_srsp_rx_type  = {`GSL_CTYPE_W{1'b0}};
-  assign coh_go_rx_valid   = 1'b0;
-  assign coh_go_rx_agent   = {`GSL_AGENT_W{1'b0}};
-  assign coh_go_rx_txn     = {`GSL_TXN_W{1'b0}};
-  assign coh_go_rx_type    = {`GSL_CTYPE_W{1'b0}};
-  assign coh_go_rx_line    = {`GSL_LINE_W{1'b0}};
+  // COHERENCE PORT
+  generate
+    if (COHERENT != 0) begin : g_coh
+      gsl_coh #(
+          .GO_DEPTH (GO_DEPTH),
+          .POOL     (SNP_POOL),
+          .SNP_DEPTH(SNP_DEPTH)
+      ) u_coh (
+          .clk              (clk),
+          .rst              (rst),
+          .link_rst         (link_rst),
+          .ls_state         (ls_state),
+          .mg_peer_snp      (mg_peer_cap1[2]),
+          .cr_agent_id      (cr_agent_id),
+          .cr_rsp           (cr_rsp),
+          .cr_snp           (cr_snp),
+          .coh_snp_tx_valid (coh_snp_tx_valid),
+          .coh_snp_tx_ready (coh_snp_tx_ready),
+          .coh_snp_tx_agent (coh_snp_tx_agent),
+          .coh_snp_tx_txn   (coh_snp_tx_txn),
+          .coh_snp_tx_type  (coh_snp_tx_type),
+          .coh_snp_tx_line  (coh_snp_tx_line),
+          .coh_srsp_tx_valid(coh_srsp_tx_valid),
+          .coh_srsp_tx_ready(coh_srsp_tx_ready),
+          .coh_srsp_tx_agent(coh_srsp_tx_agent),
+          .coh_srsp_tx_txn  (coh_srsp_tx_txn),
+          .coh_srsp_tx_type (coh_srsp_tx_type),
+          .coh_go_tx_valid  (coh_go_tx_valid),
+          .coh_go_tx_ready  (coh_go_tx_ready),
+          .coh_go_tx_agent  (coh_go_tx_agent),
+          .coh_go_tx_txn    (coh_go_tx_txn),
+          .coh_go_tx_type   (coh_go_tx_type),
+          .coh_go_tx_line   (coh_go_tx_line),
+          .coh_snp_rx_valid (coh_snp_rx_valid),
+          .coh_snp_rx_ready (coh_snp_rx_ready),
+          .coh_snp_rx_agent (coh_snp_rx_agent),
+          .coh_snp_rx_txn   (coh_snp_rx_txn),
+          .coh_snp_rx_type  (coh_snp_rx_type),
+          .coh_snp_rx_line  (coh_snp_rx_line),
+          .coh_srsp_rx_valid(coh_srsp_rx_valid),
+          .coh_srsp_rx_ready(coh_srsp_rx_ready),
+          .coh_srsp_rx_agent(coh_srsp_rx_agent),
+          .coh_srsp_rx_txn  (coh_srsp_rx_txn),
+          .coh_srsp_rx_type (coh_srsp_rx_type),
+          .coh_go_rx_valid  (coh_go_rx_valid),
+          .coh_go_rx_ready  (coh_go_rx_ready),
+          .coh_go_rx_agent  (coh_go_rx_agent),
+          .coh_go_rx_txn    (coh_go_rx_txn),
+          .coh_go_rx_type   (coh_go_rx_type),
+          .coh_go_rx_line   (coh_go_rx_line),
+          .cm_res_valid     (cm_res_valid),
+          .cm_res_hdr       (cm_res_hdr),
+          .cm_res_hdr_units (cm_res_hdr_units),
+          .cm_res_inl       (cm_res_inl),
+          .cm_res_inl_units (cm_res_inl_units),
+          .cm_res_chan      (cm_res_chan),
+          .cm_res_class     (cm_res_class),
+          .cm_res_rsp2      (cm_res_rsp2),
+          .cm_res_grant     (cm_res_grant),
+          .xr_snp_valid     (xr_snp_valid),
+          .xr_snp           (xr_snp),
+          .co_snp_pop       (co_snp_pop),
+          .xr_snp_count     (xr_snp_count),
+          .xr_snp_push      (xr_snp_push),
+          .xr_snp_gos       (xr_snp_gos),
+          .xr_go_count      (xr_go_count),
+          .xr_srsp_count    (xr_srsp_count),
+          .xr_crsp_valid    (xr_crsp_valid),
+          .xr_rsp           (xr_rsp),
+          .co_rsp_pop       (co_rsp_pop),
+          .ex_coh_refused   (ex_coh_refused),
+          .ex_refused_src   (ex_refused_src),
+          .ex_refused_row   (ex_refused_row),
+          .cs_coh_clear     (cs_coh_clear),
+          .co_regs          (co_regs),
+          .co_counts        (co_counts)
+      );
+    end else begin : g_mem
+      assign coh_snp_tx_ready  = 1'b0;
+      assign coh_srsp_tx_ready = 1'b0;
+      assign coh_go_tx_ready   = 1'b0;
+      assign coh_snp_rx_valid  = 1'b0;
+      assign coh_snp_rx_agent  = {`GSL_AGENT_W{1'b0}};
+      assign coh_snp_rx_txn    = {`GSL_TXN_W{1'b0}};
+      assign coh_snp_rx_type   = {`GSL_CTYPE_W{1'b0}};
+      assign coh_snp_rx_line   = {`GSL_LINE_W{1'b0}};
+      assign coh_srsp_rx_valid = 1'b0;
+      assign coh_srsp_rx_agent = {`GSL_AGENT_W{1'b0}};
+      assign coh_srsp_rx_txn   = {`GSL_TXN_W{1'b0}};
+      assign coh_srsp_rx_type  = {`GSL_CTYPE_W{1'b0}};
+      assign coh_go_rx_valid   = 1'b0;
+      assign coh_go_rx_agent   = {`GSL_AGENT_W{1'b0}};
+      assign coh_go_rx_txn     = {`GSL_TXN_W{1'b0}};
+      assign coh_go_rx_type    = {`GSL_CTYPE_W{1'b0}};
+      assign coh_go_rx_line    = {`GSL_LINE_W{1'b0}};
+      assign cm_res_valid      = 1'b0;
+      assign cm_res_hdr        = 128'd0;
+      assign cm_res_hdr_units  = 2'd0;
+      assign cm_res_inl        = 192'd0;
+      assign cm_res_inl_units  = 2'd0;
+      assign cm_res_chan       = {`GSL_CH_W{1'b0}};
+      assign cm_res_class      = {`GSL_MC_W{1'b0}};
+      assign cm_res_rsp2       = 1'b0;
+      assign co_rsp_pop        = 1'b0;
+      assign co_snp_pop        = 1'b0;
+      assign co_regs           = {4 * 32{1'b0}};
+      assign co_counts         = {4 * 32{1'b0}};
+
+      wire unused_mem = &{
+        1'b0,
+        coh_snp_tx_valid,
+        coh_snp_tx_agent,
+        coh_snp_tx_txn,
+        coh_snp_tx_type,
+        coh_snp_tx_line,
+        coh_srsp_tx_valid,
+        coh_srsp_tx_agent,
+        coh_srsp_tx_txn,
+        coh_srsp_tx_type,
+        coh_go_tx_valid,
+        coh_go_tx_agent,
+        coh_go_tx_txn,
+        coh_go_tx_type,
+        coh_go_tx_line,
+        coh_snp_rx_ready,
+        coh_srsp_rx_ready,
+        coh_go_rx_ready,
+        cm_res_grant,
+        xr_crsp_valid,
+        xr_snp_valid,
+        xr_snp,
+        xr_snp_count,
+        xr_snp_push,
+        xr_snp_gos,
+        xr_go_count,
+        xr_srsp_count,
+        ex_coh_refused,
+        ex_refused_src,
+        ex_refused_row,
+        cs_coh_clear
+      };
+    end
+  endgenerate
 
   wire unused_top = &{
     1'b0,
-    coh_snp_tx_valid,
-    coh_snp_tx_agent,
-    coh_snp_tx_txn,
-    coh_snp_tx_type,
-    coh_snp_tx_line,
-    coh_srsp_tx_valid,
-    coh_srsp_tx_agent,
-    coh_srsp_tx_txn,
-    coh_srsp_tx_type,
-    coh_go_tx_valid,
-    coh_go_tx_agent,
-    coh_go_tx_txn,
-    coh_go_tx_type,
-    coh_go_tx_line,
-    coh_snp_rx_ready,
-    coh_srsp_rx_ready,
-    coh_go_rx_ready,
-    cm_res_grant,
     mg_tm_grant,
     mg_tsync_valid,
     mg_tsync_hdr,
@@ -541,6 +676,9 @@ module gsl_top #(
       .ev_link_reset(link_rst),
       .ev_rsp_drop(ex_rsp_drop),
       .ev_refused(ex_refused),
+      .co_regs(co_regs),
+      .co_counts(co_counts),
+      .cs_coh_clear(cs_coh_clear),
       .irq(irq),
       .err_cor(err_cor),
       .err_uncor(err_uncor)
@@ -794,16 +932,17 @@ module gsl_top #(
       .mgt_res_chan      (mgt_res_chan),
       .mgt_res_class     (mgt_res_class),
       .mgt_res_grant     (mgt_res_grant),
-      .cm_res_valid      (1'b0),
-      .cm_res_hdr        (128'd0),
-      .cm_res_hdr_units  (2'd0),
-      .cm_res_inl        (192'd0),
-      .cm_res_inl_units  (2'd0),
+      .cm_res_valid      (cm_res_valid),
+      .cm_res_hdr        (cm_res_hdr),
+      .cm_res_hdr_units  (cm_res_hdr_units),
+      .cm_res_inl        (cm_res_inl),
+      .cm_res_inl_units  (cm_res_inl_units),
       .cm_res_row_en     (1'b0),
       .cm_res_row_be     (1'b0),
       .cm_res_row        (8'd0),
-      .cm_res_chan       ({`GSL_CH_W{1'b0}}),
-      .cm_res_class      ({`GSL_MC_W{1'b0}}),
+      .cm_res_chan       (cm_res_chan),
+      .cm_res_class      (cm_res_class),
+      .cm_res_rsp2       (cm_res_rsp2),
       .cm_res_grant      (cm_res_grant),
       .mgt_res_stamp     (mgt_res_stamp),
       .xt_wrow_req       (xt_wrow_req),
@@ -842,7 +981,8 @@ module gsl_top #(
   gsl_xfr_rx #(
       .COHERENT (COHERENT),
       .ING_DEPTH(ING_DEPTH),
-      .MGT_DEPTH(MGT_DEPTH)
+      .MGT_DEPTH(MGT_DEPTH),
+      .SNP_DEPTH(SNP_DEPTH)
   ) u_xfr_rx (
       .clk             (clk),
       .rst             (rst),
@@ -869,6 +1009,16 @@ module gsl_top #(
       .xr_rbuf_we      (xr_rbuf_we),
       .xr_rbuf_tag     (xr_rbuf_tag),
       .xr_rbuf_data    (xr_rbuf_data),
+      .xr_crsp_valid   (xr_crsp_valid),
+      .co_rsp_pop      (co_rsp_pop),
+      .xr_snp_valid    (xr_snp_valid),
+      .xr_snp          (xr_snp),
+      .co_snp_pop      (co_snp_pop),
+      .xr_snp_count    (xr_snp_count),
+      .xr_snp_push     (xr_snp_push),
+      .xr_snp_gos      (xr_snp_gos),
+      .xr_go_count     (xr_go_count),
+      .xr_srsp_count   (xr_srsp_count),
       .xr_mgt_valid    (xr_mgt_valid),
       .xr_mgt_hdr      (xr_mgt_hdr),
       .xr_mgt_pay      (xr_mgt_pay),
@@ -1127,6 +1277,9 @@ module gsl_top #(
       .ex_rrow_data      (ex_rrow_data),
       .ex_drained        (ex_drained),
       .ex_refused        (ex_refused),
+      .ex_coh_refused    (ex_coh_refused),
+      .ex_refused_src    (ex_refused_src),
+      .ex_refused_row    (ex_refused_row),
       .ex_rsp_drop       (ex_rsp_drop)
   );
 

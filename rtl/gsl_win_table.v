@@ -15,14 +15,15 @@ module gsl_win_table #(
     output wire [ `GSL_WIN_AW-1:0] ex_win_limit,
     output wire [`GSL_WCTRL_W-1:0] ex_win_ctrl,
     // LOOKUP, FIRST STAGE
-    input  wire [ `GSL_WIN_AW-1:0] lookup_row,     // address bits 53:8
+    input  wire [ `GSL_WIN_AW-1:0] lookup_row,      // address bits 53:8
     input  wire                    lookup_read,
     input  wire                    lookup_write,
     input  wire                    lookup_atomic,
     input  wire                    lookup_coh,
     // RESULT, SECOND STAGE
     output wire                    result_hit,
-    output wire                    result_allowed
+    output wire                    result_allowed,
+    output wire                    result_noncoh    // coherent, lowest match non-coherent
 );
 
   localparam IW = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
@@ -33,6 +34,7 @@ module gsl_win_table #(
 
   reg     [     WINDOWS-1:0] match_reg;
   reg     [     WINDOWS-1:0] allowed_reg;
+  reg     [     WINDOWS-1:0] noncoh_reg;
 
   // ENTRY WRITES
   // Bounds are reset too, so that a read-back of an unwritten entry is zero.
@@ -64,6 +66,7 @@ module gsl_win_table #(
   // stages never mixes an old bound with a new control word.
   reg [WINDOWS-1:0] match_next;
   reg [WINDOWS-1:0] allowed_next;
+  reg [WINDOWS-1:0] noncoh_next;
 
   always @(*) begin
     for (entry = 0; entry < WINDOWS; entry = entry + 1) begin
@@ -73,12 +76,14 @@ module gsl_win_table #(
           (lookup_write && ctrl_reg[entry][`GSL_WC_W]) ||
           (lookup_atomic && ctrl_reg[entry][`GSL_WC_A])) &&
           !(lookup_coh && ctrl_reg[entry][`GSL_WC_NONCOH]);
+      noncoh_next[entry] = lookup_coh && ctrl_reg[entry][`GSL_WC_NONCOH];
     end
   end
 
   always @(posedge clk) begin
     match_reg   <= match_next;
     allowed_reg <= allowed_next;
+    noncoh_reg  <= noncoh_next;
   end
 
   // SECOND STAGE, LOWEST MATCHING WINDOW
@@ -96,6 +101,7 @@ module gsl_win_table #(
   );
 
   assign result_allowed = |(lowest_match & allowed_reg);
+  assign result_noncoh  = |(lowest_match & noncoh_reg);
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_index = ^first_index;

@@ -62,6 +62,7 @@ module gsl_xfr_cal #(
     input  wire                   cm_res_row_en,
     input  wire [  `GSL_CH_W-1:0] cm_res_chan,
     input  wire [  `GSL_MC_W-1:0] cm_res_class,
+    input  wire                   cm_res_rsp2,
     output wire                   cm_res_grant,
     // CREDITS
     input  wire [`GSL_CRED_W-1:0] cr_req,
@@ -70,7 +71,7 @@ module gsl_xfr_cal #(
     input  wire [            3:0] cr_mgt,
     input  wire [`GSL_CRED_W-1:0] cr_snp,
     output wire [            1:0] xt_take_req,
-    output wire [            1:0] xt_take_rsp,
+    output wire [            2:0] xt_take_rsp,
     output wire [            1:0] xt_take_dat,
     output wire                   xt_take_mgt,
     output wire                   xt_take_snp,
@@ -215,9 +216,7 @@ module gsl_xfr_cal #(
   wire req2 = cr_req >= 9'd2;
   wire dat1 = |cr_dat;
   wire dat2 = cr_dat >= 9'd2;
-  wire rsp1 = |cr_rsp;
-  wire rsp2 = cr_rsp >= 9'd2;
-  wire rsp3 = cr_rsp >= 9'd3;
+  wire [4:0] rsp_ge = {cr_rsp >= 9'd4, cr_rsp >= 9'd3, cr_rsp >= 9'd2, |cr_rsp, 1'b1};
   wire mgt1 = |cr_mgt;
   wire snp1 = |cr_snp;
 
@@ -234,12 +233,17 @@ module gsl_xfr_cal #(
   wire [2:0] r1_cap = cap_bits(rsp1_res_class);
 
   // RSP credits, taken in turn by cm and the responses
-  wire cm_need = cm_res_valid & cm_res_chan[`GSL_CHB_RSP];
-  wire r0_need = rsp0_res_valid & rsp0_res_chan[`GSL_CHB_RSP];
-  wire r1_need = rsp1_res_valid & rsp1_res_chan[`GSL_CHB_RSP];
-  wire cm_rsp_ok = na_turn_reg ? rsp1 : (r0_need ? (r1_need ? rsp3 : rsp2) : rsp1);
-  wire r0_rsp_ok = (na_turn_reg & cm_need) ? rsp2 : rsp1;
-  wire r1_rsp_ok = (na_turn_reg & cm_need) ? (r0_need ? rsp3 : rsp2) : (r0_need ? rsp2 : rsp1);
+  // A cm bundle of a GO and an SRSP takes two RSP credits.
+  wire [2:0] cm_rsp_n = (cm_res_valid & cm_res_chan[`GSL_CHB_RSP]) ? (cm_res_rsp2 ? 3'd2 : 3'd1) :
+      3'd0;
+  wire [2:0] r0_rsp_n = {2'd0, rsp0_res_valid & rsp0_res_chan[`GSL_CHB_RSP]};
+  wire [2:0] r1_rsp_n = {2'd0, rsp1_res_valid & rsp1_res_chan[`GSL_CHB_RSP]};
+  wire [2:0] cm_rsp_at = na_turn_reg ? cm_rsp_n : (cm_rsp_n + r0_rsp_n + r1_rsp_n);
+  wire [2:0] r0_rsp_at = (na_turn_reg ? cm_rsp_n : 3'd0) + 3'd1;
+  wire [2:0] r1_rsp_at = (na_turn_reg ? cm_rsp_n : 3'd0) + r0_rsp_n + 3'd1;
+  wire cm_rsp_ok = rsp_ge[cm_rsp_at];
+  wire r0_rsp_ok = rsp_ge[r0_rsp_at];
+  wire r1_rsp_ok = rsp_ge[r1_rsp_at];
 
   wire mgt_cred = ~mgt_res_chan[`GSL_CHB_MGT] | mgt1;
   wire cm_cred = (~cm_res_chan[`GSL_CHB_RSP] | cm_rsp_ok) & (~cm_res_chan[`GSL_CHB_SNP] | snp1);
@@ -436,8 +440,9 @@ module gsl_xfr_cal #(
       {1'b0, g_rd & rd_res_chan[`GSL_CHB_REQ]};
   assign xt_take_dat = {1'b0, g_wr & wr_res_chan[`GSL_CHB_DAT]} +
       {1'b0, g_rd & rd_res_chan[`GSL_CHB_DAT]};
-  assign xt_take_rsp = {1'b0, g_r0 & rsp0_res_chan[`GSL_CHB_RSP]} +
-      {1'b0, g_r1 & rsp1_res_chan[`GSL_CHB_RSP]} + {1'b0, g_cm & cm_res_chan[`GSL_CHB_RSP]};
+  assign xt_take_rsp = {2'd0, g_r0 & rsp0_res_chan[`GSL_CHB_RSP]} +
+      {2'd0, g_r1 & rsp1_res_chan[`GSL_CHB_RSP]} +
+      (g_cm & cm_res_chan[`GSL_CHB_RSP] ? (cm_res_rsp2 ? 3'd2 : 3'd1) : 3'd0);
   assign xt_take_mgt = g_mgt & mgt_res_chan[`GSL_CHB_MGT];
   assign xt_take_snp = g_cm & cm_res_chan[`GSL_CHB_SNP];
 

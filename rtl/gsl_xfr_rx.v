@@ -3,7 +3,8 @@
 module gsl_xfr_rx #(
     parameter COHERENT  = 0,
     parameter ING_DEPTH = 256,
-    parameter MGT_DEPTH = 4
+    parameter MGT_DEPTH = 4,
+    parameter SNP_DEPTH = 64
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -34,6 +35,17 @@ module gsl_xfr_rx #(
     output wire                       xr_rbuf_we,
     output wire [     `GSL_TAG_W-1:0] xr_rbuf_tag,
     output wire [     `GSL_ROW_W-1:0] xr_rbuf_data,
+    output wire                       xr_crsp_valid,
+    input  wire                       co_rsp_pop,
+    // SNP INGRESS
+    output wire                       xr_snp_valid,
+    output wire [      `GSL_CM_W-1:0] xr_snp,
+    input  wire                       co_snp_pop,
+    output wire [                6:0] xr_snp_count,
+    output wire                       xr_snp_push,
+    output wire [                2:0] xr_snp_gos,
+    output wire [                2:0] xr_go_count,
+    output wire [                2:0] xr_srsp_count,
     // MGT INGRESS
     output wire                       xr_mgt_valid,
     output wire [    `GSL_UNIT_W-1:0] xr_mgt_hdr,
@@ -153,6 +165,8 @@ module gsl_xfr_rx #(
   wire [    `GSL_UNIT_W-1:0] mgt_push_hdr;
   wire [              191:0] mgt_push_pay;
   wire                       mgt_push_replayed;
+  wire                       snp_push;
+  wire [      `GSL_CM_W-1:0] snp_entry;
   wire                       msg_busy;
   wire                       msg_err;
 
@@ -199,7 +213,11 @@ module gsl_xfr_rx #(
       .mgt_replayed  (mgt_push_replayed),
       .grant_valid   (xr_grant_valid),
       .grant         (xr_grant),
-      .snp_free      (xr_free_snp),
+      .snp_push      (snp_push),
+      .snp_entry     (snp_entry),
+      .snp_gos       (xr_snp_gos),
+      .go_count      (xr_go_count),
+      .srsp_count    (xr_srsp_count),
       .proto_err     (msg_err)
   );
 
@@ -267,8 +285,14 @@ module gsl_xfr_rx #(
   );
 
   // RSP INGRESS
+  // SRSP and GO share RSP ingress with completions, in arrival order. The head
+  // goes to gsl_cpl or to gsl_coh by its opcode.
   wire [CW-1:0] rsp_count;
-  wire          rsp_overflow;
+  wire rsp_overflow;
+  wire rsp_head_valid;
+  wire [3:0] rsp_head_op = xr_rsp[`GSL_RS_OP];
+  wire          rsp_head_coh = (COHERENT != 0) &&
+      ((rsp_head_op == `GSL_OP_GO) || (rsp_head_op == `GSL_OP_SRSP));
 
   gsl_xfr_rx_fifo #(
       .WIDTH (`GSL_RS_W),
@@ -281,14 +305,54 @@ module gsl_xfr_rx #(
       .clr       (link_rst),
       .push_count(rsp_push_count),
       .push_data (rsp_push_data),
-      .pop_count ({1'b0, cp_rsp_pop}),
-      .head_valid(xr_rsp_valid),
+      .pop_count ({1'b0, cp_rsp_pop || co_rsp_pop}),
+      .head_valid(rsp_head_valid),
       .head_data (xr_rsp),
       .count     (rsp_count),
       .overflow  (rsp_overflow)
   );
 
-  assign xr_free_rsp = cp_rsp_pop;
+  assign xr_rsp_valid  = rsp_head_valid && !rsp_head_coh;
+  assign xr_crsp_valid = rsp_head_valid && rsp_head_coh;
+  assign xr_free_rsp   = cp_rsp_pop || co_rsp_pop;
+
+  // SNP INGRESS
+  wire snp_overflow;
+
+  generate
+    if (COHERENT != 0) begin : g_snp
+      gsl_xfr_rx_fifo #(
+          .WIDTH (`GSL_CM_W),
+          .DEPTH (SNP_DEPTH),
+          .PUSHES(1),
+          .POPS  (1),
+          .CW    (7)
+      ) u_snp (
+          .clk       (clk),
+          .rst       (rst),
+          .clr       (link_rst),
+          .push_count({2'd0, snp_push}),
+          .push_data (snp_entry),
+          .pop_count ({1'b0, co_snp_pop}),
+          .head_valid(xr_snp_valid),
+          .head_data (xr_snp),
+          .count     (xr_snp_count),
+          .overflow  (snp_overflow)
+      );
+
+      assign xr_snp_push = snp_push;
+      assign xr_free_snp = co_snp_pop;
+    end else begin : g_no_snp
+      assign xr_snp_valid = 1'b0;
+      assign xr_snp = {`GSL_CM_W{1'b0}};
+      assign xr_snp_count = 7'd0;
+      assign xr_snp_push = 1'b0;
+      assign xr_free_snp = 1'b0;
+      assign snp_overflow = 1'b0;
+
+      wire unused_snp = ^{co_snp_pop, snp_push, snp_entry};
+    end
+  endgenerate
 
   // MGT INGRESS
   localparam MGT_W = 1 + 192 + `GSL_UNIT_W;
@@ -334,13 +398,14 @@ module gsl_xfr_rx #(
     if (rst || link_rst) begin
       proto_err_reg <= 1'b0;
     end else begin
-      proto_err_reg <= msg_err || rsp_overflow || mgt_overflow || req_overflow;
+      proto_err_reg <= msg_err || rsp_overflow || mgt_overflow || req_overflow || snp_overflow;
     end
   end
 
   assign xr_proto_err = proto_err_reg;
   assign xr_empty = (req_count == {CW{1'b0}}) && (rsp_count == {CW{1'b0}}) &&
-      (dat_count == {CW{1'b0}}) && !xr_mgt_valid && !msg_busy && !stage1_reg && !stage2_reg &&
+      (dat_count == {CW{1'b0}}) && (xr_snp_count == 7'd0) && !xr_mgt_valid && !msg_busy &&
+      !stage1_reg && !stage2_reg &&
       !stage3_reg && !stage4_reg && !stage5_reg;
 
 endmodule

@@ -49,7 +49,12 @@ module gsl_xfr_rx_msg #(
     output wire                       mgt_replayed,
     output wire                       grant_valid,
     output wire [              127:0] grant,
-    output wire                       snp_free,
+    // COHERENCE MESSAGES
+    output wire                       snp_push,
+    output wire [      `GSL_CM_W-1:0] snp_entry,
+    output wire [                2:0] snp_gos,
+    output wire [                2:0] go_count,
+    output wire [                2:0] srsp_count,
     output wire                       proto_err
 );
 
@@ -91,23 +96,44 @@ module gsl_xfr_rx_msg #(
     end
   endfunction
 
-  // SRSP and GO keep their low header bits in the data field.
+  // The destination agent of a coherence header is not kept.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic [`GSL_RS_W-1:0] response_entry;
     input [38:0] header;
     input [63:0] data;
+    input [`GSL_LINE_W-1:0] line;
     reg [3:0] op;
     begin
       op = header[`GSL_HDR_OP];
       response_entry = {`GSL_RS_W{1'b0}};
       response_entry[`GSL_RS_OP] = op;
-      response_entry[`GSL_RS_TAG] = header[`GSL_HDR_TAG];
-      response_entry[`GSL_RS_SRC] = header[`GSL_HDR_SRC];
-      response_entry[`GSL_RS_STATUS] = header[`GSL_HDR_STATUS];
-      if (op == `GSL_OP_CPL_A) begin
-        response_entry[`GSL_RS_DATA] = data;
-      end else if (op == `GSL_OP_SRSP || op == `GSL_OP_GO) begin
-        response_entry[`GSL_RS_DATA] = {25'd0, header};
+      if (op == `GSL_OP_SRSP || op == `GSL_OP_GO) begin
+        response_entry[`GSL_RS_SRC]   = header[`GSL_CH_SRC];
+        response_entry[`GSL_RS_CTXN]  = header[`GSL_CH_TXN];
+        response_entry[`GSL_RS_CTYPE] = header[`GSL_CH_TYPE];
+        response_entry[`GSL_RS_CLINE] = (op == `GSL_OP_GO) ? line : {`GSL_LINE_W{1'b0}};
+      end else begin
+        response_entry[`GSL_RS_TAG] = header[`GSL_HDR_TAG];
+        response_entry[`GSL_RS_SRC] = header[`GSL_HDR_SRC];
+        response_entry[`GSL_RS_STATUS] = header[`GSL_HDR_STATUS];
+        if (op == `GSL_OP_CPL_A) begin
+          response_entry[`GSL_RS_DATA] = data;
+        end
       end
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic [2:0] ones;
+    input [30:0] bits;
+    integer n;
+    reg [4:0] sum;
+    begin
+      sum = 5'd0;
+      for (n = 0; n < 31; n = n + 1) begin
+        sum = sum + {4'd0, bits[n]};
+      end
+      ones = (sum > 5'd7) ? 3'd7 : sum[2:0];
     end
   endfunction
 
@@ -425,7 +451,9 @@ module gsl_xfr_rx_msg #(
   always @(posedge clk) begin
     if (msg_en) begin
       rsp_carry_valid_reg <= carry_end && carry_rsp;
-      rsp_carry_reg <= response_entry(carry_hdr0_reg[38:0], carry_first);
+      rsp_carry_reg <= response_entry(
+          carry_hdr0_reg[38:0], carry_first, carry_header[UW+6+:`GSL_LINE_W]
+      );
       rsp_sel_reg <= st_rsp;
       prefix_reg <= prefix_3;
       cpla_data_reg <= cpla_data;
@@ -441,6 +469,8 @@ module gsl_xfr_rx_msg #(
   reg     [            2:0] rsp_late_count_reg;
   reg     [           30:0] rank_sel;
   reg     [           38:0] rank_header;
+  reg     [`GSL_LINE_W-1:0] rank_line;
+  reg     [            4:0] rank_pos;
   integer                   k;
   integer                   rn;
 
@@ -459,8 +489,10 @@ module gsl_xfr_rx_msg #(
       for (rn = 0; rn < 31; rn = rn + 1) begin
         rank_sel[rn] = rsp_sel_reg[rn] && (rank[3*rn+:3] == k[2:0]);
       end
-      rank_header = units_pad[encode(rank_sel)*UW+:39];
-      rsp_late_next[k*`GSL_RS_W+:`GSL_RS_W] = response_entry(rank_header, cpla_data_reg);
+      rank_pos = encode(rank_sel);
+      rank_header = units_pad[rank_pos*UW+:39];
+      rank_line = (COHERENT != 0) ? units_pad[rank_pos*UW+UW+6+:`GSL_LINE_W] : {`GSL_LINE_W{1'b0}};
+      rsp_late_next[k*`GSL_RS_W+:`GSL_RS_W] = response_entry(rank_header, cpla_data_reg, rank_line);
     end
   end
 
@@ -485,8 +517,6 @@ module gsl_xfr_rx_msg #(
   reg            mgmt_here_valid_reg;
   reg [4*UW-1:0] mgmt_here_reg;
   reg            mgmt_here_rep_reg;
-  reg            snp_carry_reg;
-  reg            snp_here_reg;
 
   always @(posedge clk) begin
     if (msg_en) begin
@@ -501,8 +531,6 @@ module gsl_xfr_rx_msg #(
       mgmt_here_valid_reg <= |st_mgmt;
       mgmt_here_reg <= mgmt_units[4*UW-1:0];
       mgmt_here_rep_reg <= replayed;
-      snp_carry_reg <= carry_end && carry_snp;
-      snp_here_reg <= |st_snp;
     end
   end
 
@@ -518,15 +546,75 @@ module gsl_xfr_rx_msg #(
   assign mgt_replayed = out_en ? mgmt_carry_rep_reg : mgmt_here_rep_reg;
   assign grant_valid = !link_rst && mgmt_now && mgmt_now_grant;
   assign grant = out_en ? {mgmt_carry_hdr1_reg, mgmt_carry_hdr0_reg} : mgmt_here_reg[2*UW-1:0];
-  assign snp_free = (COHERENT != 0) && !link_rst &&
-      ((out_en && snp_carry_reg) || (late_en && snp_here_reg));
+
+  // COHERENCE MESSAGES
+  // A snoop records the GOs ahead of it in the stream: a GO carried in from
+  // the previous flit and the GOs that start before it in this flit. A snoop
+  // never continues into the next flit, so a carried one is a protocol error.
+  reg [30:0] go_start;
+  reg [30:0] srsp_start;
+  reg [30:0] snp_after;
+  integer cp;
+
+  always @(*) begin
+    for (cp = 0; cp < 31; cp = cp + 1) begin
+      go_start[cp]   = st_rsp[cp] && (flit[64*cp+:4] == `GSL_OP_GO);
+      srsp_start[cp] = st_rsp[cp] && (flit[64*cp+:4] == `GSL_OP_SRSP);
+      snp_after[cp]  = |(st_snp >> (cp + 1));
+    end
+  end
+
+  wire [4:0] snp_pos = encode(st_snp);
+  wire [2*UW-1:0] snp_units = units_pad[snp_pos*UW+:2*UW];
+  wire unused_snp = ^{snp_units[2*UW-1:UW+54], snp_units[UW+5:39], snp_units[`GSL_CH_DST],
+      snp_units[`GSL_HDR_OP]};
+  wire go_carry = (COHERENT != 0) && carry_end && (carry_op == `GSL_OP_GO);
+
+  reg snp_valid_reg;
+  reg [`GSL_CM_W-1:0] snp_entry_reg;
+  reg go_carry_reg;
+  reg [30:0] go_start_reg;
+  reg [30:0] go_before_reg;
+  reg [30:0] srsp_start_reg;
+  reg [2:0] snp_gos_reg;
+  reg [2:0] go_count_reg;
+  reg [2:0] srsp_count_reg;
+
+  always @(posedge clk) begin
+    if (msg_en) begin
+      snp_valid_reg <= (COHERENT != 0) && |st_snp;
+      snp_entry_reg <= {
+        snp_units[UW+6+:`GSL_LINE_W],
+        snp_units[`GSL_CH_TYPE],
+        snp_units[`GSL_CH_TXN],
+        snp_units[`GSL_CH_SRC]
+      };
+      go_carry_reg <= go_carry;
+      go_start_reg <= go_start;
+      go_before_reg <= go_start & snp_after;
+      srsp_start_reg <= srsp_start;
+    end
+    if (out_en) begin
+      snp_gos_reg <= {2'd0, go_carry_reg} + ones(go_before_reg);
+      go_count_reg <= {2'd0, go_carry_reg} + ones(go_start_reg);
+      srsp_count_reg <= ones(srsp_start_reg);
+    end
+  end
+
+  wire coh_now = (COHERENT != 0) && late_en && !link_rst;
+
+  assign snp_push = coh_now && snp_valid_reg;
+  assign snp_entry = snp_entry_reg;
+  assign snp_gos = snp_gos_reg;
+  assign go_count = coh_now ? go_count_reg : 3'd0;
+  assign srsp_count = coh_now ? srsp_count_reg : 3'd0;
 
   // PROTOCOL ERRORS
   // A flit that breaks a per-flit cap this unit relies on is also an error.
   wire [5:0] flit_err = {
     |st_err,
     several(st_read) || several(st_atom) || several(st_cpla),
-    several(st_mgmt) || several(st_snp),
+    several(st_mgmt) || several(st_snp) || (carry_end && carry_snp),
     (carry_end && carry_read && read_here) || (carry_write_end && atom_here) ||
         (carry_data_end && cpla_here),
     (carry_write_end || atom_here) && row_full,

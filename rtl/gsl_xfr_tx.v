@@ -79,6 +79,7 @@ module gsl_xfr_tx #(
     input  wire [                7:0] cm_res_row,
     input  wire [      `GSL_CH_W-1:0] cm_res_chan,
     input  wire [      `GSL_MC_W-1:0] cm_res_class,
+    input  wire                       cm_res_rsp2,
     output wire                       cm_res_grant,
     input  wire                       mgt_res_stamp,
     // ROW FETCH
@@ -101,7 +102,7 @@ module gsl_xfr_tx #(
     input  wire [                3:0] cr_mgt,
     input  wire [    `GSL_CRED_W-1:0] cr_snp,
     output wire [                1:0] xt_take_req,
-    output wire [                1:0] xt_take_rsp,
+    output wire [                2:0] xt_take_rsp,
     output wire [                1:0] xt_take_dat,
     output wire                       xt_take_mgt,
     output wire                       xt_take_snp,
@@ -117,11 +118,6 @@ module gsl_xfr_tx #(
     input  wire                       lt_gap_req
 );
   localparam UW = `GSL_UNIT_W;
-
-  // The cm port is arbitrated in both builds, so COHERENT selects nothing here.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam BUILD_COHERENT = COHERENT;
-  /* verilator lint_on UNUSEDPARAM */
 
   // CALENDAR
   wire pa_mgt_en;
@@ -223,6 +219,7 @@ module gsl_xfr_tx #(
       .cm_res_row_en     (cm_res_row_en),
       .cm_res_chan       (cm_res_chan),
       .cm_res_class      (cm_res_class),
+      .cm_res_rsp2       (cm_res_rsp2),
       .cm_res_grant      (cm_res_grant),
       .cr_req            (cr_req),
       .cr_rsp            (cr_rsp),
@@ -423,6 +420,30 @@ module gsl_xfr_tx #(
   assign xt_rrow_req = fetch & ~pipe_fetch_wr[FETCH_STAGE];
   assign xt_rrow_idx = pipe_fetch_idx[FETCH_STAGE];
 
+  // COHERENCE BUNDLE UNITS
+  wire [`GSL_UNITS_W-1:0] img_merged;
+
+  generate
+    if (COHERENT != 0) begin : g_coh
+      gsl_xfr_tx_coh u_coh (
+          .clk             (clk),
+          .rst             (rst),
+          .cm_res_hdr_units(cm_res_hdr_units),
+          .cm_res_inl      (cm_res_inl),
+          .cm_res_inl_units(cm_res_inl_units),
+          .pa_cm_en        (pa_cm_en),
+          .pa_cm_pos       (pa_cm_pos),
+          .img_we          (rec_valid),
+          .img_widx        (rec_idx),
+          .img_pre_ridx    (pipe_idx[MERGE_STAGE-1]),
+          .img_rdata       (img_rdata),
+          .img_merged      (img_merged)
+      );
+    end else begin : g_mem
+      assign img_merged = img_rdata;
+    end
+  endgenerate
+
   // ROW DATA AND MERGE
   wire [`GSL_UNITS_W-1:0] merge_units;
 
@@ -439,7 +460,7 @@ module gsl_xfr_tx #(
       .ex_rrow_valid    (ex_rrow_valid),
       .ex_rrow_data     (ex_rrow_data),
       .merge_valid      (pipe_valid[MERGE_STAGE]),
-      .merge_img        (img_rdata),
+      .merge_img        (img_merged),
       .merge_cu         (pipe_cu[MERGE_STAGE]),
       .merge_new_en     (pipe_new_en[MERGE_STAGE]),
       .merge_new_reg    (pipe_new_reg[MERGE_STAGE]),

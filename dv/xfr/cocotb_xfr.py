@@ -650,7 +650,8 @@ async def start(dut, **kwargs):
     for port in PORTS:
         getattr(dut, f"{port}_res_valid").value = 0
     for name in ("link_rst", "lr_flit_valid", "ex_req_pop", "ex_dat_req", "ex_dat_free", "cp_rsp_pop",
-                 "mg_mgt_pop", "at_wrow_valid", "ex_rrow_valid", "lt_stop", "lt_gap_req", "mgt_res_stamp"):
+                 "mg_mgt_pop", "at_wrow_valid", "ex_rrow_valid", "lt_stop", "lt_gap_req", "mgt_res_stamp",
+                 "cm_res_rsp2", "co_rsp_pop", "co_snp_pop"):
         getattr(dut, name).value = 0
     dut.ls_state.value = LS_ACTIVE
     dut.tm_tx_time.value = 0

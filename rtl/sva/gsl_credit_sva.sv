@@ -6,7 +6,7 @@ module gsl_credit_sva (
     input logic                   rst,
     input logic                   link_rst,
     input logic [            1:0] xt_take_req,
-    input logic [            1:0] xt_take_rsp,
+    input logic [            2:0] xt_take_rsp,
     input logic [            1:0] xt_take_dat,
     input logic                   xt_take_mgt,
     input logic                   xt_take_snp,
@@ -39,7 +39,7 @@ module gsl_credit_sva (
   a_req_take :
   assert property (@(posedge clk) disable iff (rst || link_rst) {7'd0, xt_take_req} <= cr_req);
   a_rsp_take :
-  assert property (@(posedge clk) disable iff (rst || link_rst) {7'd0, xt_take_rsp} <= cr_rsp);
+  assert property (@(posedge clk) disable iff (rst || link_rst) {6'd0, xt_take_rsp} <= cr_rsp);
   a_dat_take :
   assert property (@(posedge clk) disable iff (rst || link_rst) {7'd0, xt_take_dat} <= cr_dat);
   a_mgt_take :
