@@ -442,11 +442,11 @@ module gsl_top #(
   // TIMEBASE, NOT YET BUILT
   wire [      `GSL_TB_W-1:0] tm_tx_time;
   wire                       tm_locked;
-  assign tm_tx_time = {`GSL_TB_W{1'b0}};
-  assign tm_locked  = 1'b0;
-  assign tb_ns      = {`GSL_TB_NS_W{1'b0}};
-  assign tb_frac    = {`GSL_TB_FRAC_W{1'b0}};
-  assign tb_locked  = 1'b0;
+  assign tm_tx_time        = {`GSL_TB_W{1'b0}};
+  assign tm_locked         = 1'b0;
+  assign tb_ns             = {`GSL_TB_NS_W{1'b0}};
+  assign tb_frac           = {`GSL_TB_FRAC_W{1'b0}};
+  assign tb_locked         = 1'b0;
 
   // COHERENCE PORT
   generate
