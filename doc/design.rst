@@ -108,9 +108,10 @@ are granted only for the flit starting exactly 14 cycles later. ``rsp1`` is
 granted only together with ``rsp0``. A source keeps its offer stable until it
 is granted, with three exceptions: ``wr`` and ``rd`` follow the ``s_axi``
 inputs, when ``rsp0`` alone is granted the ``rsp1`` offer moves up to
-``rsp0``, and ``cm`` may withdraw an offer by dropping ``cm_res_valid`` for a
-cycle with its contents unchanged. A grant in that cycle still counts, since
-it answers the previous cycle's offer.
+``rsp0``, and ``cm`` may withdraw an offer whose credits have run short by
+dropping ``cm_res_valid`` for a cycle with its contents unchanged. The
+calendar never picks an offer its credits do not cover, so no grant falls in
+that cycle.
 
 Offer limits. Header and inline units together are at most 4 on ``wr`` and
 ``mgt``, at most 5 on ``cm`` and at most 2 on ``rd``, ``rsp0`` and ``rsp1``.

@@ -313,9 +313,8 @@ module gsl_coh_tx #(
     new_count = (new_go ? 3'd2 : 3'd0) + (new_snp ? 3'd2 : 3'd0) + {2'd0, new_srsp};
   end
 
-  // An offer whose credits are gone is withdrawn for one cycle and rebuilt.
-  // Its contents stay put in that cycle, because a grant for the previous
-  // cycle's pick can still arrive.
+  // An offer whose credits have run short is withdrawn for one cycle, with
+  // its contents kept, and then rebuilt from what the credits cover.
   wire off_rsp_short = (off_go_reg || off_srsp_reg) &&
       ((off_go_reg && off_srsp_reg) ? !rsp_two : !rsp_one);
   wire off_stuck = off_valid_reg && !granted && (off_rsp_short || (off_snp_reg && !snp_one));

@@ -22,6 +22,7 @@ A_CNT_GO_TX = 0x160
 A_CNT_SNP_HELD = 0x164
 A_CNT_COH_DROP = 0x168
 LS_ACTIVE = 4
+AGENT_ID = {"a": 1, "b": 2}
 
 # Figures of the specification, Slot calendar and latencies
 LAT_GO_TX = 17
@@ -162,6 +163,8 @@ class Bench:
 
     def check(self):
         if self.errors:
+            for text in self.errors[:10]:
+                self.dut._log.error(text)
             raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
 
@@ -171,6 +174,7 @@ def message(rng, lines, txn):
 
 
 async def start(dut):
+    dut.rst.value = 1
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     for side in "ab":
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
@@ -179,7 +183,6 @@ async def start(dut):
             getattr(dut, f"{side}_coh_{ch}_tx_valid").value = 0
             getattr(dut, f"{side}_coh_{ch}_rx_ready").value = 1
     dut.link_up.value = 1
-    dut.rst.value = 1
     for _ in range(8):
         await RisingEdge(dut.clk)
     dut.rst.value = 0
@@ -189,8 +192,9 @@ async def start(dut):
     return bench
 
 
-def strip(msg, channel):
-    out = {"agent": msg["agent"], "txn": msg["txn"], "type": msg["type"]}
+def strip(msg, channel, source):
+    """The message as the peer delivers it, with the sender's agent ID."""
+    out = {"agent": AGENT_ID[source], "txn": msg["txn"], "type": msg["type"]}
     if channel != "srsp":
         out["line"] = msg["line"]
     return out
@@ -225,7 +229,7 @@ async def latency(dut):
             valid = [c for c in b.valid_cycles[channel] if c > accept]
             if not lasts or not valid or valid[0] - lasts[0] != LAT_RX:
                 bench.error(f"{channel}: last beat {lasts[:1]}, valid {valid[:1]}, expected {LAT_RX}")
-            if len(b.delivered[channel]) != count + 1 or b.delivered[channel][-1][1] != strip(msg, channel):
+            if len(b.delivered[channel]) != count + 1 or b.delivered[channel][-1][1] != strip(msg, channel, "a"):
                 bench.error(f"{channel}: delivered {b.delivered[channel][count:]} for {msg}")
     bench.check()
 
@@ -253,7 +257,7 @@ async def order(dut):
         tx = bench.sides[tx_name]
         rx = bench.sides[rx_name]
         for channel in CHANNELS:
-            sent = [strip(m, channel) for _, m in tx.accepted[channel]]
+            sent = [strip(m, channel, tx_name) for _, m in tx.accepted[channel]]
             got = [m for _, m in rx.delivered[channel]]
             if channel == "snp":
                 sent_sorted = sorted(sent, key=lambda m: m["txn"])
@@ -307,7 +311,7 @@ async def link_reset_drops(dut):
     msg = message(bench.rng, [0x88], 999)
     a.send["go"].append(msg)
     await bench.cycles(100)
-    if [m for _, m in b.delivered["go"]] != [strip(msg, "go")]:
+    if [m for _, m in b.delivered["go"]] != [strip(msg, "go", "a")]:
         bench.error(f"after bring-up: {b.delivered['go']}")
     status, _ = await bench.apb("b", A_CAP1_LO)
     if not status & 4:

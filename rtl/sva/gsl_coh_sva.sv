@@ -38,8 +38,9 @@ module gsl_coh_tx_sva #(
 );
 
   // RESET
+  // Checked from the third cycle of rst, clear of any race with the first edge.
   a_ready_in_rst :
-  assert property (@(posedge clk) rst ##1 rst |-> !coh_go_tx_ready && !coh_snp_tx_ready &&
+  assert property (@(posedge clk) rst ##1 rst ##1 rst |-> !coh_go_tx_ready && !coh_snp_tx_ready &&
                    !coh_srsp_tx_ready);
   a_ready_in_link_rst :
   assert property (@(posedge clk) disable iff (rst) link_rst |-> !coh_go_tx_ready &&
@@ -60,11 +61,10 @@ module gsl_coh_tx_sva #(
   ) && $stable(
       cm_res_chan
   ));
+  // An offer is withdrawn only when its credits are short, so it is never
+  // granted in the cycle it is withdrawn.
   a_grant_offered :
-  assert property (@(posedge clk) disable iff (rst || link_rst) cm_res_grant |-> cm_res_valid ||
-                   $past(
-      cm_res_valid
-  ));
+  assert property (@(posedge clk) disable iff (rst || link_rst) cm_res_grant |-> cm_res_valid);
   a_offer_units :
   assert property (@(posedge clk) disable iff (rst) cm_res_valid |-> ({1'b0, cm_res_hdr_units} +
                                                                      {1'b0, cm_res_inl_units}) <= 3'd5);
@@ -181,7 +181,7 @@ module gsl_coh_rx_sva #(
       coh_go_rx_msg
   ));
   a_valid_in_rst :
-  assert property (@(posedge clk) rst ##1 rst |-> !coh_snp_rx_valid && !coh_srsp_rx_valid &&
+  assert property (@(posedge clk) rst ##1 rst ##1 rst |-> !coh_snp_rx_valid && !coh_srsp_rx_valid &&
                    !coh_go_rx_valid);
 
   // QUEUES

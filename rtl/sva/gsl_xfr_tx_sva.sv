@@ -109,10 +109,11 @@ module gsl_xfr_tx_sva (
   a_cm_head :
   assert property (@(posedge clk) disable iff (rst)
       cm_res_valid |-> (cm_res_hdr_units != 2'd0) &&
-      ({1'b0, cm_res_hdr_units} + {1'b0, cm_res_inl_units} <= 3'd2) && !cm_res_row_en &&
+      ({1'b0, cm_res_hdr_units} + {1'b0, cm_res_inl_units} <= 3'd5) && !cm_res_row_en &&
       ((cm_res_chan & ~((5'd1 << `GSL_CHB_RSP) | (5'd1 << `GSL_CHB_SNP))) == 5'd0));
 
-  // The responses, mgt and cm hold an offer until it is granted.
+  // The responses, mgt and cm hold an offer until it is granted. cm may
+  // withdraw it for a cycle, with its contents kept.
   wire [`GSL_UNIT_W+12:0] rsp0_offer = {
     rsp0_res_hdr0, rsp0_res_hdr_units, rsp0_res_inl_units, rsp0_res_row_en, rsp0_res_row
   };
@@ -150,7 +151,7 @@ module gsl_xfr_tx_sva (
       mgt_res_valid && !mgt_res_grant |=> link_rst || (mgt_res_valid && (mgt_offer == mgt_offer_q)));
   a_cm_hold :
   assert property (@(posedge clk) disable iff (rst || link_rst)
-      cm_res_valid && !cm_res_grant |=> link_rst || (cm_res_valid && (cm_offer == cm_offer_q)));
+      cm_res_valid && !cm_res_grant |=> link_rst || (cm_offer == cm_offer_q));
 
   // Rows come back one or two cycles after their fetch.
   a_wrow_return :
