@@ -296,7 +296,14 @@ async def link_reset_drops(dut):
         a.send["srsp"].append(message(bench.rng, [0x77], 200 + index))
     await bench.cycles(300)
     await bench.apb("a", A_CTRL, 3 | 4)
-    await bench.cycles(20)
+    # B keeps what it holds until its own link reset, when it sees A's init flits.
+    for _ in range(100):
+        status, _ = await bench.apb("b", A_STATUS)
+        if status & 7 != LS_ACTIVE:
+            break
+        await bench.cycles(10)
+    else:
+        bench.error("B never left ACTIVE")
     b.ready_prob = {ch: 1.0 for ch in CHANNELS}
     await bench.wait_active()
     delivered_before = {ch: len(b.delivered[ch]) for ch in CHANNELS}
