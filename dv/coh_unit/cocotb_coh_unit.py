@@ -175,7 +175,7 @@ def message(rng, lines, txn):
 
 async def start(dut):
     dut.rst.value = 1
-    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start(start_high=False))
     for side in "ab":
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
             getattr(dut, f"{side}_{name}").value = 0
@@ -323,4 +323,31 @@ async def link_reset_drops(dut):
     status, _ = await bench.apb("b", A_CAP1_LO)
     if not status & 4:
         bench.error("peer capability vector 1 bit 2 clear")
+    bench.check()
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Fourteen of each kind offered at once, within credits: one GO, one SNP and one SRSP per flit."""
+    bench = await start(dut)
+    a = bench.sides["a"]
+    b = bench.sides["b"]
+    count = 14
+    await bench.cycles(bench.rng.randrange(20, 40))
+    first = bench.cycle
+    for index in range(count):
+        for channel in CHANNELS:
+            line = (0x5000 if channel == "snp" else 0x4000) + index
+            a.send[channel].append(message(bench.rng, [line], 300 + index))
+    await bench.cycles(150)
+    flits = [c for c, t in a.tx_sof if c > first and t == 1]
+    for channel in CHANNELS:
+        if len(b.delivered[channel]) != count:
+            bench.error(f"{channel}: {len(b.delivered[channel])} of {count} delivered")
+    # The first bundle has no snoop yet, which needs a cycle more, so the last snoop
+    # rides alone: count + 1 flits, back to back.
+    if len(flits) > count + 1:
+        bench.error(f"{len(flits)} protocol flits for {count} bundles")
+    elif flits and flits[-1] - flits[0] > 2 * count:
+        bench.error(f"flits span {flits[-1] - flits[0]} cycles")
     bench.check()

@@ -35,3 +35,7 @@ def test_order():
 
 def test_link_reset_drops():
     run("link_reset_drops", 3)
+
+
+def test_full_rate():
+    run("full_rate", 4)
