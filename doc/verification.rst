@@ -280,6 +280,41 @@ On the receive side it checks REQ entries on ``xr_req0`` and ``xr_req1`` at
 ``r+8``, DAT rows and strobes, read-buffer rows before their RSP entries, MGT
 and grant outputs, and one free per entry removed.
 
+Unit testbench for the coherence port
+-------------------------------------
+
+``dv/coh_unit`` joins two coherent-attach instances at the layout size by a
+fixed eight-cycle wire with no errors, brings the link up over APB and drives
+the coherence ports from Python. Expected order and contents come from the
+rules of the specification, not from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``latency``
+     - one message at a time on an idle link: 17 cycles from a GO or SRSP
+       handshake and 18 from a snoop handshake to the first beat of its
+       protocol flit, 10 cycles from the last beat on ``pcs_rx`` to
+       ``coh_*_rx_valid``, and the delivered fields
+   * - ``order``
+     - random GOs, snoops and SRSPs both ways on three lines with slow
+       receivers: every message delivered once, GOs and SRSPs in order, each
+       snoop after every GO to its line accepted in its cycle or before,
+       ``CNT_GO_TX`` and ``CNT_SNP_HELD``
+   * - ``link_reset_drops``
+     - messages held on both sides at a link reset are not delivered and are
+       counted in ``CNT_COH_DROP``; the port works after bring-up; capability
+       vector 1 bit 2
+   * - ``full_rate``
+     - fourteen of each kind offered at once within credits leave in fifteen
+       back-to-back flits
+
+The bound checker ``gsl_coh_sva`` adds the handshake rules, the tracker and
+pool counts, an order check with its own acceptance stamps, and the snoop
+release against the delivered GO count.
+
 Running
 -------
 
@@ -337,5 +372,6 @@ met its conditions.
 ``atomics`` and ``peer_cap_features`` are expected to fail until
 ``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
 after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
-the hole comes up to four cycles late. The coherent-attach build is not
-simulated yet.
+the hole comes up to four cycles late. The coherence latencies of the
+specification were exact for the six messages of each kind in
+``test_coh_unit.py::test_latency``, which is all that has measured them.
