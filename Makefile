@@ -24,6 +24,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(MEM_F) --top-module gsl_top -GCOHERENT=0
 	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(COH_F) --top-module gsl_top -GCOHERENT=1
 	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(MEM_F) --top-module gsl_top -GLAYOUT=1
+	$(VERILATOR) --lint-only -Wall -Irtl lint/waivers.vlt -f $(COH_F) --top-module gsl_top -GCOHERENT=1 -GLAYOUT=1
 	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=0 $(RTL_SRC)
 	$(SLANG) -q -Irtl --top gsl_top -G COHERENT=1 $(COH_SRC)
 
