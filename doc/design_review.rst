@@ -176,8 +176,9 @@ Second review
      - Snoops ride their own SNP channel with their own credits and ingress
        queue. A bundle holds a GO or SRSP only while RSP credits cover it, so
        a snoop never waits on RSP credits either.
-     - ``test_coh.py::test_snoop_deadlock_320`` (not written yet); Murphi GO
-       model (``make model``, CE-7)
+     - ``test_coh.py::test_snoop_deadlock_320``,
+       ``test_coh.py::test_ce7_snoops_req_credits``; Murphi GO model
+       (``make model``, CE-7)
    * - R2-4
      - A sender whose clock is 100 ppm faster overruns the receiver's elastic
        buffer, since the PCS has no ready.

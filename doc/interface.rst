@@ -1743,13 +1743,21 @@ Receiving:
 * GOs and SRSPs are delivered in arrival order, in the order of RSP ingress,
   where a GO or SRSP at the head holds back the completions behind it until
   the port takes it.
+* Each ``coh_*_rx`` channel has an output stage of two messages. A message
+  leaves its ingress queue, and its credit is freed, when it enters the
+  stage, so up to two GOs, two SRSPs and two snoops per direction can wait on
+  the port beyond what the credits cover. ``COH_SNP_CREDIT`` counts GOs in
+  the stage as not yet delivered.
 * The local agent must accept ``coh_go_rx`` and ``coh_srsp_rx`` without
   waiting on link traffic.
 
 Link state and resets:
 
-* ``coh_*_tx_ready`` is low from the second cycle of ``rst`` and in the cycle
-  of a link reset, and ``coh_*_rx_valid`` is low then too.
+* ``coh_*_tx_ready`` is low while ``rst`` is asserted and in the cycle of a
+  link reset, and ``coh_*_rx_valid`` is low from the second cycle of ``rst``
+  and in the cycle of a link reset. A message presented in the first cycle
+  after either reset is taken and, the link being ``DOWN``, dropped and
+  counted.
 * Messages are sent only in ``ACTIVE`` and ``RSTPREP`` and only when the
   peer's capability vector 1 has bit 2 (snoop channel) set. A message
   presented at any other time is accepted, dropped and counted in

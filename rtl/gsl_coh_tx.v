@@ -69,22 +69,13 @@ module gsl_coh_tx #(
   endfunction
 
   // PORT HANDSHAKES
-  reg ready_en_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ready_en_reg <= 1'b0;
-    end else begin
-      ready_en_reg <= 1'b1;
-    end
-  end
-
   reg [6:0] go_count_reg;  // up to 64
   reg [3:0] pool_count_reg;  // up to 8
   reg s1_valid_reg;
   reg [1:0] srsp_count_reg;
 
-  wire port_on = ready_en_reg && !link_rst;
+  // The port takes a message again in the first cycle after either reset.
+  wire port_on = !rst && !link_rst;
   wire go_room = go_count_reg != GO_FULL;
   wire snp_room = (pool_count_reg + {3'd0, s1_valid_reg}) < POOL_FULL;
   wire srsp_room = srsp_count_reg != 2'd2;
