@@ -40,8 +40,8 @@ def test_peer_cap():
     run("peer_cap")
 
 
-@pytest.mark.xfail(reason="atomics and time sync are not built yet, so their capability bits are "
-                          "not expected to be set", strict=True)
+@pytest.mark.xfail(reason="time sync is not built yet, so PEER_CAP1 bit 1 is clear (bit 0, atomics, "
+                          "is set)", strict=True)
 def test_peer_cap_features():
     run("peer_cap_features")
 
