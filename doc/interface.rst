@@ -1695,9 +1695,11 @@ When the response to the open exchange arrives, the endpoint computes, in
 
 ``offset = (t2 + t3 - t1 - t4) >>> 1``
 
-(an arithmetic shift, so the result is rounded down). About 40 cycles after
-the last beat of the response, one cycle adds ``increment + offset`` instead
-of the increment. The increment used in that cycle is already the new one
+(an arithmetic shift, so the result is rounded down). One cycle then adds
+``increment + offset`` instead of the increment. The value on ``tb_ns`` and
+``tb_frac`` 44 cycles after the last beat of the response is the first that
+includes the offset, unless other management messages wait ahead of the
+response in the receive queue. The increment used in that cycle is already the new one
 when the exchange ends a rate window.
 
 The rate is measured over windows. The first exchange completed after a

@@ -67,6 +67,10 @@ class Watch:
             if side == "a":
                 self.root_sample = (now, value)
                 continue
+            previous = self.history[side].get(cycle - 1)
+            if previous is not None and abs(value - previous - INCR) > INCR >> 12 and self.rx_last["b"]:
+                last = max(self.rx_last["b"])
+                self.dut._log.info(f"step {cycle - last} cycles after the last beat of cycle {last}")
             if int(top.u_time.ev_done_reg.value):
                 self.done += 1
                 self.done_cycle = cycle
