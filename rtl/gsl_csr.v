@@ -55,7 +55,8 @@ module gsl_csr #(
     input  wire [`GSL_AGENT_W-1:0] cr_agent_id,
     input  wire                    tm_locked,
     input  wire [   `GSL_TB_W-1:0] tm_time,
-    input  wire [`GSL_TB_INCR_W-1:0] tm_incr,
+    input  wire [             7:0] tm_incr_ns,
+    input  wire [            31:0] tm_incr_frac,
     input  wire [            31:0] tm_offset,
     input  wire [            11:0] tm_status,
     input  wire                    ev_tsync_done,
@@ -395,11 +396,11 @@ module gsl_csr #(
   // TIMEBASE SNAPSHOT AND COUNTERS
   // Reading TB_FRAC latches the nanoseconds, so TB_FRAC, TB_NS_LO and TB_NS_HI
   // read in that order give one consistent time.
-  reg  [`GSL_TB_NS_W-1:0] tb_snap_reg;
-  reg  [            31:0] tsync_counter_reg[0:3];
-  wire [             3:0] tsync_event = {ev_tsync_unlock, ev_tsync_stale, ev_tsync_lost, ev_tsync_done};
-  wire [             7:0] tsync_word = addr[9:2] - A_TSYNC_CNT_BASE[9:2];
-  wire                    tsync_hit = (addr >= A_TSYNC_CNT_BASE) && (addr < A_TSYNC_CNT_BASE + 12'd16);
+  reg [`GSL_TB_NS_W-1:0] tb_snap_reg;
+  reg [31:0] tsync_counter_reg[0:3];
+  wire [3:0] tsync_event = {ev_tsync_unlock, ev_tsync_stale, ev_tsync_lost, ev_tsync_done};
+  wire [7:0] tsync_word = addr[9:2] - A_TSYNC_CNT_BASE[9:2];
+  wire tsync_hit = (addr >= A_TSYNC_CNT_BASE) && (addr < A_TSYNC_CNT_BASE + 12'd16);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -460,8 +461,8 @@ module gsl_csr #(
       A_TB_FRAC: rdata = tm_time[`GSL_TB_FRAC_W-1:0];
       A_TB_NS_LO: rdata = tb_snap_reg[31:0];
       A_TB_NS_HI: rdata = tb_snap_reg[63:32];
-      A_TSYNC_INCR_NS: rdata = {24'd0, tm_incr[`GSL_TB_INCR_W-1:`GSL_TB_FRAC_W]};
-      A_TSYNC_INCR_FRAC: rdata = tm_incr[`GSL_TB_FRAC_W-1:0];
+      A_TSYNC_INCR_NS: rdata = {24'd0, tm_incr_ns};
+      A_TSYNC_INCR_FRAC: rdata = tm_incr_frac;
       A_TSYNC_OFFSET: rdata = tm_offset;
       A_TSYNC_STATUS: rdata = {20'd0, tm_status};
       A_WIN_INDEX: rdata = {26'd0, win_index_reg};

@@ -419,7 +419,7 @@ module gsl_top #(
   wire [              191:0] tm_req_inl;
   wire [                1:0] tm_req_inl_units;
   wire                       xr_tsync_push;
-  wire [  `GSL_TB_INCR_W-1:0] tm_incr;
+  wire [ `GSL_TB_INCR_W-1:0] tm_incr;
   wire [               31:0] tm_offset;
   wire [               11:0] tm_status;
   wire                       tm_ev_done;
@@ -458,7 +458,7 @@ module gsl_top #(
       .ev_tsync_stale  (tm_ev_stale),
       .ev_tsync_unlock (tm_ev_unlock)
   );
-  assign tb_locked = tm_locked;
+  assign tb_locked         = tm_locked;
 
   // COHERENCE PORT, NOT YET BUILT
   assign coh_snp_tx_ready  = 1'b0;
@@ -553,7 +553,8 @@ module gsl_top #(
       .cr_agent_id(cr_agent_id),
       .tm_locked(tm_locked),
       .tm_time({tb_ns, tb_frac}),
-      .tm_incr(tm_incr),
+      .tm_incr_ns(tm_incr[`GSL_TB_INCR_W-1:`GSL_TB_FRAC_W]),
+      .tm_incr_frac(tm_incr[`GSL_TB_FRAC_W-1:0]),
       .tm_offset(tm_offset),
       .tm_status(tm_status),
       .ev_tsync_done(tm_ev_done),
