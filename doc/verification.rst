@@ -305,8 +305,26 @@ or fast, sets ``TSYNC_CFG`` on B and follows the exchanges from inside the
 design. It checks that ``t1``, ``t2`` and ``t3`` equal the timebase at the
 pins the specification names, that B locks, and that B's timebase stays
 within one cycle of A's, interpolated to B's clock edges, after the third
-exchange. It uses K = 11 or 12 to keep the run short. The top-level time
-tests that follow the specification alone are separate.
+exchange. The two cases in ``make test`` use K = 11 and 12 to keep the runs
+short. The case at the default K = 14 with a 5,000-cycle delay takes about 13
+minutes of simulation, so it is skipped unless ``GSL_LONG=1`` is set. The
+top-level time tests that follow the specification alone are separate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - one-way delay, B against A, K
+     - worst disagreement after the third exchange
+   * - 100 cycles, 100 ppm slow, K = 11
+     - 0.467 cycle
+   * - 1,000 cycles, 100 ppm fast, K = 12
+     - 0.530 cycle
+   * - 5,000 cycles, 100 ppm slow, K = 14 (``GSL_LONG=1``)
+     - 0.477 cycle
+
+In every exchange of these runs ``t1`` to ``t4`` equal the timebase at the
+pins the specification names, and the offset first shows on ``tb_ns`` 44
+cycles after the last beat of the response.
 
 Running
 -------

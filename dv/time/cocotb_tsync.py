@@ -11,6 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "top"))
 from gsl_env import Env  # noqa: E402
 
 R_TSYNC_CFG = 0x068
+R_REPLAY_TIMER = 0x048
+R_NAK_TIMER = 0x050
 R_TSYNC_STATUS = 0x0C8
 INCR = (2 << 32) | 0x8000_0000
 TSYNC_EN = 1 << 10
@@ -111,7 +113,16 @@ async def agreement(dut):
               watchdog=2_000_000)
     env.credit_check = False
     await env.start()
-    await env.bring_up(root="a")
+    if DELAY > 500:
+        # timers must outlast the round trip, and the handshakes take several of them
+        for side in ("a", "b"):
+            await env.csr_write(side, R_REPLAY_TIMER, 4 * DELAY + 2048)
+            await env.csr_write(side, R_NAK_TIMER, 3 * DELAY + 1024)
+        await env.enable_link(root="a")
+        for side in ("a", "b"):
+            await env.wait_active(side, limit=40 * DELAY)
+    else:
+        await env.bring_up(root="a")
     watch = Watch(dut, env)
     cocotb.start_soon(watch.side_loop("a", ROOT_PERIOD))
     cocotb.start_soon(watch.side_loop("b", None))

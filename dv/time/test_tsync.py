@@ -1,3 +1,4 @@
+import os
 import sys
 from pathlib import Path
 
@@ -13,7 +14,15 @@ import gsl_runner  # noqa: E402
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE.parent / "top" / "tb_pair.v"]
 
 
-@pytest.mark.parametrize("delay,ppm,k", [(100, 100, 11), (1000, -100, 12)])
+LONG = pytest.mark.skipif(not os.environ.get("GSL_LONG"),
+                          reason="about 13 minutes of simulation at K 14; run with GSL_LONG=1")
+
+
+@pytest.mark.parametrize("delay,ppm,k", [
+    (100, 100, 11),
+    (1000, -100, 12),
+    pytest.param(5000, 100, 14, marks=LONG),
+])
 def test_agreement(delay, ppm, k):
     gsl_runner.run(
         "top_layout1",
