@@ -318,7 +318,7 @@ top-level time tests that follow the specification alone are separate.
    * - 100 cycles, 100 ppm slow, K = 11
      - 0.467 cycle
    * - 1,000 cycles, 100 ppm fast, K = 12
-     - 0.530 cycle
+     - 0.531 cycle
    * - 5,000 cycles, 100 ppm slow, K = 14 (``GSL_LONG=1``)
      - 0.477 cycle
 
