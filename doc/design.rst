@@ -293,7 +293,9 @@ granted or when no offer is valid, and a member is put in only when the
 registered credit counts cover it. An offer whose credits have gone (taken by
 the completer's responses, for example) is withdrawn for one cycle and
 rebuilt, so no message waits on another's credits. A grant takes the GO and
-the SRSP from their queues and frees the snoop's pool entry.
+the SRSP from their queues and frees the snoop's pool entry. The next bundle
+is formed from registers both as if the offer were granted and as if not, so
+the grant, which arrives late in the cycle, only selects between them.
 
 Transmit timing, from the handshake in cycle ``a``:
 

@@ -179,18 +179,17 @@ module gsl_coh_tx #(
   reg [POOL-1:0] pool_older_reg[0:POOL-1];  // bit q: entry q is older
   reg [POOL-1:0] pool_free_first;
   reg [POOL-1:0] pool_ready;
-  integer p;
-  integer q;
+  integer f;
 
   always @(*) begin
     pool_free_first = {POOL{1'b0}};
-    for (p = POOL - 1; p >= 0; p = p - 1) begin
-      if (!pool_valid_reg[p]) begin
-        pool_free_first = {{POOL - 1{1'b0}}, 1'b1} << p;
+    for (f = POOL - 1; f >= 0; f = f - 1) begin
+      if (!pool_valid_reg[f]) begin
+        pool_free_first = {{POOL - 1{1'b0}}, 1'b1} << f;
       end
     end
-    for (p = 0; p < POOL; p = p + 1) begin
-      pool_ready[p] = pool_valid_reg[p] && ~|pool_wait_reg[p];
+    for (f = 0; f < POOL; f = f + 1) begin
+      pool_ready[f] = pool_valid_reg[f] && ~|pool_wait_reg[f];
     end
   end
 
@@ -207,6 +206,9 @@ module gsl_coh_tx #(
       pool_count_reg <= pool_count_reg + {3'd0, s1_valid_reg} - {3'd0, take_snp};
     end
   end
+
+  integer p;
+  integer q;
 
   always @(posedge clk) begin
     for (p = 0; p < POOL; p = p + 1) begin
@@ -253,34 +255,54 @@ module gsl_coh_tx #(
   wire rsp_two = cr_rsp >= 9'd2;
   wire snp_one = |cr_snp;
 
-  wire [GW-1:0] go_pick = go_head_reg + {{GW - 1{1'b0}}, take_go};
   wire go_have = go_count_reg > {6'd0, take_go};
   wire srsp_pick = srsp_head_reg ^ take_srsp;
   wire srsp_have = srsp_count_reg > {1'b0, take_srsp};
 
-  reg [POOL-1:0] snp_sel;
-  reg [PW-1:0] snp_sel_idx;
-  wire [POOL-1:0] snp_cand = pool_ready & ~pool_take_vec;
+  // Both choices of each member, with and without this cycle's grant, come
+  // from registers alone. The grant, late in the cycle, only picks one.
+  wire [POOL-1:0] off_snp_vec = off_snp_reg ? ({{POOL - 1{1'b0}}, 1'b1} << off_snp_idx_reg) :
+      {POOL{1'b0}};
+  wire [POOL-1:0] keep_cand = pool_ready;
+  wire [POOL-1:0] take_cand = pool_ready & ~off_snp_vec;
+  reg [PW-1:0] keep_idx;
+  reg [PW-1:0] take_idx;
+  integer c;
 
   always @(*) begin
-    snp_sel = {POOL{1'b0}};
-    snp_sel_idx = {PW{1'b0}};
-    for (p = 0; p < POOL; p = p + 1) begin
-      if (snp_cand[p] && ~|(snp_cand & pool_older_reg[p])) begin
-        snp_sel[p]  = 1'b1;
-        snp_sel_idx = p[PW-1:0];
+    keep_idx = {PW{1'b0}};
+    take_idx = {PW{1'b0}};
+    for (c = 0; c < POOL; c = c + 1) begin
+      if (keep_cand[c] && ~|(keep_cand & pool_older_reg[c])) begin
+        keep_idx = c[PW-1:0];
+      end
+      if (take_cand[c] && ~|(take_cand & pool_older_reg[c])) begin
+        take_idx = c[PW-1:0];
       end
     end
   end
 
+  wire [GW-1:0] go_head_next = go_head_reg + {{GW - 1{1'b0}}, 1'b1};
+  wire [`GSL_CM_W-1:0] go_keep_msg = go_msg_reg[go_head_reg];
+  wire [`GSL_CM_W-1:0] go_take_msg = go_msg_reg[go_head_next];
+  wire [`GSL_CM_W-1:0] snp_keep_msg = pool_msg_reg[keep_idx];
+  wire [`GSL_CM_W-1:0] snp_take_msg = pool_msg_reg[take_idx];
+
+  wire [PW-1:0] snp_sel_idx = take_snp ? take_idx : keep_idx;
+  wire snp_avail = take_snp ? |take_cand : |keep_cand;
+
   wire new_go = go_have && rsp_one;
   wire new_srsp = srsp_have && (new_go ? rsp_two : rsp_one);
-  wire new_snp = |snp_sel && snp_one;
+  wire new_snp = snp_avail && snp_one;
   wire build = granted || !off_valid_reg;
 
   // Stream order in the bundle: GO, SNP, SRSP.
-  wire [2*UW-1:0] go_units = message_units(`GSL_OP_GO, go_msg_reg[go_pick], cr_agent_id);
-  wire [2*UW-1:0] snp_units = message_units(`GSL_OP_SNP, pool_msg_reg[snp_sel_idx], cr_agent_id);
+  wire [2*UW-1:0] go_units = message_units(
+      `GSL_OP_GO, take_go ? go_take_msg : go_keep_msg, cr_agent_id
+  );
+  wire [2*UW-1:0] snp_units = message_units(
+      `GSL_OP_SNP, take_snp ? snp_take_msg : snp_keep_msg, cr_agent_id
+  );
   wire [2*UW-1:0] srsp_units = message_units(`GSL_OP_SRSP, srsp_msg_reg[srsp_pick], cr_agent_id);
 
   wire [UW-1:0] srsp_unit = srsp_units[UW-1:0];
