@@ -1,0 +1,91 @@
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import fcntl  # noqa: E402
+
+from cocotb_tools.runner import Verilator  # noqa: E402
+
+import gsl_runner  # noqa: E402
+
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v", HERE / "tb_pair_public.vlt"]
+MODULE = "cocotb_time"
+BUILD_NAME = "top_time_layout1"
+
+
+class PortsOnlyVerilator(Verilator):
+    """Verilator build with only the testbench ports public. The runner's --public-flat-rw keeps
+    every internal signal and runs the pair about ten times slower, too slow for the long
+    exchange intervals."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
+# smallest K whose interval exceeds the round trip of each delay
+K_FOR_DELAY = {8: 9, 100: 9, 1000: 12, 5000: 14}
+
+
+def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b"):
+    k = K_FOR_DELAY[delay] if k is None else k
+    tag = f"{testcase}_{delay}_{ppm:+d}_{side}"
+    runner = PortsOnlyVerilator()
+    build_dir = gsl_runner.BUILD / BUILD_NAME
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f".{BUILD_NAME}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        gsl_runner._build(runner, build_dir, "tb_pair", SOURCES + gsl_runner.sva_sources(),
+                          {"COHERENT": 0, "LAYOUT": 1}, None)
+    gsl_runner._test(
+        runner,
+        build_dir,
+        "tb_pair",
+        MODULE,
+        testcase,
+        seed,
+        build_dir / f"run_{tag}_{seed}",
+        {"GSL_LAYOUT": "1", "GSL_DELAY": str(delay), "GSL_PPM": str(ppm), "GSL_K": str(k), "GSL_SIDE": side,
+         "GSL_TRACE": os.environ.get("GSL_TRACE", "0")},
+    )
+
+
+@pytest.mark.parametrize("ppm", [100, -100])
+@pytest.mark.parametrize("delay", [100, 1000, 5000])
+def test_sync_agreement(delay, ppm):
+    run("sync_agreement", delay, ppm, seed=101 + delay + ppm)
+
+
+def test_tsync_crc_replay():
+    run("tsync_crc_replay", 100, 100, seed=401)
+
+
+def test_traffic_during_sync():
+    run("traffic_during_sync", 100, 100, seed=403)
+
+
+# a is the root, b the endpoint
+@pytest.mark.parametrize("side", ["a", "b"])
+def test_link_reset_mid_exchange(side):
+    run("link_reset_mid_exchange", 100, -100, seed=409, side=side)
+
+
+@pytest.mark.parametrize("side", ["a", "b"])
+def test_rst_one_side(side):
+    run("rst_one_side", 100, 100, seed=419, side=side)
+
+
+def test_lock_set_clear():
+    run("lock_set_clear", 100, -100, seed=421)
+
+
+def test_free_run():
+    run("free_run", 100, 100, seed=431)
