@@ -42,6 +42,10 @@ class Register:
     def reset_value(self, build):
         return self.reset(build) if callable(self.reset) else self.reset
 
+    @property
+    def checked_reset(self):
+        return self.reset is not None
+
 
 def whole(name, access, high=31, low=0):
     return [Field(name, high, low, access)]
@@ -85,6 +89,7 @@ COUNTERS = [
     (0x110, "CNT_REPLAY"), (0x114, "CNT_DUP"), (0x118, "CNT_TIMEOUT"), (0x11C, "CNT_LATE_RSP"),
     (0x120, "CNT_MGT_POISON"), (0x124, "CNT_MGT_UNKNOWN"), (0x128, "CNT_CREDIT_STALL"),
     (0x12C, "CNT_LINK_RESET"), (0x130, "CNT_RSP_DROP"), (0x134, "CNT_REFUSED"),
+    (0x150, "CNT_TSYNC_DONE"), (0x154, "CNT_TSYNC_LOST"), (0x158, "CNT_TSYNC_STALE"), (0x15C, "CNT_TSYNC_UNLOCK"),
 ]
 
 REGISTERS = [
@@ -113,7 +118,7 @@ REGISTERS = [
     Register(0x05C, "RESET_QUAR", 2048, whole("UNITS", RW, 15)),
     Register(0x060, "TB_INCR_NS", 2, whole("NS", RW, 7)),
     Register(0x064, "TB_INCR_FRAC", 0x80000000, whole("FRAC", RW)),
-    Register(0x068, "TSYNC_CFG", 0x0000004E, [Field("K", 4, 0, RW), Field("J", 9, 5, RW), Field("EN", 10, 10, RW)]),
+    Register(0x068, "TSYNC_CFG", 0x0000006E, [Field("K", 4, 0, RW), Field("J", 9, 5, RW), Field("EN", 10, 10, RW)]),
     Register(0x06C, "LINK_HOLD", 1024, whole("CYCLES", RW, 15)),
     Register(0x080, "ERR_COR_STATUS", 0, whole("STATUS", W1C, 5), volatile=True),
     Register(0x084, "ERR_COR_MASK", 0, whole("MASK", RW, 5)),
@@ -121,6 +126,16 @@ REGISTERS = [
     Register(0x08C, "ERR_UNCOR_MASK", 0, whole("MASK", RW, 4)),
     Register(0x090, "FIRST_ERR", 0,
              [Field("BIT", 4, 0, RO), Field("UNCOR", 8, 8, RO), Field("VALID", 31, 31, RO)], volatile=True),
+    # the time runs from rst, so TB_FRAC has no fixed reset value to check
+    Register(0x0B0, "TB_FRAC", None, whole("FRAC", RO), volatile=True),
+    Register(0x0B4, "TB_NS_LO", 0, whole("NS", RO), volatile=True),
+    Register(0x0B8, "TB_NS_HI", 0, whole("NS", RO), volatile=True),
+    Register(0x0BC, "TSYNC_INCR_NS", 2, whole("NS", RO, 7), volatile=True),
+    Register(0x0C0, "TSYNC_INCR_FRAC", 0x80000000, whole("FRAC", RO), volatile=True),
+    Register(0x0C4, "TSYNC_OFFSET", 0, whole("OFFSET", RO), volatile=True),
+    Register(0x0C8, "TSYNC_STATUS", 0,
+             [Field("NUMBER", 7, 0, RO), Field("OPEN", 8, 8, RO), Field("LOCKED", 9, 9, RO),
+              Field("RATES", 11, 10, RO)], volatile=True),
 ] + [Register(offset, name, 0, whole("COUNT", WC), volatile=True) for offset, name in COUNTERS] + [
     Register(0x200, "WIN_INDEX", 0, whole("INDEX", RW, 5)),
     Register(0x204, "WIN_BASE_LO", 0, whole("BASE", RW, 31, 8)),
@@ -150,7 +165,7 @@ class RegModel:
         self.reset()
 
     def reset(self):
-        self.value = {offset: r.reset_value(self.build) for offset, r in self.registers.items()}
+        self.value = {offset: r.reset_value(self.build) or 0 for offset, r in self.registers.items()}
         self.staging = {name: 0 for name in WINDOW_DATA}
         self.entries = [{name: 0 for name in WINDOW_ENTRY} for _ in range(self.build.windows)]
 

@@ -16,6 +16,7 @@ COHERENT = int(os.environ.get("GSL_COHERENT", "0"))
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 APB_SPACE = 0x1000
+LATCHED = ("TB_NS_LO", "TB_NS_HI")
 
 # correctable and uncorrectable status bits used below
 BAD_FLIT = 0
@@ -101,7 +102,12 @@ async def check_reset_values(bench, side):
     model = bench.model[side]
     for offset in sorted(model.registers):
         register = model.registers[offset]
-        await bench.read(side, offset, expect=register.reset_value(bench.build))
+        if register.checked_reset and register.name not in LATCHED:
+            await bench.read(side, offset, expect=register.reset_value(bench.build))
+    # the latched nanoseconds read zero until TB_FRAC is read
+    for name in LATCHED:
+        if name in model.by_name:
+            await bench.read(side, model.offset(name), expect=0)
     for index in range(bench.build.windows):
         await bench.write(side, model.offset("WIN_INDEX"), index)
         for name in WINDOW_ENTRY:
@@ -211,6 +217,36 @@ async def check_unmapped(bench, side):
     await bench.read_all(side)
 
 
+async def check_timebase_registers(bench, side):
+    """A TB_FRAC read latches the nanoseconds on the pins; the increment in use follows TB_INCR."""
+    model = bench.model[side]
+    if "TB_FRAC" not in model.by_name:
+        return
+    pins = getattr(bench.env.dut, f"{side}_tb_ns")
+    await ReadOnly()
+    before = int(pins.value)
+    await RisingEdge(bench.env.ports[side].clk)
+    await bench.read(side, model.offset("TB_FRAC"))
+    await ReadOnly()
+    after = int(pins.value)
+    await RisingEdge(bench.env.ports[side].clk)
+    low = await bench.read(side, model.offset("TB_NS_LO"))
+    high = await bench.read(side, model.offset("TB_NS_HI"))
+    latched = high << 32 | low
+    if not before <= latched <= after:
+        bench.error(f"{side}: TB_NS {latched} after the TB_FRAC read, tb_ns was {before} to {after}")
+    await bench.env.cycles(40, side)
+    await bench.read(side, model.offset("TB_NS_LO"), expect=low)
+    await bench.write(side, model.offset("TB_INCR_NS"), 3)
+    await bench.write(side, model.offset("TB_INCR_FRAC"), 0x40000000)
+    await bench.read(side, model.offset("TSYNC_INCR_NS"), expect=3)
+    await bench.read(side, model.offset("TSYNC_INCR_FRAC"), expect=0x40000000)
+    await bench.write(side, model.offset("TB_INCR_NS"), 2)
+    await bench.write(side, model.offset("TB_INCR_FRAC"), 0x80000000)
+    await bench.read(side, model.offset("TSYNC_INCR_NS"), expect=2)
+    await bench.read(side, model.offset("TSYNC_INCR_FRAC"), expect=0x80000000)
+
+
 @cocotb.test()
 async def register_fields(dut):
     env, bench = await setup(dut)
@@ -221,6 +257,7 @@ async def register_fields(dut):
     await check_read_only(bench, side)
     await check_w1p(bench, side)
     beyond = await check_windows(bench, side)
+    await check_timebase_registers(bench, side)
     await check_unmapped(bench, side)
     env.log.info(f"figure regs: {len(bench.model[side].registers)} registers, {bench.counts['unmapped']} "
                  f"unmapped word addresses, window index beyond the table {'checked' if beyond else 'not reachable'}")

@@ -43,6 +43,8 @@ R_LINK_HOLD = 0x06C
 R_CNT_CRC_ERR = 0x108
 R_CNT_REPLAY = 0x110
 R_CNT_LINK_RESET = 0x12C
+R_TSYNC_STATUS = 0x0C8
+R_CNT_TSYNC = {"done": 0x150, "lost": 0x154, "stale": 0x158, "unlock": 0x15C}
 R_WIN_INDEX = 0x200
 R_WIN_LIMIT_LO = 0x20C
 R_WIN_CTRL = 0x214
@@ -53,8 +55,8 @@ TSYNC_EN = 1 << 10
 STATUS_TB_LOCKED = 1 << 14
 LINK_ACTIVE = 4
 
-# cycles watched after each response reaches the endpoint, for its step
-STEP_WINDOW = 48
+# cycles watched after each response reaches the endpoint, for its step (about 40 cycles later)
+STEP_WINDOW = 72
 # jitter allowed on the request interval, for the flit slot the request waits for
 INTERVAL_SLACK = 16
 # cycles between comparator samples
@@ -201,7 +203,7 @@ class FastLink:
                 if message.op == codec.OP_MGT and message["mtype"] in (codec.MT_TSYNC_REQ, codec.MT_TSYNC_RSP):
                     header = self.recent[side].get(message.first_seq)
                     record.tsync.append((message, header))
-        if TRACE and flit.ftype != codec.FT_INIT:
+        if TRACE > 1 and flit.ftype != codec.FT_INIT:
             self.bench.log.info(f"{side} tx {time0 / 1e3:.0f} ns type {flit.ftype} seq {flit.seq} ack {flit.ack} "
                                 f"nak {flit.nak} replayed {flit.replayed} units {[hex(u) for u in flit.units[:3]]}")
         for listener in self.tx_listeners:
@@ -265,7 +267,7 @@ class FastLink:
             pins.rx_data.value = beat.data
             pins.rx_err.value = beat.err
             driven = True
-            if TRACE:
+            if TRACE > 1:
                 await ReadOnly()
                 back = int(pins.rx_data.value)
                 if back != beat.data or int(pins.rx_sof.value) != beat.sof or int(pins.rx_valid.value) != 1:
@@ -353,6 +355,8 @@ class SyncWatch:
             if abs(gap - want) > INTERVAL_SLACK:
                 self.error(f"endpoint: TSYNC_REQ {number} {gap:.0f} cycles after the previous one, "
                            f"expected {want}")
+        if TRACE:
+            self.bench.log.info(f"REQ {number} t1 {to_ns(record.tb):.4f} at {record.time / 1e3:.0f} ns")
         self.started = False
         self.last_request = record.time
         expected = self.model.request(number, record.tb, record.time)
@@ -399,6 +403,10 @@ class SyncWatch:
                 t2 = message["payload"][0] << 32 | message["payload"][2] & 0xFFFFFFFF
                 t3 = message["payload"][1] << 32 | message["payload"][2] >> 32
                 outcome = self.model.response(number, t2, t3, tb, usable)
+                if TRACE:
+                    self.bench.log.info(f"RSP {number} t2 {to_ns(t2):.4f} t3 {to_ns(t3):.4f} t4 {to_ns(tb):.4f} "
+                                        f"{outcome.kind} offset {to_ns(outcome.offset):+.4f} update "
+                                        f"{outcome.rate_update} ticks {self.model.ticks}")
                 cocotb.start_soon(self._step(outcome, tb))
 
     def _delivered(self, record, original):
@@ -419,6 +427,9 @@ class SyncWatch:
             values.append(pins.tb())
         locked = pins.locked()
         deltas = [b - a for a, b in zip(values, values[1:])]
+        if TRACE:
+            self.bench.log.info(f"steps after RSP {outcome.number}: "
+                                f"{[(index, round(to_ns(d), 6)) for index, d in enumerate(deltas) if d != deltas[0]]}")
         first = deltas[0]
         changes = [index for index, delta in enumerate(deltas) if delta != first]
         if changes:
@@ -619,6 +630,25 @@ class TimeBench:
     def done(self):
         return self.watch.model.counts["done"] - self.watch.base_done
 
+    async def check_counters(self):
+        """Endpoint and root time-sync counters against the model, one event of slack for a race with
+        the read."""
+        model = self.watch.model
+        for name, addr in R_CNT_TSYNC.items():
+            value = await self.csr_read(ENDPOINT, addr)
+            want = model.counts[name]
+            if not want <= value <= want + 1:
+                self.error(f"endpoint: CNT_TSYNC_{name.upper()} {value}, model {want}")
+        answered = await self.csr_read(ROOT, R_CNT_TSYNC["done"])
+        if abs(answered - self.watch.root_answers) > 1:
+            self.error(f"root: CNT_TSYNC_DONE {answered}, {self.watch.root_answers} responses seen on the wire")
+        status = await self.csr_read(ENDPOINT, R_TSYNC_STATUS)
+        if status >> 9 & 1 != int(model.locked) or status >> 10 & 3 != model.updates:
+            self.error(f"endpoint: TSYNC_STATUS {status:#x}, model locked {int(model.locked)}, "
+                       f"rate updates {model.updates}")
+        if self.pins[ROOT].locked() != 0:
+            self.error("root: tb_locked set")
+
     async def read_locked(self):
         status = await self.csr_read(ENDPOINT, R_STATUS)
         return int(bool(status & STATUS_TB_LOCKED))
@@ -664,6 +694,7 @@ async def sync_agreement(dut):
         bench.error(f"only {bench.compare.checked} comparator samples after the third exchange")
     if await bench.read_locked() != 1:
         bench.error("endpoint: STATUS.TB_LOCKED clear after thirteen exchanges")
+    await bench.check_counters()
     bench.report()
     bench.finish()
 
@@ -756,6 +787,7 @@ async def tsync_crc_replay(dut):
     await expect_no_link_reset(bench)
     if await bench.read_locked() != 1:
         bench.error("endpoint: tb_locked cleared by a lost exchange")
+    await bench.check_counters()
     bench.report()
     bench.finish()
 
@@ -1008,9 +1040,7 @@ async def lock_set_clear(dut):
     await bench.until_done(4, "lock after EN")
     if await bench.read_locked() != 1:
         bench.error("endpoint: not locked again after EN was set")
-    for name, addr in (("DONE", 0x150), ("LOST", 0x154), ("STALE", 0x158), ("UNLOCK", 0x15C)):
-        value = await counter(bench, ENDPOINT, addr)
-        bench.log.info(f"endpoint: CNT_TSYNC_{name} {value}")
+    await bench.check_counters()
     bench.report(figure=False)
     bench.finish()
 
