@@ -59,6 +59,8 @@ LINK_ACTIVE = 4
 STEP_WINDOW = 72
 # jitter allowed on the request interval, for the flit slot the request waits for
 INTERVAL_SLACK = 16
+# the same under full write traffic
+TRAFFIC_SLACK = 96
 # cycles between comparator samples
 SAMPLE_CYCLES = 61
 
@@ -318,6 +320,8 @@ class SyncWatch:
         self.spanning = 0
         self.root_answers = 0
         self.base_done = 0
+        self.slack = INTERVAL_SLACK
+        self.jitter = 0
         bench.link.tx_listeners.append(self.on_tx)
         bench.link.rx_listeners.append(self.on_rx)
 
@@ -352,7 +356,8 @@ class SyncWatch:
         if self.last_request is not None and not self.started:
             gap = (record.time - self.last_request) / period
             want = self.model.interval
-            if abs(gap - want) > INTERVAL_SLACK:
+            self.jitter = max(self.jitter, abs(gap - want))
+            if abs(gap - want) > self.slack:
                 self.error(f"endpoint: TSYNC_REQ {number} {gap:.0f} cycles after the previous one, "
                            f"expected {want}")
         if TRACE:
@@ -657,6 +662,7 @@ class TimeBench:
         worst_ns, worst_cycles = self.compare.figure()
         counts = self.watch.model.counts
         self.log.info(f"exchanges {counts}, root answers {self.watch.root_answers}, flits sent {self.link.counts}, "
+                      f"request interval off by up to {self.watch.jitter:.0f} cycles, "
                       f"offsets after the first (ns) {[round(to_ns(o), 3) for o in self.watch.offsets[1:12]]}")
         if figure:
             self.log.info(f"figure timebase ({self.label}): worst disagreement after the third exchange "
@@ -851,6 +857,8 @@ async def traffic_during_sync(dut):
     for side in ("a", "b"):
         await open_window(bench, side)
     traffic = {side: WriteTraffic(bench, side) for side in ("a", "b")}
+    # requests wait for room in a flit behind the writes
+    bench.watch.slack = TRAFFIC_SLACK
     await bench.bring_up()
     tasks = [cocotb.start_soon(traffic[side].run()) for side in ("a", "b")]
     await bench.until_done(13, "traffic")
