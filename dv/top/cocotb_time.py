@@ -971,7 +971,9 @@ async def rst_one_side(dut):
     watch = bench.watch
     await first_cycles_after_rst(bench, side)
     if side == ENDPOINT:
+        # rst clears the increment and the exchange number with the rest of the endpoint
         watch.model.increment = INCREMENT
+        watch.model.number = None
     watch.enabled = True
     await bench.configure(side)
     if side == ENDPOINT and not await locked_falls(bench, 64):
