@@ -1,4 +1,6 @@
+import re
 from dataclasses import dataclass
+from pathlib import Path
 
 RO = "RO"
 RW = "RW"
@@ -31,6 +33,7 @@ class Register:
     reset: object                   # int, or a callable of the build
     fields: list
     volatile: bool = False          # hardware changes its RO, W1C or WC bits
+    coherent_only: bool = False
 
     def mask(self, *accesses):
         value = 0
@@ -91,6 +94,7 @@ COUNTERS = [
     (0x12C, "CNT_LINK_RESET"), (0x130, "CNT_RSP_DROP"), (0x134, "CNT_REFUSED"),
     (0x150, "CNT_TSYNC_DONE"), (0x154, "CNT_TSYNC_LOST"), (0x158, "CNT_TSYNC_STALE"), (0x15C, "CNT_TSYNC_UNLOCK"),
 ]
+COH_COUNTERS = [(0x160, "CNT_GO_TX"), (0x164, "CNT_SNP_HELD"), (0x168, "CNT_COH_DROP"), (0x16C, "CNT_COH_REFUSED")]
 
 REGISTERS = [
     Register(0x000, "ID", ID_VALUE, whole("ID", RO)),
@@ -136,7 +140,16 @@ REGISTERS = [
     Register(0x0C8, "TSYNC_STATUS", 0,
              [Field("NUMBER", 7, 0, RO), Field("OPEN", 8, 8, RO), Field("LOCKED", 9, 9, RO),
               Field("RATES", 11, 10, RO)], volatile=True),
+    Register(0x0D0, "COH_STATUS", 0,
+             [Field("GO_HELD", 6, 0, RO), Field("SNP_POOL", 11, 8, RO), Field("SNP_INGRESS", 22, 16, RO)],
+             volatile=True, coherent_only=True),
+    Register(0x0D4, "COH_SNP_CREDIT", 0, [Field("CREDITS", 8, 0, RO), Field("GO_UNDELIVERED", 24, 16, RO)],
+             volatile=True, coherent_only=True),
+    Register(0x0D8, "COH_REFUSE_LOG", 0, whole("LOG", WC), volatile=True, coherent_only=True),
+    Register(0x0DC, "COH_REFUSE_ADDR", 0, whole("ADDR", RO), volatile=True, coherent_only=True),
 ] + [Register(offset, name, 0, whole("COUNT", WC), volatile=True) for offset, name in COUNTERS] + [
+    Register(offset, name, 0, whole("COUNT", WC), volatile=True, coherent_only=True)
+    for offset, name in COH_COUNTERS] + [
     Register(0x200, "WIN_INDEX", 0, whole("INDEX", RW, 5)),
     Register(0x204, "WIN_BASE_LO", 0, whole("BASE", RW, 31, 8)),
     Register(0x208, "WIN_BASE_HI", 0, whole("BASE", RW, 21)),
@@ -146,6 +159,39 @@ REGISTERS = [
              [Field("VALID", 0, 0, RW), Field("R", 1, 1, RW), Field("W", 2, 2, RW), Field("A", 3, 3, RW),
               Field("NONCOH", 4, 4, RW)]),
 ]
+
+SPEC = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
+ROW = re.compile(r"^\s+\* - (0x[0-9A-Fa-f]{3})(?:, (0x[0-9A-Fa-f]{3}))?(?: to (0x[0-9A-Fa-f]{3}))?\s*$")
+
+
+def spec_offsets(path=SPEC):
+    """Offsets listed in the specification's Registers table."""
+    offsets = set()
+    inside = False
+    for line in Path(path).read_text().splitlines():
+        if line.strip() == "Registers":
+            inside = True
+        elif inside and line.strip() == "Timebase":
+            break
+        match = ROW.match(line) if inside else None
+        if not match:
+            continue
+        first, second, last = (int(group, 16) if group else None for group in match.groups())
+        offsets.add(first)
+        if second is not None:
+            offsets.add(second)
+        if last is not None:
+            offsets.update(range(first, last + 4, 4))
+    return offsets
+
+
+def table(build, path=SPEC):
+    """The modelled rows that the specification lists, and the listed offsets without a row."""
+    listed = spec_offsets(path)
+    rows = [r for r in REGISTERS if r.offset in listed and (build.coherent or not r.coherent_only)]
+    modelled = {r.offset for r in REGISTERS}
+    return rows, sorted(listed - modelled)
+
 
 WINDOW_DATA = ("WIN_BASE_LO", "WIN_BASE_HI", "WIN_LIMIT_LO", "WIN_LIMIT_HI")
 WINDOW_ENTRY = WINDOW_DATA + ("WIN_CTRL",)
@@ -160,7 +206,9 @@ class RegModel:
 
     def __init__(self, build, registers=None):
         self.build = build
-        self.registers = {r.offset: r for r in (registers or REGISTERS)}
+        if registers is None:
+            registers, _ = table(build)
+        self.registers = {r.offset: r for r in registers}
         self.by_name = {r.name: r for r in self.registers.values()}
         self.reset()
 

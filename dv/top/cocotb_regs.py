@@ -8,7 +8,7 @@ import gsl_codec as codec
 from gsl_apb import ApbPort
 from gsl_env import Env
 from gsl_regmodel import (
-    COR_BITS, RO, RW, UNCOR_BITS, W1C, W1P, WC, WINDOW_DATA, WINDOW_ENTRY, Build, RegModel,
+    COR_BITS, RO, RW, UNCOR_BITS, W1C, W1P, WC, WINDOW_DATA, WINDOW_ENTRY, Build, RegModel, table,
 )
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -250,6 +250,9 @@ async def check_timebase_registers(bench, side):
 @cocotb.test()
 async def register_fields(dut):
     env, bench = await setup(dut)
+    _, missing = table(bench.build)
+    for offset in missing:
+        bench.error(f"the Registers table lists {offset:#05x}, which the register model has no row for")
     for side in ("a", "b"):
         await check_reset_values(bench, side)
     side = "a"
