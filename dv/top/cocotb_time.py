@@ -59,6 +59,8 @@ LINK_ACTIVE = 4
 STEP_WINDOW = 72
 # jitter allowed on the request interval, for the flit slot the request waits for
 INTERVAL_SLACK = 16
+# the last rst cycle and the first three edges without rst leave the timebase at zero
+RST_ZERO_EDGES = 4
 # the same under full write traffic
 TRAFFIC_SLACK = 96
 # cycles between comparator samples
@@ -328,9 +330,12 @@ class SyncWatch:
     def error(self, text):
         self.bench.error(text)
 
-    def restart(self, why):
+    def restart(self, why, renumber=True):
         self.bench.log.info(f"sync model restarts: {why} at {now_ps() / 1e6:.3f} us")
         self.model.start()
+        if renumber:
+            # a link reset or rst numbers the next request 1
+            self.model.number = 0
         self.base_done = self.model.counts["done"]
         self.requests.clear()
         self.started = True
@@ -945,7 +950,7 @@ async def first_cycles_after_rst(bench, side):
     async def follow():
         await ReadOnly()
         values.append(pins.tb())
-        for _ in range(4):
+        for _ in range(RST_ZERO_EDGES + 2):
             await RisingEdge(pins.clk)
             await ReadOnly()
             values.append(pins.tb())
@@ -954,10 +959,10 @@ async def first_cycles_after_rst(bench, side):
     await task
     if result.slverr:
         bench.error(f"{side}: APB write in the first cycle after rst returned pslverr")
-    steps = [b - a for a, b in zip(values, values[1:])]
-    if values[0] != 0 or values[1] not in (0, INCREMENT) or any(step != INCREMENT for step in steps[1:]):
-        bench.error(f"{side}: timebase after rst {[to_ns(v) for v in values]} ns, expected to start from "
-                    f"zero and add 2.5 ns a cycle")
+    want = [0] * RST_ZERO_EDGES + [INCREMENT * step for step in range(1, len(values) - RST_ZERO_EDGES + 1)]
+    if values != want:
+        bench.error(f"{side}: timebase after rst {[to_ns(v) for v in values]} ns, expected "
+                    f"{[to_ns(v) for v in want]}")
     if pins.locked() != 0:
         bench.error(f"{side}: tb_locked set after rst")
 
@@ -971,9 +976,7 @@ async def rst_one_side(dut):
     watch = bench.watch
     await first_cycles_after_rst(bench, side)
     if side == ENDPOINT:
-        # rst clears the increment and the exchange number with the rest of the endpoint
         watch.model.increment = INCREMENT
-        watch.model.number = None
     watch.enabled = True
     await bench.configure(side)
     if side == ENDPOINT and not await locked_falls(bench, 64):
@@ -1032,7 +1035,7 @@ async def lock_set_clear(dut):
     await bench.csr_write(ENDPOINT, R_TSYNC_CFG, tsync_config(bench.k, enable=False))
     if not await locked_falls(bench, 32):
         bench.error("endpoint: tb_locked still set after TSYNC_CFG.EN was cleared")
-    watch.restart("EN cleared")
+    watch.restart("EN cleared", renumber=False)
     watch.started = True
     await Timer((1 << bench.k) * PERIOD, unit="ps")
     first_request = Event()
