@@ -80,6 +80,10 @@ class Build:
         return 16 if self.layout else 64
 
     @property
+    def hazard_entries(self):
+        return 8 if self.layout else 32
+
+    @property
     def build_word(self):
         return (self.coherent | clog2(self.tags) << 4 | clog2(self.replay_depth) << 8
                 | clog2(self.ingress) << 12 | self.windows << 16)
@@ -93,6 +97,9 @@ COUNTERS = [
     (0x120, "CNT_MGT_POISON"), (0x124, "CNT_MGT_UNKNOWN"), (0x128, "CNT_CREDIT_STALL"),
     (0x12C, "CNT_LINK_RESET"), (0x130, "CNT_RSP_DROP"), (0x134, "CNT_REFUSED"),
     (0x150, "CNT_TSYNC_DONE"), (0x154, "CNT_TSYNC_LOST"), (0x158, "CNT_TSYNC_STALE"), (0x15C, "CNT_TSYNC_UNLOCK"),
+]
+ATOM_COUNTERS = [
+    (0x140, "CNT_ATOM_DONE"), (0x144, "CNT_ATOM_RETRY"), (0x148, "CNT_ATOM_ERR"), (0x14C, "CNT_ATOM_WAIT"),
 ]
 COH_COUNTERS = [(0x160, "CNT_GO_TX"), (0x164, "CNT_SNP_HELD"), (0x168, "CNT_COH_DROP"), (0x16C, "CNT_COH_REFUSED")]
 
@@ -130,6 +137,9 @@ REGISTERS = [
     Register(0x08C, "ERR_UNCOR_MASK", 0, whole("MASK", RW, 4)),
     Register(0x090, "FIRST_ERR", 0,
              [Field("BIT", 4, 0, RO), Field("UNCOR", 8, 8, RO), Field("VALID", 31, 31, RO)], volatile=True),
+    Register(0x0A0, "ATOM_STATUS", lambda build: build.hazard_entries << 16,
+             [Field("IN_USE", 5, 0, RO), Field("FULL", 8, 8, RO), Field("SIZE", 21, 16, RO)], volatile=True),
+    Register(0x0A4, "ATOM_PEAK", 0, whole("PEAK", WC, 5), volatile=True),
     # the time runs from rst, so TB_FRAC has no fixed reset value to check
     Register(0x0B0, "TB_FRAC", None, whole("FRAC", RO), volatile=True),
     Register(0x0B4, "TB_NS_LO", 0, whole("NS", RO), volatile=True),
@@ -147,7 +157,9 @@ REGISTERS = [
              volatile=True, coherent_only=True),
     Register(0x0D8, "COH_REFUSE_LOG", 0, whole("LOG", WC), volatile=True, coherent_only=True),
     Register(0x0DC, "COH_REFUSE_ADDR", 0, whole("ADDR", RO), volatile=True, coherent_only=True),
-] + [Register(offset, name, 0, whole("COUNT", WC), volatile=True) for offset, name in COUNTERS] + [
+] + [
+    Register(offset, name, 0, whole("COUNT", WC), volatile=True) for offset, name in COUNTERS + ATOM_COUNTERS
+] + [
     Register(offset, name, 0, whole("COUNT", WC), volatile=True, coherent_only=True)
     for offset, name in COH_COUNTERS] + [
     Register(0x200, "WIN_INDEX", 0, whole("INDEX", RW, 5)),
