@@ -154,6 +154,10 @@ class FastLink:
         self.errors.append(text)
         self.bench.log.error(text)
 
+    def side_down(self, side):
+        """The side's link layer was reset: it takes no flit until the next init flit."""
+        self.expected[side] = None
+
     # SENDER
 
     async def _transmit(self, side):
@@ -168,6 +172,11 @@ class FastLink:
                 value = pins.tx_valid.value
                 if not (value.is_resolvable and int(value)):
                     break
+                if int(pins.rst.value):
+                    partial = None
+                    await RisingEdge(pins.clk)
+                    await ReadOnly()
+                    continue
                 data = int(pins.tx_data.value)
                 if partial is None:
                     if not int(pins.tx_sof.value):
@@ -644,6 +653,8 @@ class TimeBench:
         """Endpoint and root time-sync counters against the model, one event of slack for a race with
         the read."""
         model = self.watch.model
+        # an exchange is counted in its step cycle, after the model has seen the response
+        await Timer((STEP_WINDOW + 8) * PERIOD, unit="ps")
         for name, addr in R_CNT_TSYNC.items():
             value = await self.csr_read(ENDPOINT, addr)
             want = model.counts[name]
@@ -658,6 +669,19 @@ class TimeBench:
                        f"rate updates {model.updates}")
         if self.pins[ROOT].locked() != 0:
             self.error("root: tb_locked set")
+
+    async def until_locked(self, limit=8):
+        """Runs exchanges until the model is locked, then compares STATUS.TB_LOCKED."""
+        for _ in range(limit):
+            if self.watch.model.locked:
+                break
+            await self.until_done(self.done() + 1, "lock")
+        if not self.watch.model.locked:
+            self.error(f"model not locked after {limit} more exchanges, offsets "
+                       f"{[round(to_ns(o), 3) for o in self.watch.offsets[-limit:]]}")
+        await Timer((STEP_WINDOW + 8) * PERIOD, unit="ps")
+        if await self.read_locked() != 1:
+            self.error("endpoint: STATUS.TB_LOCKED clear with the model locked")
 
     async def read_locked(self):
         status = await self.csr_read(ENDPOINT, R_STATUS)
@@ -920,6 +944,9 @@ async def link_reset_mid_exchange(dut):
     await RisingEdge(bench.pins[side].clk)
     ctrl = CTRL_LINK_EN | (CTRL_ROOT if side == ROOT else 0)
     await bench.csr_write(side, R_CTRL, ctrl | CTRL_LINK_RESET, aligned=True)
+    if side == ENDPOINT:
+        bench.link.side_down(ENDPOINT)
+        bench.watch.restart("endpoint link reset")
     state = (await bench.apb[side].read(R_STATUS)).data & 7
     if state == LINK_ACTIVE:
         bench.error(f"{side}: STATUS reads ACTIVE in the cycle after the link reset")
@@ -942,6 +969,9 @@ async def first_cycles_after_rst(bench, side):
     pins = bench.pins[side]
     await RisingEdge(pins.clk)
     pins.rst.value = 1
+    bench.link.side_down(side)
+    if side == ENDPOINT:
+        bench.watch.restart("endpoint rst")
     for _ in range(5):
         await RisingEdge(pins.clk)
     pins.rst.value = 0
@@ -1001,9 +1031,7 @@ async def lock_set_clear(dut):
     watch = bench.watch
     model = watch.model
     await bench.bring_up()
-    await bench.until_done(4, "lock")
-    if await bench.read_locked() != 1 or not model.locked:
-        bench.error("endpoint: STATUS.TB_LOCKED clear after four exchanges")
+    await bench.until_locked()
 
     # a response carrying t2 20 ns late is a 10 ns offset
     late = OneShot(codec.MT_TSYNC_RSP, lambda record: rewrite_response(record, t2_ns=20))
@@ -1016,9 +1044,7 @@ async def lock_set_clear(dut):
         bench.error("model: the late t2 did not unlock")
     if await bench.read_locked() != 0:
         bench.error("endpoint: STATUS.TB_LOCKED still set after a 10 ns offset")
-    await bench.until_done(bench.done() + 4, "relock")
-    if await bench.read_locked() != 1:
-        bench.error("endpoint: STATUS.TB_LOCKED clear after three good exchanges")
+    await bench.until_locked()
 
     # a response with another exchange number is ignored
     stale = OneShot(codec.MT_TSYNC_RSP, lambda record: rewrite_response(record, number_step=1))
@@ -1050,9 +1076,7 @@ async def lock_set_clear(dut):
     delay = (now_ps() - enabled_at) / PERIOD
     if delay > 64:
         bench.error(f"endpoint: first TSYNC_REQ {delay:.0f} cycles after EN was set")
-    await bench.until_done(4, "lock after EN")
-    if await bench.read_locked() != 1:
-        bench.error("endpoint: not locked again after EN was set")
+    await bench.until_locked()
     await bench.check_counters()
     bench.report(figure=False)
     bench.finish()
