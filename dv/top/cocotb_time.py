@@ -346,7 +346,6 @@ class SyncWatch:
             # a link reset or rst numbers the next request 1
             self.model.number = 0
         self.base_done = self.model.counts["done"]
-        self.requests.clear()
         self.started = True
         self.third_step = None
 
@@ -970,8 +969,12 @@ async def first_cycles_after_rst(bench, side):
     await RisingEdge(pins.clk)
     pins.rst.value = 1
     bench.link.side_down(side)
+    # agreement is judged again three exchanges after the restart
+    bench.watch.third_step = None
     if side == ENDPOINT:
         bench.watch.restart("endpoint rst")
+    else:
+        bench.watch.requests.clear()
     for _ in range(5):
         await RisingEdge(pins.clk)
     pins.rst.value = 0
