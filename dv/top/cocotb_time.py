@@ -630,6 +630,7 @@ class TimeBench:
         limit = 20 * self.delay + 4000
         for side in ("a", "b"):
             await self.wait_active(side, limit)
+        self.active_time = now_ps()
         self.compare.start()
 
     async def until_done(self, count, what):
@@ -829,7 +830,7 @@ async def tsync_crc_replay(dut):
 class WriteTraffic:
     """Back-to-back 256-byte writes from one side into the peer's memory, every one expected OKAY."""
 
-    def __init__(self, bench, side, outstanding=24):
+    def __init__(self, bench, side, outstanding=56):
         from cocotbext.axi import AxiBus, AxiMaster, AxiSlave, SparseMemoryRegion
         pins = bench.pins[side]
         pins.sig("s_axi_awatop").value = 0
@@ -896,7 +897,8 @@ async def traffic_during_sync(dut):
         await task
     for side in ("a", "b"):
         flow = traffic[side]
-        bench.log.info(f"{side}: {flow.sent} writes sent, {flow.okay} OKAY")
+        cycles = (now_ps() - bench.active_time) / bench.periods[side]
+        bench.log.info(f"{side}: {flow.sent} writes sent, {flow.okay} OKAY, {flow.sent / cycles:.3f} a cycle")
         if flow.bad or flow.okay != flow.sent:
             bench.error(f"{side}: {flow.sent} writes, {flow.okay} OKAY, other responses {flow.bad}")
         if flow.sent < 200:

@@ -32,7 +32,7 @@ class PortsOnlyVerilator(Verilator):
 
 
 # smallest K whose interval exceeds the round trip of each delay
-K_FOR_DELAY = {8: 9, 100: 9, 1000: 12, 5000: 14}
+K_FOR_DELAY = {8: 7, 100: 9, 1000: 12, 5000: 14}
 
 
 def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b"):
@@ -68,8 +68,10 @@ def test_tsync_crc_replay():
     run("tsync_crc_replay", 100, 100, seed=401)
 
 
-def test_traffic_during_sync():
-    run("traffic_during_sync", 100, 100, seed=403)
+# at 8 cycles the 32-flit replay buffer of the layout size no longer limits the write rate
+@pytest.mark.parametrize("delay", [8, 100])
+def test_traffic_during_sync(delay):
+    run("traffic_during_sync", delay, 100, seed=403)
 
 
 # a is the root, b the endpoint
