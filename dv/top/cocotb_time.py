@@ -55,8 +55,10 @@ TSYNC_EN = 1 << 10
 STATUS_TB_LOCKED = 1 << 14
 LINK_ACTIVE = 4
 
-# cycles watched after each response reaches the endpoint, for its step (about 40 cycles later)
+# cycles watched after each response reaches the endpoint, for its step
 STEP_WINDOW = 72
+# the value on the pins this many cycles after the response's last beat is the first with the offset
+STEP_LATENCY = 44
 # jitter allowed on the request interval, for the flit slot the request waits for
 INTERVAL_SLACK = 16
 # the last rst cycle and the first three edges without rst leave the timebase at zero
@@ -468,6 +470,9 @@ class SyncWatch:
         self.step_times.append((when, done))
         if odd:
             self.error(f"endpoint: exchange {outcome.number} changed the timebase step more than once")
+        if step is not None and step + 1 != STEP_LATENCY:
+            self.error(f"endpoint: exchange {outcome.number} shows its step {step + 1} cycles after the "
+                       f"response's last beat, expected {STEP_LATENCY}")
         if first != outcome.increment_before:
             self.error(f"endpoint: increment {to_ns(first):.9f} ns before exchange {outcome.number}, "
                        f"expected {to_ns(outcome.increment_before):.9f}")
