@@ -1,3 +1,4 @@
+import fcntl
 import os
 import sys
 from pathlib import Path
@@ -8,8 +9,6 @@ HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
-
-import fcntl  # noqa: E402
 
 from cocotb_tools.runner import Verilator  # noqa: E402
 
