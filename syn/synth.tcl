@@ -29,6 +29,7 @@ foreach cell [split [string trim [tee -q -s result.string select -list gsl_top/t
   }
   set name [lindex [split $module "\$"] 0]
   yosys rename $module $name
+  chtype -map $module $name gsl_top
   set names($inst) $name
   lappend units $inst
 }
