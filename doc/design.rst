@@ -238,3 +238,129 @@ row fetch has returned it.
 
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes every unit of ``gsl_top`` on its own with Yosys
+(``read_slang``, ABC mapping to the ASAP7 RVT cells of the slow corner), and
+the glue logic of ``gsl_top`` with the units as boxes. OpenSTA then times the
+whole design from the unit netlists against one 2.5 ns clock, so paths
+between units are timed too. Both builds are run at full size and written to
+``build/synth/report.txt``. ``make synth LAYOUT=1`` does the same at the
+layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
+choose the builds and the number of units synthesized at once. The target
+fails when a unit, the timing run or a section of the report is missing.
+
+Both builds meet 2.5 ns at full size in every unit, with the least slack
+(about 30 ps) on a path from the packer's record pipeline into the read-slot
+logic of ``gsl_rx_exec``. The timing is taken before placement, with no wire
+load:
+
+* Inputs and outputs of ``gsl_top`` are constrained at zero delay against
+  ``clk``.
+* ``rst`` is a false path. Its net drives every control register of the
+  design unbuffered before placement, and it is timed in layout once the
+  reset tree is built.
+* ABC buffers register outputs and ports as well as its own logic, because
+  no later step buffers high-fanout nets before placement.
+
+RAMs
+~~~~
+
+``gsl_ram_sp`` and ``gsl_ram_1r1w`` hold their behavioural models in flops.
+With ``GSL_RAM_MACROS`` defined (only the synthesis script defines it), an
+array above 4,096 bits is tiled from one shape of ASAP7 macro instead:
+``fakeram7_*`` for ``gsl_ram_sp`` and ``fakeregfile_*`` for ``gsl_ram_1r1w``.
+The shape is the one with the least macro area, where every macro is charged
+500 square microns more for its halo and pin access, so that wide arrays are
+not built from hundreds of small macros. The rows of a tiled array share the
+address, and the row of the last read selects the read data.
+
+* A one-port macro also reads on a write, so the read data of ``gsl_ram_sp``
+  is valid only in the cycle after a read. Every user takes it in that cycle.
+* A 1024 x 12 array maps to eight ``fakeregfile_128x64`` as ``gsl_ram_1r1w``
+  and to four ``fakeram7_256x32`` as ``gsl_ram_sp``.
+* ``dv/ram`` runs the wrappers in their macro form against a model of each
+  array, on eight shapes, with simulation models of the macros.
+
+Area
+~~~~
+
+The table gives the cells of each unit at the layout size in the memory
+build. The first column was measured with ``make synth LAYOUT=1`` on the
+design before the changes below, with the RAM mapping already in place. For
+the second, the units whose RTL changed were synthesized again with the same
+script, and the others are unchanged. Macros count as one cell each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells before
+     - cells after
+   * - ``gsl_axi_tx``
+     - 33,221
+     - 33,221
+   * - ``gsl_cpl``
+     - 145,353
+     - 145,353
+   * - ``gsl_credit``
+     - 1,425
+     - 1,425
+   * - ``gsl_csr``
+     - 4,433
+     - 4,433
+   * - ``gsl_link_rx``
+     - 37,926
+     - 29,809
+   * - ``gsl_link_tx``
+     - 48,767
+     - 40,501
+   * - ``gsl_mgmt``
+     - 2,987
+     - 2,987
+   * - ``gsl_rx_exec``
+     - 59,169
+     - 59,169
+   * - ``gsl_xfr_rx``
+     - 200,418
+     - 200,418
+   * - ``gsl_xfr_tx``
+     - 137,446
+     - 137,446
+
+Changes:
+
+* The CRC-32 takes one 1024-bit beat per cycle. Beat 0 and the tail (bytes
+  128 to 251) share one XOR network, and the sum of beat 0 is carried over
+  the tail's 992 steps by a 32 x 32 matrix. This halves the XOR network of
+  each of the two instances, which saves about 8,000 cells in each of
+  ``gsl_link_tx`` and ``gsl_link_rx``. The CRC is still ready for beat 1.
+* Arrays above 4,096 bits are macros, so the DAT ingress rows, the read
+  buffer, the replay buffer and the staging rows no longer count as flops.
+
+Three units stay above 60,000 cells at the layout size. A later ``make pnr``
+would lay out their sub-units separately, as below. The cell counts come
+from a synthesis of each unit with its hierarchy kept.
+
+* ``gsl_xfr_tx`` (about 124,000 cells with hierarchy kept): the placer
+  ``gsl_xfr_tx_place`` (55,000) and the row merge ``gsl_xfr_tx_row``
+  (60,000) are laid out on their own, and the calendar ``gsl_xfr_cal`` with
+  the record pipeline (8,400) forms the third block. The placer holds four
+  31-unit flit images because a flit's head units wait eight cycles for its
+  rows, and a flit can start every two cycles. The row merge rotates every
+  fetched row into flit position across 32 units and keeps two rows.
+* ``gsl_xfr_rx`` (about 185,000): the message stage ``gsl_xfr_rx_msg``
+  (105,000) is above the limit on its own and has to be reduced by its
+  owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their
+  flop banks), the DAT ingress and the parser fit in one block with the rest.
+* ``gsl_cpl`` (about 133,000): about 90,000 cells are register files of
+  2,000 to 4,000 bits held in flops, mainly the per-ID tails (25,000), the
+  read descriptors (17,000) and the two timestamp arrays (18,000). The read
+  data path ``gsl_cpl_rdata`` (20,000), the read release ``gsl_cpl_rrel``
+  with its tables (29,000), the write release ``gsl_cpl_wrel`` (19,000)
+  and the sweep ``gsl_cpl_sweep`` (20,000) are laid out separately. Mapping
+  register files from 2,048 bits to ``fakeregfile`` macros would bring the
+  unit below 60,000 cells as one block.
+

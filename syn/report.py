@@ -39,8 +39,11 @@ def unit_stat(folder, unit, units):
 
 
 def unit_timing(folder, unit):
+    summary = read(folder / f"sta.{unit}.summary.txt")
+    if summary.strip() == "no endpoints":
+        return [], 0
     rows = []
-    for line in read(folder / f"sta.{unit}.summary.txt").splitlines():
+    for line in summary.splitlines():
         match = SUMMARY.match(line.strip())
         if match:
             rows.append((float(match[5]), match[1], match[3]))
@@ -63,10 +66,8 @@ def build_report(out, build):
         cells, area, macros = unit_stat(folder, unit, units)
         paths, failing = unit_timing(folder, unit)
         seconds = int(read(folder / f"{unit}.seconds"))
-        slack = min(row[0] for row in paths)
-        lines.append(
-            f"{unit:<12}{cells:>10}{area:>12.0f}{macros:>8}{slack:>10.1f}{failing:>9}{seconds:>9}"
-        )
+        slack = f"{min(row[0] for row in paths):.1f}" if paths else "-"
+        lines.append(f"{unit:<12}{cells:>10}{area:>12.0f}{macros:>8}{slack:>10}{failing:>9}{seconds:>9}")
         totals = [totals[0] + cells, totals[1] + area, totals[2] + macros, totals[3] + seconds]
         worst_paths += [(unit,) + row for row in paths[:SHOWN_PATHS]]
     port_paths, port_failing = unit_timing(folder, "ports")

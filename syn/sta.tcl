@@ -50,6 +50,9 @@ set endpoints(ports) [all_outputs]
 set out $::env(GSL_OUT)
 foreach unit [concat $::env(GSL_UNITS) top ports] {
   if { ![info exists endpoints($unit)] || [llength $endpoints($unit)] == 0 } {
+    set file [open $out.$unit.summary.txt w]
+    puts $file "no endpoints"
+    close $file
     continue
   }
   report_checks -path_delay max -to $endpoints($unit) -group_path_count $::env(GSL_PATHS) \
