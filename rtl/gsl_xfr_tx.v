@@ -416,11 +416,28 @@ module gsl_xfr_tx #(
   );
 
   // ROW FETCH
-  wire fetch = pipe_valid[FETCH_STAGE] & pipe_new_en[FETCH_STAGE];
+  // The requests leave from registers loaded from the stage before, because
+  // the row owners fan them out widely.
+  localparam BEFORE_FETCH = FETCH_STAGE - 1;
 
-  assign xt_wrow_req = fetch & pipe_fetch_wr[FETCH_STAGE];
+  wire fetch = pipe_valid[FETCH_STAGE] & pipe_new_en[FETCH_STAGE];
+  wire fetch_next = pipe_valid[BEFORE_FETCH] & pipe_new_en[BEFORE_FETCH];
+  reg  wrow_req_reg;
+  reg  rrow_req_reg;
+
+  always @(posedge clk) begin
+    if (rst | link_rst) begin
+      wrow_req_reg <= 1'b0;
+      rrow_req_reg <= 1'b0;
+    end else begin
+      wrow_req_reg <= fetch_next & pipe_fetch_wr[BEFORE_FETCH];
+      rrow_req_reg <= fetch_next & ~pipe_fetch_wr[BEFORE_FETCH];
+    end
+  end
+
+  assign xt_wrow_req = wrow_req_reg;
   assign xt_wrow_idx = pipe_fetch_idx[FETCH_STAGE];
-  assign xt_rrow_req = fetch & ~pipe_fetch_wr[FETCH_STAGE];
+  assign xt_rrow_req = rrow_req_reg;
   assign xt_rrow_idx = pipe_fetch_idx[FETCH_STAGE];
 
   // ROW DATA AND MERGE
