@@ -252,10 +252,12 @@ layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
 choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
-Both builds meet 2.5 ns at full size in every unit, with the least slack
-(about 30 ps) on a path from the packer's record pipeline into the read-slot
-logic of ``gsl_rx_exec``. The timing is taken before placement, with no wire
-load:
+Both builds meet 2.5 ns at full size in every unit. The least slack is
+about 360 ps, on the reservation path that starts at the staging rows of
+``gsl_axi_tx`` and runs through the calendar's grant. The packer's row-fetch
+requests leave from registers, because ``gsl_rx_exec`` fans them out widely
+and a gate driving them ate most of the cycle. The timing is taken before
+placement, with no wire load:
 
 * Inputs and outputs of ``gsl_top`` are constrained at zero delay against
   ``clk``.
