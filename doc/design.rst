@@ -290,10 +290,11 @@ Area
 ~~~~
 
 The table gives the cells of each unit at the layout size in the memory
-build. The first column was measured with ``make synth LAYOUT=1`` on the
-design before the changes below, with the RAM mapping already in place. For
-the second, the units whose RTL changed were synthesized again with the same
-script, and the others are unchanged. Macros count as one cell each.
+build, measured with ``make synth LAYOUT=1`` before and after the changes
+below. The RAM mapping was already in place for both. Units whose RTL did
+not change differ by a few hundred cells between the two runs. Both runs of
+``gsl_xfr_tx`` predate the two registers of its row-fetch requests. Macros
+count as one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -303,10 +304,10 @@ script, and the others are unchanged. Macros count as one cell each.
      - cells after
    * - ``gsl_axi_tx``
      - 33,221
-     - 33,221
+     - 33,260
    * - ``gsl_cpl``
      - 145,353
-     - 145,353
+     - 145,495
    * - ``gsl_credit``
      - 1,425
      - 1,425
@@ -327,7 +328,7 @@ script, and the others are unchanged. Macros count as one cell each.
      - 59,169
    * - ``gsl_xfr_rx``
      - 200,418
-     - 200,418
+     - 200,886
    * - ``gsl_xfr_tx``
      - 137,446
      - 137,446
