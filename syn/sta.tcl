@@ -23,8 +23,9 @@ foreach port [all_inputs] {
 set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
 
-# The reset net is unbuffered before placement, so its fanout would dominate
-# every path. It is timed after the reset tree is built, in layout.
+# Timing exception: rst is a false path. Its net is unbuffered before
+# placement, so its fanout would dominate every path. It is timed in layout,
+# after the reset tree is built.
 set_false_path -from [get_ports rst]
 
 # ENDPOINTS BY UNIT
