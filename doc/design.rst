@@ -263,17 +263,6 @@ indexed by read slot. The ``rsp0``/``rsp1`` reservation for a
 read completion names the slot in ``res_row``. The slot is reused once the
 row fetch has returned it.
 
-B order. ``gsl_rx_exec_bord`` keeps a list of issued writes per source agent.
-Its head and tail table has eight sources to a row (128 rows of 96 or 112
-bits), so it maps to a 1R1W macro. Each append or B reads the row and writes
-it back whole a cycle later, and the row written in the previous cycle is
-bypassed to the next read of the same row.
-
-Response age. Each slot records the 24-bit cycle count at which it was taken.
-A sweep visits one slot per cycle and sets a sticky expired flag once the age
-reaches ``RESP_LIFETIME`` x 256 cycles, which gives the window of ``EXEC_OPS``
-cycles stated in the specification.
-
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
 
@@ -286,46 +275,6 @@ table from its decision in the lookup pipeline until its completion has been
 granted or dropped. The table has ``ATOM_ENTRIES`` entries (32, or 8 at
 ``LAYOUT=1``), each a small state machine, so atomics to different rows are in
 flight together.
-
-Coherence port
---------------
-
-``gsl_coh`` exists in the coherent build only. ``gsl_coh_tx`` holds what
-this side sends, ``gsl_coh_rx`` releases what the peer sent, and ``gsl_coh``
-keeps the registers and counters that ``gsl_csr`` reads (``co_regs``,
-``co_counts``, cleared by ``cs_coh_clear``).
-
-GO tracker. The tracker is a ring of ``GO_DEPTH`` entries in flops, since GOs
-leave in acceptance order. A GO is written at the tail in its handshake cycle
-and leaves the head when its bundle is granted.
-
-Snoop compare. A snoop is registered in its handshake cycle (``s1``). In the
-next cycle its line is compared with the line of every tracker entry in
-parallel, against the registered tracker, which holds exactly the GOs
-accepted up to the snoop's own cycle. Entries granted in that cycle are
-masked out. The result is the snoop's wait mask, written with the snoop into
-a free pool entry at the end of that cycle. From then on every grant of a GO
-clears its bit in all masks, and a snoop is ready when its mask is zero. The
-compare is one 48-bit equality per entry and an AND, so it fits a cycle at
-400 MHz without a search.
-
-Snoop pool. ``POOL`` entries with an age matrix. The oldest ready snoop is
-offered, so a snoop held by one line never holds back a ready snoop to
-another, and snoops to one line (whose masks only grow with age) leave in
-order. ``coh_snp_tx_ready`` is low while the pool and ``s1`` are full.
-
-Bundles. The offer to the ``cm`` port is a register that holds up to one GO
-(tracker head), one snoop (oldest ready) and one SRSP (queue head), in the
-stream order GO, SNP, SRSP. A bundle is built only when the previous one was
-granted or when no offer is valid, and a member is put in only when the
-registered credit counts cover it. An offer whose credits have gone (taken by
-the completer's responses, for example) is withdrawn for one cycle and
-rebuilt, so no message waits on another's credits. A grant takes the GO and
-the SRSP from their queues and frees the snoop's pool entry. The next bundle
-is formed from registers both as if the offer were granted and as if not, so
-the grant, which arrives late in the cycle, only selects between them.
-
-Transmit timing, from the handshake in cycle ``a``:
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +345,10 @@ Completion. A finished entry marks its write slot on a fourth mark port of
 the write slot table. The response path sees a write completion, and
 ``gsl_rx_exec`` turns it into a ``CPL_A`` with one data unit and the
 data-completion class when the slot belongs to an entry with return data.
+
+Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
+``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
 Timebase
 --------
 
@@ -436,6 +389,51 @@ and the moment it is moved by the lead or lag. A write to ``TB_INCR_*``
 within a few cycles of a stamp can spoil that stamp, which then shows up as
 one poor exchange.
 
+Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
+``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
+Coherence port
+--------------
+
+``gsl_coh`` exists in the coherent build only. ``gsl_coh_tx`` holds what
+this side sends, ``gsl_coh_rx`` releases what the peer sent, and ``gsl_coh``
+keeps the registers and counters that ``gsl_csr`` reads (``co_regs``,
+``co_counts``, cleared by ``cs_coh_clear``).
+
+GO tracker. The tracker is a ring of ``GO_DEPTH`` entries in flops, since GOs
+leave in acceptance order. A GO is written at the tail in its handshake cycle
+and leaves the head when its bundle is granted.
+
+Snoop compare. A snoop is registered in its handshake cycle (``s1``). In the
+next cycle its line is compared with the line of every tracker entry in
+parallel, against the registered tracker, which holds exactly the GOs
+accepted up to the snoop's own cycle. Entries granted in that cycle are
+masked out. The result is the snoop's wait mask, written with the snoop into
+a free pool entry at the end of that cycle. From then on every grant of a GO
+clears its bit in all masks, and a snoop is ready when its mask is zero. The
+compare is one 48-bit equality per entry and an AND, so it fits a cycle at
+400 MHz without a search.
+
+Snoop pool. ``POOL`` entries with an age matrix. The oldest ready snoop is
+offered, so a snoop held by one line never holds back a ready snoop to
+another, and snoops to one line (whose masks only grow with age) leave in
+order. ``coh_snp_tx_ready`` is low while the pool and ``s1`` are full.
+
+Bundles. The offer to the ``cm`` port is a register that holds up to one GO
+(tracker head), one snoop (oldest ready) and one SRSP (queue head), in the
+stream order GO, SNP, SRSP. A bundle is built only when the previous one was
+granted or when no offer is valid, and a member is put in only when the
+registered credit counts cover it. An offer whose credits have gone (taken by
+the completer's responses, for example) is withdrawn for one cycle and
+rebuilt, so no message waits on another's credits. A grant takes the GO and
+the SRSP from their queues and frees the snoop's pool entry. The next bundle
+is formed from registers both as if the offer were granted and as if not, so
+the grant, which arrives late in the cycle, only selects between them.
+
+Transmit timing, from the handshake in cycle ``a``:
+
+.. list-table::
+   :header-rows: 1
 
    * - cycle
      - GO or SRSP
@@ -482,3 +480,134 @@ Refusals. ``gsl_win_table`` reports a coherent lookup whose lowest matching
 window is non-coherent (``result_noncoh``), and ``gsl_rx_exec`` passes it out
 with the request's source and row at its decision stage (``ex_coh_refused``,
 ``ex_refused_src``, ``ex_refused_row``) for the log and counter.
+
+Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
+``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes every unit of ``gsl_top`` on its own with Yosys
+(``read_slang``, ABC mapping to the ASAP7 RVT cells of the slow corner), and
+the glue logic of ``gsl_top`` with the units as boxes. OpenSTA then times the
+whole design from the unit netlists against one 2.5 ns clock, so paths
+between units are timed too. Both builds are run at full size and written to
+``build/synth/report.txt``. ``make synth LAYOUT=1`` does the same at the
+layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
+choose the builds and the number of units synthesized at once. The target
+fails when a unit, the timing run or a section of the report is missing.
+
+Both builds meet 2.5 ns at full size in every unit. The least slack is
+about 360 ps, on the reservation path that starts at the staging rows of
+``gsl_axi_tx`` and runs through the calendar's grant. The packer's row-fetch
+requests leave from registers, because ``gsl_rx_exec`` fans them out widely
+and a gate driving them ate most of the cycle. The timing is taken before
+placement, with no wire load:
+
+* Inputs and outputs of ``gsl_top`` are constrained at zero delay against
+  ``clk``.
+* ``rst`` is a false path. Its net drives every control register of the
+  design unbuffered before placement, and it is timed in layout once the
+  reset tree is built.
+* ABC buffers register outputs and ports as well as its own logic, because
+  no later step buffers high-fanout nets before placement.
+
+RAMs
+~~~~
+
+``gsl_ram_sp`` and ``gsl_ram_1r1w`` hold their behavioural models in flops.
+With ``GSL_RAM_MACROS`` defined (only the synthesis script defines it), an
+array above 4,096 bits is tiled from one shape of ASAP7 macro instead:
+``fakeram7_*`` for ``gsl_ram_sp`` and ``fakeregfile_*`` for ``gsl_ram_1r1w``.
+The shape is the one with the least macro area, where every macro is charged
+500 square microns more for its halo and pin access, so that wide arrays are
+not built from hundreds of small macros. The rows of a tiled array share the
+address, and the row of the last read selects the read data.
+
+* A one-port macro also reads on a write, so the read data of ``gsl_ram_sp``
+  is valid only in the cycle after a read. Every user takes it in that cycle.
+* A 1024 x 12 array maps to eight ``fakeregfile_128x64`` as ``gsl_ram_1r1w``
+  and to four ``fakeram7_256x32`` as ``gsl_ram_sp``.
+* ``dv/ram`` runs the wrappers in their macro form against a model of each
+  array, on eight shapes, with simulation models of the macros.
+
+Area
+~~~~
+
+The table gives the cells of each unit at the layout size in the memory
+build, measured with ``make synth LAYOUT=1`` before and after the changes
+below. The RAM mapping was already in place for both. Units whose RTL did
+not change differ by a few hundred cells between the two runs. Both runs of
+``gsl_xfr_tx`` predate the two registers of its row-fetch requests. Macros
+count as one cell each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells before
+     - cells after
+   * - ``gsl_axi_tx``
+     - 33,221
+     - 33,260
+   * - ``gsl_cpl``
+     - 145,353
+     - 145,495
+   * - ``gsl_credit``
+     - 1,425
+     - 1,425
+   * - ``gsl_csr``
+     - 4,433
+     - 4,433
+   * - ``gsl_link_rx``
+     - 37,926
+     - 29,809
+   * - ``gsl_link_tx``
+     - 48,767
+     - 40,501
+   * - ``gsl_mgmt``
+     - 2,987
+     - 2,987
+   * - ``gsl_rx_exec``
+     - 59,169
+     - 59,169
+   * - ``gsl_xfr_rx``
+     - 200,418
+     - 200,886
+   * - ``gsl_xfr_tx``
+     - 137,446
+     - 137,446
+
+Changes:
+
+* The CRC-32 takes one 1024-bit beat per cycle. Beat 0 and the tail (bytes
+  128 to 251) share one XOR network, and the sum of beat 0 is carried over
+  the tail's 992 steps by a 32 x 32 matrix. This halves the XOR network of
+  each of the two instances, which saves about 8,000 cells in each of
+  ``gsl_link_tx`` and ``gsl_link_rx``. The CRC is still ready for beat 1.
+* Arrays above 4,096 bits are macros, so the DAT ingress rows, the read
+  buffer, the replay buffer and the staging rows no longer count as flops.
+
+Three units stay above 60,000 cells at the layout size. A later ``make pnr``
+would lay out their sub-units separately, as below. The cell counts come
+from a synthesis of each unit with its hierarchy kept.
+
+* ``gsl_xfr_tx`` (about 124,000 cells with hierarchy kept): the placer
+  ``gsl_xfr_tx_place`` (55,000) and the row merge ``gsl_xfr_tx_row``
+  (60,000) are laid out on their own, and the calendar ``gsl_xfr_cal`` with
+  the record pipeline (8,400) forms the third block. The placer holds four
+  31-unit flit images because a flit's head units wait eight cycles for its
+  rows, and a flit can start every two cycles. The row merge rotates every
+  fetched row into flit position across 32 units and keeps two rows.
+* ``gsl_xfr_rx`` (about 185,000): the message stage ``gsl_xfr_rx_msg``
+  (105,000) is above the limit on its own and has to be reduced by its
+  owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their
+  flop banks), the DAT ingress and the parser fit in one block with the rest.
+* ``gsl_cpl`` (about 133,000): about 90,000 cells are register files of
+  2,000 to 4,000 bits held in flops, mainly the per-ID tails (25,000), the
+  read descriptors (17,000) and the two timestamp arrays (18,000). The read
+  data path ``gsl_cpl_rdata`` (20,000), the read release ``gsl_cpl_rrel``
+  with its tables (29,000), the write release ``gsl_cpl_wrel`` (19,000)
+  and the sweep ``gsl_cpl_sweep`` (20,000) are laid out separately. Mapping
+  register files from 2,048 bits to ``fakeregfile`` macros would bring the
+  unit below 60,000 cells as one block.
