@@ -346,9 +346,6 @@ the write slot table. The response path sees a write completion, and
 ``gsl_rx_exec`` turns it into a ``CPL_A`` with one data unit and the
 data-completion class when the slot belongs to an entry with return data.
 
-Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
-``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
-
 Timebase
 --------
 
@@ -388,9 +385,6 @@ made only after a response, so the increment is constant between a stamp
 and the moment it is moved by the lead or lag. A write to ``TB_INCR_*``
 within a few cycles of a stamp can spoil that stamp, which then shows up as
 one poor exchange.
-
-Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
-``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
 
 Coherence port
 --------------
@@ -480,9 +474,6 @@ Refusals. ``gsl_win_table`` reports a coherent lookup whose lowest matching
 window is non-coherent (``result_noncoh``), and ``gsl_rx_exec`` passes it out
 with the request's source and row at its decision stage (``ex_coh_refused``,
 ``ex_refused_src``, ``ex_refused_row``) for the log and counter.
-
-Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
-``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
 
 Synthesis and timing
 --------------------
