@@ -179,6 +179,7 @@ class GslModel:
         self.coherent = coherent
         self.windows = {"a": [], "b": []}       # completer window tables
         self.memory = {"a": SparseBytes(), "b": SparseBytes()}
+        self.error_rows = {"a": set(), "b": set()}     # rows whose memory answers SLVERR
 
     # WINDOWS
 
@@ -202,6 +203,13 @@ class GslModel:
         if not allowed or (coherent and window.noncoh):
             return ST_SLVERR
         return ST_OKAY
+
+    def memory_status(self, side, row, kind, coherent=False):
+        """Completion status once the request has run on memory, which may answer SLVERR."""
+        status = self.completer_status(side, row, kind, coherent)
+        if status == ST_OKAY and row in self.error_rows[side]:
+            return ST_SLVERR
+        return status
 
     # LOCAL CHECKS
 
@@ -238,7 +246,7 @@ class GslModel:
         updates = []
         worst = ST_OKAY
         for piece in pieces:
-            piece.status = self.completer_status(peer, piece.row, "write", bool(user))
+            piece.status = self.memory_status(peer, piece.row, "write", bool(user))
             if SEVERITY[piece.status] > SEVERITY[worst]:
                 worst = piece.status
             if piece.status != ST_OKAY:
@@ -264,7 +272,7 @@ class GslModel:
         raddr = addr & RADDR_MASK
         row = raddr >> 8
         piece = Piece(row=row, beats=[Beat(0, addr, beat_lanes(addr, size))])
-        piece.status = self.completer_status(peer, row, "atomic")
+        piece.status = self.memory_status(peer, row, "atomic")
         data, _ = wbeat
         nbytes = 1 << size
         block = (addr & ~(nbytes - 1)) % BEAT_BYTES
@@ -296,7 +304,7 @@ class GslModel:
         out = [None] * len(beats)
         memory = self.memory[peer]
         for piece in pieces:
-            piece.status = self.completer_status(peer, piece.row, "read", bool(user))
+            piece.status = self.memory_status(peer, piece.row, "read", bool(user))
             for beat in piece.beats:
                 if piece.status == ST_OKAY:
                     base = (piece.row << 8) | (beat.addr & 0x80)

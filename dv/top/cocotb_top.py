@@ -17,6 +17,7 @@ from gsl_model import (
     BURST_FIXED, BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP, ST_DECERR, ST_OKAY,
     ST_SLVERR,
 )
+from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP, ArrivalOrder, every_atomic
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -341,38 +342,262 @@ async def local_errors(dut):
     await env.finish()
 
 
-ATOMIC_CASES = [
-    # atop, size, offset, operand bytes
-    (0b010000, 2, 0x00, 4), (0b010001, 3, 0x08, 8), (0b010010, 2, 0x14, 4), (0b010011, 3, 0x18, 8),
-    (0b010100, 2, 0x20, 4), (0b010101, 3, 0x28, 8), (0b010110, 2, 0x34, 4), (0b010111, 3, 0x38, 8),
-    (0b011000, 2, 0x40, 4), (0b011100, 3, 0x48, 8),
-    (0b100000, 3, 0x50, 8), (0b100001, 2, 0x5C, 4), (0b100010, 3, 0x60, 8), (0b100011, 2, 0x6C, 4),
-    (0b100100, 3, 0x70, 8), (0b100101, 2, 0x78, 4), (0b100110, 3, 0x80, 8), (0b100111, 2, 0x8C, 4),
-    (0b101000, 3, 0x90, 8), (0b101101, 2, 0x9C, 4),
-    (0b110000, 2, 0xA0, 4), (0b110000, 3, 0xA8, 8),
-    (0b110001, 3, 0xB0, 4), (0b110001, 3, 0xBC, 4), (0b110001, 4, 0xC0, 8), (0b110001, 4, 0xD8, 8),
-]
+EDGES = {4: (0, 1, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFF, 0x0000FFFF),
+         8: (0, 1, 0x7FFFFFFFFFFFFFFF, 0x8000000000000000, 0xFFFFFFFFFFFFFFFF, 0x00000000FFFFFFFF)}
+
+
+def pick_value(rng, nbytes):
+    if rng.random() < 0.5:
+        return rng.choice(EDGES[nbytes])
+    return rng.getrandbits(8 * nbytes)
+
+
+def atomic_beat(rng, addr, atop, size, value, swap=0):
+    """W beat of an atomic: outbound data in the lanes of its AWSIZE block, other lanes random."""
+    nbytes = 1 << size
+    block = (addr & ~(nbytes - 1)) % 128
+    if atop == ATOP_COMPARE:
+        half = nbytes // 2
+        at_low = addr % nbytes == 0
+        outbound = (value | swap << (8 * half)) if at_low else (swap | value << (8 * half))
+    else:
+        outbound = value
+    mask = (1 << (8 * nbytes)) - 1
+    data = rng.getrandbits(1024) & ~(mask << (8 * block)) | outbound << (8 * block)
+    strobe = ((1 << nbytes) - 1) << block
+    return data, strobe
+
+
+class AtomicIds:
+    """AXI IDs for atomics. An atomic's ID must not be in use by any other transaction in flight."""
+
+    def __init__(self, env, side, first, count):
+        self.env = env
+        self.side = side
+        self.free = list(range(first, first + count))
+
+    async def take(self):
+        while not self.free:
+            await self.env.cycles(2, self.side)
+        axid = self.free.pop(0)
+        return axid, IdRelease(self, axid)
+
+
+class IdRelease:
+    def __init__(self, pool, axid):
+        self.pool = pool
+        self.axid = axid
+        self.open = True
+
+    def release(self):
+        if self.open:
+            self.open = False
+            self.pool.free.append(self.axid)
+
+
+def start_serial(env):
+    """Expected memory and atomic results follow arrival order at each completer from here on."""
+    env.serial = {side: ArrivalOrder(env.model, side) for side in ("a", "b")}
+
+
+async def atomic_env(dut, seed=None, **kwargs):
+    env = Env(dut, seed=SEED if seed is None else seed, layout=LAYOUT, exclusive=True, watchdog=80000, **kwargs)
+    await env.start()
+    await env.bring_up()
+    return env
+
+
+async def wait_outstanding(env, side, limit):
+    while env.outstanding[side] >= limit or not env.req[side].idle() and env.req[side].aw.count() > 4:
+        await env.cycles(2, side)
 
 
 @cocotb.test()
 async def atomics(dut):
-    env = await setup(dut)
-    await env.bring_up()
-    rng = random.Random(3)
+    env = await atomic_env(dut)
+    rng = random.Random(env.rng.getrandbits(32))
+    base = 0x6000
+    cases = []
+    for atop, size in every_atomic():
+        alignments = [0]
+        if atop == ATOP_COMPARE:
+            alignments = [0, (1 << size) // 2]
+        for align in alignments:
+            for match in ((True, False) if atop == ATOP_COMPARE else (None,)):
+                cases.append((atop, size, align, match))
+    slots = {}
     for side in ("a", "b"):
-        for index, (atop, size, offset, operand) in enumerate(ATOMIC_CASES):
-            raddr = 0x6000 + (index // 8) * 0x100 + offset
-            data = rng.getrandbits(1024)
-            if atop == 0b110001 and index % 2 == 0:
-                # the compare value equals memory, so the swap happens
-                current = env.model.memory[PEER[side]].read(raddr, operand)
-                lane = raddr % 128
-                data &= ~(((1 << (8 * operand)) - 1) << (8 * lane))
-                data |= int.from_bytes(current, "little") << (8 * lane)
-            env.req[side].write(env.remote(side, raddr), [(data, (1 << 128) - 1)], awid=0x40 + index,
-                                size=size, atop=atop)
-            await env.drain()
-    await env.finish()
+        peer = PEER[side]
+        slots[side] = []
+        for index, (atop, size, align, match) in enumerate(cases):
+            # one 16-byte slot per case, spread over both beat halves of the rows
+            raddr = base + index * 16 + align
+            operand = (1 << size) // 2 if atop == ATOP_COMPARE else 1 << size
+            old = pick_value(rng, operand)
+            env.mem[peer].mem.write(raddr, old.to_bytes(operand, "little"))
+            env.model.memory[peer].write(raddr, old.to_bytes(operand, "little"))
+            value = old if match else pick_value(rng, operand)
+            if match is False and value == old:
+                value ^= 1
+            swap = pick_value(rng, operand) if atop == ATOP_COMPARE else 0
+            slots[side].append((raddr, atop, size, value, swap))
+        env.touched_rows[peer].update(range(base >> 8, (base + len(cases) * 16 + 255) >> 8))
+        env.req[side].backpressure(random.Random(rng.getrandbits(32)), 0.2, 0.2)
+        env.slave[peer].fail_rate = 0.3
+        env.slave[peer].set_backpressure(0.15, 0.15)
+    start_serial(env)
+
+    async def issue(side, seed):
+        local_rng = random.Random(seed)
+        ids = AtomicIds(env, side, 0x40, 12)
+        for raddr, atop, size, value, swap in slots[side]:
+            axid, info = await ids.take()
+            env.req[side].write(env.remote(side, raddr), [atomic_beat(local_rng, raddr, atop, size, value, swap)],
+                                awid=axid, size=size, atop=atop, info=info)
+    tasks = [cocotb.start_soon(issue(side, rng.getrandbits(32))) for side in ("a", "b")]
+    for task in tasks:
+        await task
+    await env.drain(limit=20000)
+    for side in ("a", "b"):
+        peer = PEER[side]
+        env.log.info(f"{side}: {len(slots[side])} atomics, memory at {peer}: {env.slave[peer].counts}")
+        if env.slave[peer].counts["ex_forced"] == 0:
+            env.error(f"{peer}: no exclusive write was failed on purpose")
+    await atomic_errors(env, rng)
+    await env.cycles(400)
+    await env.finish(drain=False)
+    if env.checks["atomic_old"] == 0:
+        raise AssertionError("no atomic returned a value")
+
+
+async def atomic_errors(env, rng):
+    """Window miss, missing A permission, memory error, and requests refused at the requester."""
+    for side in ("a", "b"):
+        peer = PEER[side]
+        error_row = (MAP["rw"][0] + 0x8000) >> 8
+        env.model.error_rows[peer].add(error_row)
+        env.slave[peer].error_rows.add(error_row)
+        remote = [
+            (MAP["hole"][0] + 0x40, ATOP_LOAD | 0, 3),
+            (MAP["ro"][0] + 0x48, ATOP_SWAP, 2),
+            (MAP["wo"][0] + 0x50, ATOP_STORE | 3, 3),
+            (MAP["none"][0] + 0x58, ATOP_COMPARE, 4),
+            (MAP["noncoh"][0] + 0x60, ATOP_LOAD | 6, 2),
+            ((error_row << 8) + 0x88, ATOP_LOAD | 4, 3),
+            ((error_row << 8) + 0x90, ATOP_STORE | 0, 2),
+        ]
+        local = [
+            (0x7000, ATOP_LOAD | 0, 1, 0, BURST_INCR),      # 16-bit
+            (0x7010, ATOP_STORE | 1, 4, 0, BURST_INCR),     # 128-bit store
+            (0x7020, ATOP_SWAP, 4, 0, BURST_INCR),
+            (0x7030, ATOP_COMPARE, 2, 0, BURST_INCR),       # 4 bytes outbound
+            (0x7040, ATOP_COMPARE, 5, 0, BURST_INCR),
+            (0x7044, ATOP_LOAD | 2, 3, 0, BURST_INCR),      # unaligned
+            (0x7054, ATOP_COMPARE, 4, 0, BURST_INCR),       # not aligned to 8
+            (0x7060, ATOP_LOAD | 3, 3, 0, BURST_WRAP),
+            (0x7070, ATOP_STORE | 5, 2, 0, BURST_FIXED),
+            (0x7080, ATOP_LOAD | 7, 3, 3, BURST_INCR),      # AWLEN 3
+            (0x7090, ATOP_COMPARE, 4, 2, BURST_INCR),
+            (0x70A0, ATOP_SWAP, 3, 1, BURST_INCR),
+            (0x70B0, ATOP_STORE | 2, 2, 2, BURST_INCR),
+            (0x70C0, 0b110010, 3, 0, BURST_INCR),           # reserved codes
+            (0x70D0, 0b111111, 3, 1, BURST_INCR),
+        ]
+        for index, (raddr, atop, size) in enumerate(remote):
+            value = rng.getrandbits(64)
+            env.req[side].write(env.remote(side, raddr), [atomic_beat(rng, raddr, atop, size, value, value >> 7)],
+                                awid=0x20 + index, size=size, atop=atop)
+        for index, (raddr, atop, size, length, burst) in enumerate(local):
+            beats = [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(length + 1)]
+            env.req[side].write(env.remote(side, raddr), beats, awid=0x30 + index, size=size,
+                                atop=atop, burst=burst)
+        env.touched_rows[peer].add(error_row)
+        await env.drain(limit=20000)
+        env.model.error_rows[peer].discard(error_row)
+        env.slave[peer].error_rows.discard(error_row)
+
+
+HOT_BASE = 0x7800
+
+
+@cocotb.test()
+async def atomics_mixed(dut):
+    """Random atomics, reads and writes over a few shared rows, with backpressure and failed exclusives."""
+    env = await atomic_env(dut)
+    rng = random.Random(env.rng.getrandbits(32))
+    hot_rows = [(HOT_BASE >> 8) + i for i in range(6)]
+    cold_base = 0x9000
+    legal = every_atomic()
+    start_serial(env)
+    for side in ("a", "b"):
+        peer = PEER[side]
+        env.req[side].backpressure(random.Random(rng.getrandbits(32)), 0.15, 0.2)
+        env.slave[peer].fail_rate = 0.2
+        env.slave[peer].set_backpressure(0.1, 0.1)
+        env.touched_rows[peer].update(hot_rows)
+        env.touched_rows[peer].update(range(cold_base >> 8, (cold_base >> 8) + 64))
+
+    async def stream(side, count, seed):
+        local_rng = random.Random(seed)
+        requester = env.req[side]
+        ids = AtomicIds(env, side, 0x40, 10)
+        cold = 0
+        for _ in range(count):
+            await wait_outstanding(env, side, 16)
+            roll = local_rng.random()
+            hot = local_rng.random() < 0.8
+            row = local_rng.choice(hot_rows) if hot else (cold_base >> 8) + cold % 64
+            axid = local_rng.randrange(6)
+            if roll < 0.45:
+                atop, size = local_rng.choice(legal)
+                nbytes = 1 << size
+                operand = nbytes // 2 if atop == ATOP_COMPARE else nbytes
+                # a few words per row, so atomics meet on one address
+                raddr = (row << 8) + local_rng.choice((0, 8, 16, 128, 136)) // operand * operand
+                if atop == ATOP_COMPARE and local_rng.random() < 0.5:
+                    raddr = (row << 8) + local_rng.choice((0, 16, 128)) + operand
+                value = local_rng.getrandbits(8 * operand)
+                if atop == ATOP_COMPARE and local_rng.random() < 0.5:
+                    # guess the current value from arrivals so far, so some compares succeed
+                    value = int.from_bytes(env.serial[peer].memory.read(raddr, operand), "little")
+                swap = local_rng.getrandbits(8 * operand)
+                axid, info = await ids.take()
+                requester.write(env.remote(side, raddr), [atomic_beat(local_rng, raddr, atop, size, value, swap)],
+                                awid=axid, size=size, atop=atop, info=info)
+            elif roll < 0.7:
+                if local_rng.random() < 0.5:
+                    requester.read(env.remote(side, row << 8), length=1, arid=axid, size=7)
+                else:
+                    offset = local_rng.randrange(32) * 8
+                    requester.read(env.remote(side, (row << 8) + offset), length=0, arid=axid, size=3)
+            else:
+                if local_rng.random() < 0.5:
+                    beats = [(local_rng.getrandbits(1024), (1 << 128) - 1) for _ in range(2)]
+                    requester.write(env.remote(side, row << 8), beats, awid=axid, size=7)
+                else:
+                    offset = local_rng.randrange(32) * 8
+                    lane = (offset % 128)
+                    beat = (local_rng.getrandbits(1024), 0xFF << lane)
+                    requester.write(env.remote(side, (row << 8) + offset), [beat], awid=axid, size=3)
+            if not hot:
+                cold += 1
+            if local_rng.random() < 0.1:
+                await env.cycles(local_rng.randrange(40), side)
+
+    tasks = [cocotb.start_soon(stream(side, 250, rng.getrandbits(32))) for side in ("a", "b")]
+    for task in tasks:
+        await task
+    await env.drain(limit=20000)
+    for side in ("a", "b"):
+        peer = PEER[side]
+        env.log.info(f"memory at {peer}: {env.slave[peer].counts}")
+        if env.slave[peer].counts["ex_forced"] == 0:
+            env.error(f"{peer}: no exclusive write was failed on purpose")
+    await env.cycles(400)
+    await env.finish(drain=False)
+    for name in ("atomic_old", "serial_read"):
+        if env.checks[name] == 0:
+            raise AssertionError(f"no {name} check ran")
 
 
 # LINK LAYER

@@ -24,6 +24,8 @@ from gsl_linkmodel import PEER, CreditAudit, LinkModel  # noqa: E402
 from gsl_model import (  # noqa: E402
     BURST_INCR, LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR, GslModel, Window, lanes_mask, returns_read, split_pieces,
 )
+from gsl_atomicmodel import atomic_read_beats, key_from_axi  # noqa: E402
+from gsl_axiram import ExclusiveRam  # noqa: E402
 from gsl_tb import CycleWatchdog  # noqa: E402
 
 GslAWBus, GslAWTransaction, GslAWSource, GslAWSink, GslAWMonitor = define_stream(
@@ -313,8 +315,10 @@ class Env:
     """Two instances back to back through the link model, with a scoreboard against the model."""
 
     def __init__(self, dut, seed=1, delay=8, layout=1, periods=(2500, 2500), watchdog=200000,
-                 elastic_depth=0, link_hold=None, scripted=()):
+                 elastic_depth=0, link_hold=None, scripted=(), exclusive=False, mem_latency=4):
         self.dut = dut
+        self.exclusive = exclusive
+        self.mem_latency = mem_latency
         self.log = dut._log
         self.rng = random.Random(seed)
         self.layout = layout
@@ -381,6 +385,9 @@ class Env:
         self.replay_starts = {"a": [], "b": []}
         self.pulses = {s: {"err_cor": 0, "err_uncor": 0} for s in ("a", "b")}
         self.m_axi_issues = {"a": [], "b": []}
+        self.issue_log = {"a": [], "b": []}
+        self.atomic_spans = {"a": {}, "b": {}}
+        self.serial = None
         self.link_hold = link_hold
         self.scripted = scripted
         self.hold_value = {"a": LINK_HOLD_RESET, "b": LINK_HOLD_RESET}
@@ -411,6 +418,13 @@ class Env:
             self.req[side] = Requester(self.dut, side, port.clk)
             self.apb[side] = ApbMaster(ApbBus.from_prefix(self.dut, f"{side}_s_apb"), port.clk)
             self.apb[side].log.setLevel(logging.WARNING)
+            if self.exclusive:
+                # exclusive monitor and latency for atomics and the completer figures
+                ram = ExclusiveRam(self.dut, f"{side}_m_axi", port.clk, port.rst, latency=self.mem_latency,
+                                   seed=self.rng.getrandbits(32))
+                self.mem[side] = ram
+                self.slave[side] = ram
+                continue
             region = SparseMemoryRegion(size=2 ** 64)
             self.mem[side] = region
             bus = AxiBus.from_prefix(self.dut, f"{side}_m_axi")
@@ -547,6 +561,7 @@ class Env:
         for queue in self.issue_queue[side].values():
             queue.clear()
         self.refused[side].clear()
+        self.atomic_spans[side].clear()
         for channel in ("aw", "ar"):
             self.slots[side][channel].clear()
 
@@ -631,6 +646,11 @@ class Env:
                     for beat in piece.beats:
                         data, lanes, status = txn.expect.beats[beat.index]
                         txn.expect.beats[beat.index] = (None, lanes, status)
+            if self.serial is not None and txn.expect.remote:
+                txn.serial_first = {piece.row: self.serial[peer].visible_from(piece.row)
+                                    for piece in txn.expect.pieces}
+                txn.serial_beats = {beat.index: (piece.row, beat.addr >> 7 & 1)
+                                    for piece in txn.expect.pieces for beat in piece.beats}
             self.r_expect[side][txn.axid].append(txn)
             self.outstanding[side] += 1
             self.recent_reads[side].append(txn)
@@ -663,6 +683,11 @@ class Env:
                                              txn.wbeats, txn.user, txn.atop, txn.link_state)
         for piece in txn.expect.pieces:
             self.touched_rows[peer].add(piece.row)
+        if self.serial is not None and txn.expect.remote:
+            serial = self.serial[peer]
+            txn.serial_index = [(piece.row, serial.note_update(piece.row)) for piece in txn.expect.pieces]
+            if txn.atop:
+                txn.serial_key = key_from_axi(raddr, txn.atop, txn.size, txn.wbeats[0][0])
         if txn.fuzzy:
             # across a state change the request may go either way
             other = LINK_ACTIVE if txn.link_state != LINK_ACTIVE else LINK_DOWN
@@ -695,7 +720,10 @@ class Env:
                        f"atop {txn.atop:#x} id {bid:#x} (AW cycle {txn.cycle}): BRESP {bresp}, expected {expected}")
         if getattr(txn, "early_r", False):
             txn.parts = {"r"}
-        if bresp == ST_OKAY and expected == ST_OKAY:
+        if self.serial is not None:
+            for row, index in getattr(txn, "serial_index", ()):
+                self.serial[peer].completed(row, index)
+        elif bresp == ST_OKAY and expected == ST_OKAY:
             self.model.apply_write(peer, txn.expect)
         elif txn.fuzzy and txn.expect.remote:
             for piece in txn.expect.pieces:
@@ -729,27 +757,50 @@ class Env:
         txn = queue[0]
         self.checks["r"] += 1
         if txn.kind == "write":
-            if txn.expect is None:
-                local = self.model.local_status(txn.burst, txn.user, txn.link_state, txn.atop,
-                                                txn.size, txn.length, txn.addr & ((1 << 54) - 1))
-                if local is None:
-                    self.error(f"{side}: atomic R for {txn.addr:#x} before its write data")
-                elif not self._allowed(txn, rresp, local) or not rlast or rdata:
-                    self.error(f"{side}: local atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast} "
-                               f"data {'zero' if not rdata else 'nonzero'}, expected {local} with RLAST "
-                               f"and zero data")
+            local = self.model.local_status(txn.burst, txn.user, txn.link_state, txn.atop,
+                                            txn.size, txn.length, txn.addr & ((1 << 54) - 1))
+            if txn.expect is None and local is None:
+                self.error(f"{side}: atomic R for {txn.addr:#x} before its write data")
                 queue.popleft()
-                txn.rbeats = 1
-                txn.early_r = True
+                return
+            if local is not None and not (txn.fuzzy and txn.expect is not None and txn.expect.remote):
+                # refused at the requester: zero data, AWLEN+1 beats, or half that for AtomicCompare
+                beats = atomic_read_beats(txn.atop, txn.length)
+                txn.rbeats += 1
+                last = txn.rbeats == beats
+                if not self._allowed(txn, rresp, local) or rlast != last or rdata:
+                    self.error(f"{side}: local atomic R beat {txn.rbeats} of {beats} for {txn.addr:#x}: "
+                               f"RRESP {rresp} RLAST {rlast} data {'zero' if not rdata else 'nonzero'}, "
+                               f"expected {local} with zero data")
+                if not last:
+                    return
+                queue.popleft()
+                if txn.expect is None:
+                    txn.early_r = True
+                else:
+                    self._finish(txn, "r")
                 return
             atom = txn.expect.atomic
             expected = txn.expect.status
+            result = None
+            if self.serial is not None and txn.expect.remote:
+                result = self.serial[PEER[side]].atomic_result(txn.serial_key)
+                if result is None:
+                    self.error(f"{side}: atomic R for {txn.addr:#x} matches no atomic that arrived at the "
+                               f"completer ({txn.serial_key})")
             if not self._allowed(txn, rresp, expected) or not rlast:
                 self.error(f"{side}: atomic R for {txn.addr:#x}: RRESP {rresp} RLAST {rlast}, "
                            f"expected {expected} with RLAST")
-            elif not txn.expect.remote and rdata:
-                self.error(f"{side}: local atomic R for {txn.addr:#x} carries nonzero data")
-            elif rresp == ST_OKAY:
+            elif rresp != ST_OKAY and rdata:
+                self.error(f"{side}: atomic R for {txn.addr:#x} with RRESP {rresp} carries nonzero data")
+            elif rresp == ST_OKAY and result is not None:
+                got = (rdata >> (8 * atom.lanes.start)) & ((1 << (8 * atom.size)) - 1)
+                if result[0] != ST_OKAY or got != result[1]:
+                    self.error(f"{side}: atomic R for {txn.addr:#x} (atop {txn.atop:#04x}): {got:#x} OKAY, "
+                               f"arrival order gives {result[1]} status {result[0]}")
+                else:
+                    self.checks["atomic_old"] += 1
+            elif rresp == ST_OKAY and self.serial is None:
                 got = (rdata >> (8 * atom.lanes.start)) & ((1 << (8 * atom.size)) - 1)
                 if got != atom.old:
                     self.error(f"{side}: atomic R for {txn.addr:#x}: {got:#x}, expected {atom.old:#x}")
@@ -764,6 +815,13 @@ class Env:
         if not self._allowed(txn, rresp, expected):
             self.error(f"{side}: read {txn.addr:#x} len {txn.length} size {txn.size} burst {txn.burst} "
                        f"id {rid:#x} beat {index} (AR cycle {txn.cycle}): RRESP {rresp}, expected {expected}")
+        elif rresp == ST_OKAY and hasattr(txn, "serial_beats"):
+            row, half = txn.serial_beats[index]
+            if not self.serial[PEER[side]].read_matches(row, txn.serial_first[row], rdata, mask, half):
+                self.error(f"{side}: read {txn.addr:#x} id {rid:#x} beat {index}: data matches no state of "
+                           f"row {row:#x} from update {txn.serial_first[row]} on")
+            else:
+                self.checks["serial_read"] += 1
         elif rresp == ST_OKAY and data is not None and (rdata ^ data) & mask:
             self.error(f"{side}: read {txn.addr:#x} id {rid:#x} beat {index}: data differs in lanes "
                        f"{lanes.start}..{lanes.stop - 1}")
@@ -824,6 +882,10 @@ class Env:
         prot = int(sig(prefix + "prot").value)
         self.m_axi_issues[side].append((cycle, channel, addr, axid))
         self.checks["m_axi"] += 1
+        if axid >> 10:
+            # atomic read-modify-write, issued from the hazard table
+            self.checks["m_axi_atomic"] += 1
+            return
         if not lock:
             if (length, size, burst, cache, prot) != (1, 7, 1, 3, 0) or addr & 0xFF or addr >> 54:
                 self.error(f"{side}: m_axi {channel} {addr:#x} len {length} size {size} burst {burst} "
@@ -837,19 +899,31 @@ class Env:
             return
         entry = queue.popleft()
         r_cycle, message = entry
-        blocked = self.m_handshake[side][channel] >= r_cycle + LAT_ISSUE - 1
-        blocked |= self.m_ready_low[side][channel] >= r_cycle
+        reasons = []
+        if self.m_handshake[side][channel] >= r_cycle + LAT_ISSUE - 1:
+            reasons.append("behind an earlier request")
+        if self.m_ready_low[side][channel] >= r_cycle:
+            reasons.append("m_axi not ready")
         for tag, (arrival, done) in list(self.refused[side].items()):
             if done is not None and done < r_cycle - 200:
                 del self.refused[side][tag]
             elif arrival < r_cycle and (done is None or done - LAT_WRITE > r_cycle + 8):
-                blocked = True
+                reasons.append("behind a refused request")
         slots = self.slots[side][channel]
         slots[message["tag"]] = cycle
         history = self.slot_history[side][channel]
         history.append((cycle, len(slots)))
         busiest = max((count for when, count in history if when >= r_cycle - 1), default=0)
-        blocked |= busiest >= self.m_limit
+        if busiest >= self.m_limit:
+            reasons.append("no free completer slot")
+        for key, (arrival, done) in list(self.atomic_spans[side].items()):
+            if done is not None and done < r_cycle - 200:
+                del self.atomic_spans[side][key]
+            elif arrival <= cycle and (done is None or done >= r_cycle - LAT_WRITE):
+                reasons.append("atomic in progress")
+                break
+        blocked = bool(reasons)
+        self.issue_log[side].append((r_cycle, cycle, channel, cycle - r_cycle, tuple(reasons)))
         if (addr >> 8) != (message["addr"] >> 8):
             self.error(f"{side}: m_axi {channel} {addr:#x} issued where {message} was next")
             return
@@ -899,6 +973,10 @@ class Env:
             self._match_requests(side, record)
             for message in record.messages:
                 if message.op in codec.COMPLETIONS:
+                    span = self.atomic_spans[side].pop(("open", message["tag"]), None)
+                    if span is not None:
+                        span[1] = record.cycle
+                        self.atomic_spans[side][("done", record.cycle, message["tag"])] = span
                     entry = self.refused[side].get(message["tag"])
                     if entry is not None and entry[1] is None:
                         entry[1] = record.cycle
@@ -990,11 +1068,14 @@ class Env:
             self.last_ack[side] = flit.ack
         for message in record.messages:
             if message.op in codec.REQUESTS:
+                if self.serial is not None:
+                    self.serial[side].arrive(message)
                 self._arrived(side, record.cycle, message)
 
     def _arrived(self, side, cycle, message):
         kind = {codec.OP_RD_S: "read", codec.OP_RD_L: "read"}.get(message.op, "write")
         if message.op == codec.OP_ATOM:
+            self.atomic_spans[side][("open", message["tag"])] = [cycle, None]
             return
         status = self.model.completer_status(side, message["addr"] >> 8, kind, bool(message["coherent"]))
         if status != ST_OKAY or (kind == "write" and message.get("strobe") == 0):
@@ -1144,6 +1225,10 @@ class Env:
             while True:
                 yield rng.random() < prob
         slave = self.slave[side]
+        if isinstance(slave, ExclusiveRam):
+            slave.set_backpressure(prob, prob)
+            self.issue_exact[side] = not prob
+            return
         for channel in (slave.write_if.aw_channel, slave.write_if.w_channel, slave.write_if.b_channel,
                         slave.read_if.ar_channel, slave.read_if.r_channel):
             if prob:
@@ -1206,7 +1291,8 @@ class Env:
             for row in sorted(self.touched_rows[side]):
                 if row in self.unknown_rows[side]:
                     continue
-                want = self.model.memory[side].read(row << 8, 256)
+                memory = self.serial[side].memory if self.serial is not None else self.model.memory[side]
+                want = memory.read(row << 8, 256)
                 got = self.mem[side].mem.read(row << 8, 256)
                 if want != got:
                     mismatches += 1

@@ -65,10 +65,17 @@ def test_local_errors():
     run("local_errors")
 
 
-@pytest.mark.xfail(reason="gsl_atomic is not built: atomics complete with SLVERR at the completer",
-                   strict=True)
+ATOMIC_REASON = "gsl_atomic is not built: atomics complete with SLVERR at the completer"
+
+
+@pytest.mark.xfail(reason=ATOMIC_REASON, strict=True)
 def test_atomics():
-    run("atomics")
+    run("atomics", seed=79)
+
+
+@pytest.mark.xfail(reason=ATOMIC_REASON, strict=True)
+def test_atomics_mixed():
+    run("atomics_mixed", seed=83)
 
 
 # LINK LAYER

@@ -1,0 +1,33 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "common"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import gsl_runner  # noqa: E402
+
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_switch.v"]
+ATOMIC_REASON = "gsl_atomic is not built: atomics complete with SLVERR at the completer"
+
+
+def run(testcase, seed):
+    name = "switch_layout1"
+    gsl_runner.run(
+        name,
+        "tb_switch",
+        SOURCES + gsl_runner.sva_sources(),
+        "cocotb_switch",
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": 1},
+        seed=seed,
+        test_dir=gsl_runner.BUILD / name / f"run_{testcase}_{seed}",
+        extra_env={"GSL_LAYOUT": "1"},
+    )
+
+
+def test_routing():
+    run("routing", seed=101)
