@@ -31,6 +31,19 @@ side is built from these parts:
   that parks the reads of chosen rows until released, or sends the R beats
   of open bursts in turn across IDs.
 
+* ``dv/common/gsl_axiram.py`` is the memory behind ``m_axi`` in the atomic,
+  throughput and switch tests. It keeps an exclusive monitor per ID as AXI
+  defines it (EXOKAY on an exclusive read and on a successful exclusive write,
+  OKAY and no write on a failed one), fails exclusive writes on purpose at a
+  set rate, answers chosen rows with SLVERR and has a set latency from the
+  address handshake to the first R beat or to B.
+* ``dv/model/gsl_atomicmodel.py`` applies the requests that reach one
+  completer in their arrival order, as the ordering rules fix it. It gives the
+  original value of every atomic, including compare-and-swaps that race, and
+  the states a read may see: at least every update whose B came back before
+  the read was issued, at most every update that arrived before its data
+  returned.
+
 AxiMaster is not used on ``s_axi`` because it has no ``AWATOP`` and stops on a
 response whose ID it did not issue. The remote memory is an AXI slave over
 sparse memory rather than AxiRam, because the long-form tests use remote
@@ -131,8 +144,17 @@ Tests run at ``LAYOUT=1`` unless marked full size.
      - local completions
    * - ``atomics``
      - every AtomicStore and AtomicLoad operation, both endians, swap and
-       compare at both sizes (expected to fail until ``gsl_atomic`` is built)
+       compare at both sizes and both compare alignments, compares that match
+       and that fail, edge operands, with ``s_axi`` and ``m_axi`` backpressure
+       and 30% of exclusive writes failed by the memory; then window miss,
+       missing A permission, a non-coherent window, memory SLVERR and every
+       requester refusal, with the R beat count for ``AWLEN`` above 0
      - atomics, DR-05
+   * - ``atomics_mixed``
+     - random atomics, reads and writes both ways over six shared rows and
+       64 private ones, with backpressure and 20% failed exclusive writes,
+       scored in arrival order at each completer
+     - atomic ordering rules
    * - ``tag_exhaustion``
      - twice as many reads as tags with ``s_axi`` R held back
      - read buffer reuse
@@ -150,6 +172,13 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        flit and 150 cycles of delay each way, at least 0.90 writes per flit
        time
      - throughput target, DR-09, DR-10
+   * - ``completer_reads``, ``completer_writes`` (full size, ``test_perf.py``)
+     - 256-byte reads, then writes, both ways with a 200-cycle memory and
+       40 cycles of wire delay. Each completer must issue at least 0.90
+       requests per flit time on ``m_axi`` over 6,000 cycles. The log gives
+       how many requests met the 16-cycle issue latency and why the others
+       waited
+     - completer sizing
    * - ``clock_ppm``
      - A 100 ppm slower than B with B's transmitter fully loaded, an elastic
        buffer of two beats that never overflows, and an empty flit slot in
@@ -238,6 +267,57 @@ timeouts. The link model removes the completions of those reads and adds them
 back to the freed RSP count in A's credit units, so credits stay conserved.
 ``mgt_poison_unknown`` does the same for the management credits of the two
 messages it writes in.
+
+Switch environment
+------------------
+
+``dv/switch/tb_switch.v`` holds three ``LAYOUT=1`` instances, A, B and C, on
+one clock, each with its PCS ports brought out. ``dv/switch/switch_model.py``
+plays the switch. Each of its ports is the root of its own link: init
+handshake with echoes, sequence numbers, CRC, replay buffer with NAK and timer
+replay, acks, credit units, the grant that assigns agent IDs 0x011, 0x022 and
+0x033, and capability responses with the atomics bit set. Requests and
+completions are routed by their destination agent, requests of one source in
+arrival order. The wire between every instance and its switch port is the
+link model of the pair tests. Each instance has its own exclusive-capable
+memory.
+
+We do not check the endpoint's init echo count through the switch. The link
+model dates the endpoint's exit from ``INIT`` by its own count, a few cycles
+before the instance's receive pipeline does, so an idle flit of the switch
+arriving in between is wrongly taken as closing the echo window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``routing``
+     - writes and reads between every pair of instances
+   * - ``cas_race``
+     - A and C race compare-and-swaps on a 64-bit and a 32-bit word in B,
+       three in flight each, with failed exclusive writes. Every returned
+       value and the final memory follow the order in which the switch
+       delivered them to B, and both agents win some
+   * - ``hazard_full``
+     - 24 atomics to distinct rows in B from A and C with a 120-cycle memory.
+       Exactly 8 (the layout size's hazard table) run on ``m_axi`` at once,
+       with IDs of the table's entries, and all match the model
+   * - ``atomics_link_reset``, ``atomics_rst_requester``,
+       ``atomics_rst_completer``
+     - A and C add distinct even bits to their own counters in B while A's
+       link resets, A's ``rst`` or B's ``rst`` is pulsed. Every add that
+       completed OKAY is in the counter, refused ones may be, none is there
+       twice, and C is not disturbed by A's resets
+   * - ``stale_response``
+     - A's slow read of C is cut by A's link reset. After A's ``RESET_QUAR``
+       every tag is used again, including the stale one, while C still
+       serves the old read. C drops the stale response, the new reads return
+       their own data and A records no ``UNEXP_CPL``
+   * - ``per_id_order``
+     - one ARID and one AWID spread over a slow B (with a row that answers
+       SLVERR) and a fast C. R bursts and B responses come back in request
+       order
 
 Unit testbench for gsl_xfr
 --------------------------

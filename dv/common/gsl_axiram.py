@@ -189,9 +189,10 @@ class ExclusiveRam:
             if take and int(sig("wvalid").value):
                 self.w_beats.append((int(sig("wdata").value), int(sig("wstrb").value)))
             if take and int(sig("arvalid").value):
-                self.reads.append([cycle + self.latency, int(sig("arid").value), int(sig("araddr").value),
-                                   int(sig("arlen").value) + 1, int(sig("arlock").value),
-                                   int(sig("arsize").value), 0, None])
+                entry = [cycle + self.latency, int(sig("arid").value), int(sig("araddr").value),
+                         int(sig("arlen").value) + 1, int(sig("arlock").value), int(sig("arsize").value), 0, None]
+                self.reads.append(entry)
+                self._note(cycle, "ar", entry[2], entry[1], entry[4], None, None)
             if offer_b and int(sig("bready").value):
                 self.b_out = None
             if offer_r and int(sig("rready").value):
@@ -202,6 +203,9 @@ class ExclusiveRam:
                 self.writes.append([cycle + self.latency, axid, addr, data, lock, size])
 
     def _clear(self):
+        # writes the memory has accepted still land, though their responses are lost
+        for entry in self.writes:
+            self._do_write(entry)
         self.aw_queue.clear()
         self.w_beats.clear()
         self.writes.clear()

@@ -2,7 +2,7 @@ from collections import defaultdict, deque
 from dataclasses import dataclass
 
 from gsl_codec import (
-    AK_COMPARE, AK_LOAD, AK_STORE, AK_SWAP, OP_ATOM, OP_RD_L, OP_RD_S, OP_WR_L, OP_WR_S, ST_OKAY,
+    AK_COMPARE, AK_LOAD, AK_STORE, OP_ATOM, OP_RD_L, OP_RD_S, OP_WR_L, OP_WR_S, ST_OKAY,
     ST_SLVERR, atomic_result,
 )
 from gsl_model import BEAT_BYTES, RADDR_MASK, SparseBytes, atop_valid
@@ -12,9 +12,6 @@ ATOP_STORE = 0b010000
 ATOP_LOAD = 0b100000
 ATOP_SWAP = 0b110000
 ATOP_COMPARE = 0b110001
-OPERATIONS = ("ADD", "CLR", "EOR", "SET", "SMAX", "SMIN", "UMAX", "UMIN")
-KIND_NAMES = {AK_STORE: "AtomicStore", AK_LOAD: "AtomicLoad", AK_SWAP: "AtomicSwap",
-              AK_COMPARE: "AtomicCompare"}
 
 
 def atomic_read_beats(atop, length):
@@ -42,17 +39,6 @@ def every_atomic():
     for size in (3, 4):
         out.append((ATOP_COMPARE, size))
     return out
-
-
-def describe(atop, size):
-    checked = atop_valid(atop, size, 0, 1, 0)
-    if checked is None:
-        return f"atop {atop:#08b} size {size}"
-    kind, operation, endian, operand = checked
-    name = KIND_NAMES[kind]
-    if kind in (AK_STORE, AK_LOAD):
-        name += f" {OPERATIONS[operation]}{' big-endian' if endian else ''}"
-    return f"{name} {8 * operand}-bit"
 
 
 @dataclass(frozen=True)
@@ -202,6 +188,3 @@ class ArrivalOrder:
             if not (word ^ data) & mask:
                 return True
         return False
-
-    def snapshot(self):
-        return self.memory

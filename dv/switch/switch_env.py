@@ -288,6 +288,11 @@ class SwitchEnv:
 
     async def finish(self):
         await self.cycles(200)
+        for side in SIDES:
+            for books, seen, what in ((self.b_issued, self.b_seen, "B"), (self.r_issued, self.r_bursts, "R burst")):
+                for axid, count in books[side].items():
+                    if len(seen[side][axid]) != count:
+                        self.error(f"{side}: {len(seen[side][axid])} {what} with ID {axid:#x} for {count} requests")
         for text in self.switch.errors[:20]:
             self.errors.append(f"switch: {text}")
         self.watchdog.stop()

@@ -2,7 +2,7 @@ from collections import deque
 
 import gsl_codec as codec
 from gsl_codec import (
-    FT_IDLE, FT_INIT, FT_PROT, SEQ_MOD, UNITS, Flit, StreamParser, ProtocolError, idle_flit, init_flit,
+    FT_INIT, FT_PROT, SEQ_MOD, UNITS, Flit, StreamParser, ProtocolError, idle_flit, init_flit,
     pack_credit_unit, unpack_credit_unit, unpack_init_unit,
 )
 from gsl_linkmodel import LinkModel

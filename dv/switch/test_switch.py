@@ -11,7 +11,6 @@ for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_switch.v"]
-ATOMIC_REASON = "gsl_atomic is not built: atomics complete with SLVERR at the completer"
 
 
 def run(testcase, seed):
@@ -31,3 +30,31 @@ def run(testcase, seed):
 
 def test_routing():
     run("routing", seed=101)
+
+
+def test_cas_race():
+    run("cas_race", seed=103)
+
+
+def test_hazard_full():
+    run("hazard_full", seed=107)
+
+
+def test_atomics_link_reset():
+    run("atomics_link_reset", seed=109)
+
+
+def test_atomics_rst_requester():
+    run("atomics_rst_requester", seed=113)
+
+
+def test_atomics_rst_completer():
+    run("atomics_rst_completer", seed=127)
+
+
+def test_stale_response():
+    run("stale_response", seed=131)
+
+
+def test_per_id_order():
+    run("per_id_order", seed=137)

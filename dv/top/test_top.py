@@ -65,15 +65,13 @@ def test_local_errors():
     run("local_errors")
 
 
-ATOMIC_REASON = "gsl_atomic is not built: atomics complete with SLVERR at the completer"
-
-
-@pytest.mark.xfail(reason=ATOMIC_REASON, strict=True)
+@pytest.mark.xfail(reason="a locally refused atomic with AWLEN above 0 returns one R beat, not AWLEN+1 (or "
+                          "half that for AtomicCompare), so the test waits for beats that never come",
+                   strict=True)
 def test_atomics():
     run("atomics", seed=79)
 
 
-@pytest.mark.xfail(reason=ATOMIC_REASON, strict=True)
 def test_atomics_mixed():
     run("atomics_mixed", seed=83)
 
