@@ -401,6 +401,18 @@ met its conditions.
        cycles of wire delay each way
      - at least 0.90 writes per flit time
      - 0.910
+   * - completer reads at ``LAYOUT=0``, both ways, 200-cycle memory
+       (``test_completer_reads``)
+     - at least 0.90 requests per flit time at each completer
+     - 0.873 at A (all 2,619 issued at 16 cycles), 0.917 at B (2,102 at 16
+       cycles, 649 waited for a completer slot)
+   * - completer writes at ``LAYOUT=0``, both ways, 200-cycle memory
+       (``test_completer_writes``)
+     - at least 0.90 requests per flit time at each completer
+     - 0.901 at A and at B, all issued at 16 cycles
+   * - atomics at once on ``m_axi`` at ``LAYOUT=1`` (``hazard_full``)
+     - the 8 hazard table entries
+     - 8
    * - 100 ppm, B's ``pcs_tx`` 99.9% busy
      - an empty flit slot in every 4,096; no elastic buffer overflow
      - longest run without one 7,184 cycles; elastic buffer at most two beats
@@ -414,8 +426,12 @@ met its conditions.
      - detected 3001 to 3069 cycles after the handshake
      - SLVERR R beat 3059 cycles after the AR handshake
 
-``atomics`` and ``peer_cap_features`` are expected to fail until
-``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
+``peer_cap_features`` is expected to fail until ``gsl_time`` is built.
+``atomics`` fails because a locally refused atomic with ``AWLEN`` above 0
+returns one R beat instead of ``AWLEN+1`` (half that for AtomicCompare).
+``completer_reads`` fails because with reads both ways one completer gets only
+0.873 requests per flit time, as its peer's transmitter gives the peer's own
+read requests the smaller share next to its read completions. ``stop_gap_replay_limit`` fails:
 after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
 the hole comes up to four cycles late. The coherent-attach build is not
 simulated yet.

@@ -12,8 +12,8 @@ import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 
-SLOTS_REASON = ("the completer holds 64 reads and 64 writes on m_axi, fewer than a 200-cycle memory "
-                "needs at one request per flit time")
+READS_REASON = ("with reads both ways each direction carries one side's RD_S and the other side's CPL_D "
+                "rows, and one completer gets 0.873 requests per flit time while the other gets 0.917")
 
 
 def run(testcase, seed):
@@ -31,11 +31,10 @@ def run(testcase, seed):
     )
 
 
-@pytest.mark.xfail(reason=SLOTS_REASON, strict=True)
+@pytest.mark.xfail(reason=READS_REASON, strict=True)
 def test_completer_reads():
     run("completer_reads", seed=71)
 
 
-@pytest.mark.xfail(reason=SLOTS_REASON, strict=True)
 def test_completer_writes():
     run("completer_writes", seed=73)
