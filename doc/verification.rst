@@ -459,11 +459,9 @@ met its conditions.
      - SLVERR R beat 3059 cycles after the AR handshake
 
 ``peer_cap_features`` is expected to fail until ``gsl_time`` is built.
-``atomics`` fails because a locally refused atomic with ``AWLEN`` above 0
-returns one R beat instead of ``AWLEN+1`` (half that for AtomicCompare).
 ``completer_reads`` fails because with reads both ways one completer gets only
 0.873 requests per flit time, as its peer's transmitter gives the peer's own
-read requests the smaller share next to its read completions. ``stop_gap_replay_limit`` fails:
-after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
+read requests the smaller share next to its read completions.
+``stop_gap_replay_limit`` fails: after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
 the hole comes up to four cycles late. The coherent-attach build is not
 simulated yet.

@@ -65,9 +65,6 @@ def test_local_errors():
     run("local_errors")
 
 
-@pytest.mark.xfail(reason="a locally refused atomic with AWLEN above 0 returns one R beat, not AWLEN+1 (or "
-                          "half that for AtomicCompare), so the test waits for beats that never come",
-                   strict=True)
 def test_atomics():
     run("atomics", seed=79)
 
