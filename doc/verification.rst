@@ -155,6 +155,11 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        64 private ones, with backpressure and 20% failed exclusive writes,
        scored in arrival order at each completer
      - atomic ordering rules
+   * - ``atomic_hazard_full`` (full size)
+     - 96 atomics from A to distinct rows of B with a 150-cycle memory and 20%
+       failed exclusive writes. Exactly 32 run on ``m_axi`` at once, with IDs
+       of the table's entries, and all match the model
+     - hazard table full
    * - ``tag_exhaustion``
      - twice as many reads as tags with ``s_axi`` R held back
      - read buffer reuse
@@ -442,9 +447,10 @@ met its conditions.
        (``test_completer_writes``)
      - at least 0.90 requests per flit time at each completer
      - 0.901 at A and at B, all issued at 16 cycles
-   * - atomics at once on ``m_axi`` at ``LAYOUT=1`` (``hazard_full``)
-     - the 8 hazard table entries
-     - 8
+   * - atomics at once on ``m_axi`` (``atomic_hazard_full`` at ``LAYOUT=0``,
+       the switch's ``hazard_full`` at ``LAYOUT=1``)
+     - the hazard table entries, 32 and 8
+     - 32 and 8
    * - 100 ppm, B's ``pcs_tx`` 99.9% busy
      - an empty flit slot in every 4,096; no elastic buffer overflow
      - longest run without one 7,184 cycles; elastic buffer at most two beats

@@ -522,6 +522,45 @@ async def atomic_errors(env, rng):
         env.slave[peer].error_rows.discard(error_row)
 
 
+@cocotb.test()
+async def atomic_hazard_full(dut):
+    """Three times as many atomics to distinct rows as hazard entries, against a slow memory."""
+    env = await atomic_env(dut, mem_latency=150)
+    rng = random.Random(env.rng.getrandbits(32))
+    entries = 8 if LAYOUT else 32
+    active = set()
+    seen = {"peak": 0, "beyond": 0}
+
+    def watch(cycle, what, addr, axid, lock, resp, data):
+        if not axid >> 10:
+            return
+        if axid & 0x3FF >= entries:
+            seen["beyond"] += 1
+        if what == "ar":
+            active.add(axid)
+            seen["peak"] = max(seen["peak"], len(active))
+        elif what == "write" and resp != 0:
+            active.discard(axid)
+    env.slave["b"].listeners.append(watch)
+    env.slave["b"].fail_rate = 0.2
+    env.touched_rows["b"].update(range(0x9000 >> 8, (0x9000 >> 8) + 3 * entries))
+    start_serial(env)
+    for index in range(3 * entries):
+        raddr = 0x9000 + index * 0x100 + 8 * rng.randrange(32)
+        atop = (ATOP_LOAD if index % 3 else ATOP_STORE) | rng.randrange(8)
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(rng, raddr, atop, 3, rng.getrandbits(64))],
+                           awid=0x40 + index, size=3, atop=atop)
+    await env.drain(limit=40000)
+    env.log.info(f"atomics in flight on b's m_axi at most {seen['peak']} of {entries} hazard entries, "
+                 f"memory {env.slave['b'].counts}")
+    if seen["peak"] != entries:
+        env.error(f"at most {seen['peak']} atomics ran at once on m_axi, the hazard table has {entries}")
+    if seen["beyond"]:
+        env.error(f"{seen['beyond']} m_axi atomic accesses with an ID beyond the hazard table")
+    await env.cycles(400)
+    await env.finish(drain=False)
+
+
 HOT_BASE = 0x7800
 
 

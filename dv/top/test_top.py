@@ -73,6 +73,10 @@ def test_atomics_mixed():
     run("atomics_mixed", seed=83)
 
 
+def test_atomic_hazard_full():
+    run("atomic_hazard_full", layout=0, seed=89)
+
+
 # LINK LAYER
 
 def test_replay_under_load():
