@@ -299,6 +299,9 @@ arriving in between is wrongly taken as closing the echo window.
      - what it checks
    * - ``routing``
      - writes and reads between every pair of instances
+   * - ``routing_corrupted``
+     - the same with 2% of flits corrupted and 0.5% dropped both ways on every
+       port. Both link layers of every port replay, and no link resets
    * - ``cas_race``
      - A and C race compare-and-swaps on a 64-bit and a 32-bit word in B,
        three in flight each, with failed exclusive writes. Every returned

@@ -8,6 +8,7 @@ from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ArrivalOrder, k
 from gsl_env import R_CNT, R_ERR_UNCOR_STATUS, R_RESET_QUAR, R_RESP_LIFETIME, R_TAG_TIMEOUT
 from gsl_model import ST_OKAY
 from switch_env import SIDES, SwitchEnv
+from switch_model import ENDPOINT, SWITCH
 
 ERRU_UNEXP_CPL = 2
 
@@ -32,19 +33,16 @@ def beats_bytes(beats):
 
 # ROUTING
 
-@cocotb.test()
-async def routing(dut):
-    env = await setup(dut)
-    rng = random.Random(env.rng.getrandbits(32))
+async def all_pairs(env, rng, rounds):
     writes = []
-    for index, side in enumerate(SIDES):
+    for side in SIDES:
         for dst in SIDES:
             if dst == side:
                 continue
-            for k in range(4):
-                raddr = 0x10000 + (SIDES.index(side) * 16 + k) * 0x100
+            for k in range(rounds):
+                raddr = 0x10000 + (SIDES.index(side) * 64 + k) * 0x100
                 data = rng.randbytes(256)
-                writes.append((side, dst, raddr, data, env.write(side, dst, raddr, row_beats(data), awid=k)))
+                writes.append((side, dst, raddr, data, env.write(side, dst, raddr, row_beats(data), awid=k % 4)))
     for side, dst, raddr, data, handle in writes:
         await handle.wait()
         if handle.bresp != 0:
@@ -58,6 +56,37 @@ async def routing(dut):
         await handle.wait()
         if any(resp for _, resp in handle.beats) or beats_bytes(handle.beats) != data:
             env.error(f"{side} -> {dst}: read {raddr:#x} returned other data or an error")
+
+
+@cocotb.test()
+async def routing(dut):
+    env = await setup(dut)
+    await all_pairs(env, random.Random(env.rng.getrandbits(32)), 4)
+    await env.finish()
+
+
+@cocotb.test()
+async def routing_corrupted(dut):
+    """Corrupted and dropped flits both ways on every port, so both link layers replay."""
+    env = await setup(dut)
+    for port in env.switch.ports.values():
+        for sender in (ENDPOINT, SWITCH):
+            port.link.corrupt_random(sender, 0.02)
+            port.link.drop_when(sender, lambda record, rng=random.Random(port.name + sender):
+                                record.flit.ftype != codec.FT_INIT and rng.random() < 0.005)
+    await all_pairs(env, random.Random(env.rng.getrandbits(32)), 12)
+    for port in env.switch.ports.values():
+        for sender in (ENDPOINT, SWITCH):
+            port.link.corrupt_random(sender, 0)
+            port.link.drop_when(sender, None)
+    counts = {name: (port.counts["naks_rx"], port.counts["naks_tx"], port.counts["replays"])
+              for name, port in env.switch.ports.items()}
+    env.log.info(f"NAKs received, NAKs sent and replays per switch port: {counts}")
+    if not all(rx and tx for rx, tx, _ in counts.values()):
+        env.error(f"a port saw no NAK in one direction: {counts}")
+    for side in SIDES:
+        if await env.csr_read(side, R_CNT["LINK_RESET"]):
+            env.error(f"{side}: link reset under corruption")
     await env.finish()
 
 

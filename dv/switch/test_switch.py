@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -58,3 +56,7 @@ def test_stale_response():
 
 def test_per_id_order():
     run("per_id_order", seed=137)
+
+
+def test_routing_corrupted():
+    run("routing_corrupted", seed=139)
