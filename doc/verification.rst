@@ -148,7 +148,8 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        and that fail, edge operands, with ``s_axi`` and ``m_axi`` backpressure
        and 30% of exclusive writes failed by the memory; then window miss,
        missing A permission, a non-coherent window, memory SLVERR and every
-       requester refusal, with the R beat count for ``AWLEN`` above 0
+       requester refusal, with the R beat count for ``AWLEN`` above 0, and
+       the completer's atomic counters and table status
      - atomics, DR-05
    * - ``atomics_mixed``
      - random atomics, reads and writes both ways over six shared rows and
@@ -286,6 +287,11 @@ completions are routed by their destination agent, requests of one source in
 arrival order. The wire between every instance and its switch port is the
 link model of the pair tests. Each instance has its own exclusive-capable
 memory.
+
+The switch frees its ingress entries as soon as a message is routed and
+its queues have no bound, so credit starvation at the switch is not
+exercised. A request for a destination that is down is dropped, and its
+requester completes it by tag timeout. Time-sync requests are not answered.
 
 We do not check the endpoint's init echo count through the switch. The link
 model dates the endpoint's exit from ``INIT`` by its own count, a few cycles
