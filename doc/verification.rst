@@ -455,7 +455,8 @@ met its conditions.
    * - completer writes at ``LAYOUT=0``, both ways, 200-cycle memory
        (``test_completer_writes``)
      - at least 0.90 requests per flit time at each completer
-     - 0.901 at A and at B, all issued at 16 cycles
+     - 0.901 at A and at B, all issued at 16 cycles (seed 73). Seed 75 gives
+       0.8997 at A, so the figure sits on the target
    * - atomics at once on ``m_axi`` (``atomic_hazard_full`` at ``LAYOUT=0``,
        the switch's ``hazard_full`` at ``LAYOUT=1``)
      - the hazard table entries, 32 and 8
