@@ -64,7 +64,15 @@ def test_local_errors():
 
 
 def test_atomics():
-    run("atomics")
+    run("atomics", seed=79)
+
+
+def test_atomics_mixed():
+    run("atomics_mixed", seed=83)
+
+
+def test_atomic_hazard_full():
+    run("atomic_hazard_full", layout=0, seed=89)
 
 
 # LINK LAYER
