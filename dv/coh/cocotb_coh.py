@@ -4,9 +4,12 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from gsl_cohagent import SNP_INGRESS, TRACKER, CohEnv
+from gsl_cohagent import (
+    R_COH_CNT, R_COH_REFUSE_ADDR, R_COH_REFUSE_LOG, R_COH_SNP_CREDIT, R_COH_STATUS, SNP_INGRESS, SNP_POOL, TRACKER,
+    CohEnv,
+)
 import gsl_codec as codec
-from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, MAP, R_CNT, R_CTRL, R_ID
+from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, R_CNT, R_CTRL, R_ID, R_PEER_CAP1_LO
 from gsl_linkmodel import PEER
 from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR
 from gsl_traffic import Traffic
@@ -15,10 +18,9 @@ LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 COHERENT = int(os.environ.get("GSL_COHERENT", "1"))
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
-# Coherence port latencies of the specification's slot calendar and latency table, in cycles. None
-# until the figure is stated; the measured value is then only reported.
-LAT_COH_TX = None
-LAT_COH_RX = None
+# coherence port latencies with credits, nothing ahead and no replay
+LAT_COH_TX = {"go": 17, "srsp": 17, "snp": 18}
+LAT_COH_RX = 10
 
 INGRESS = {1: 32, 0: 256}
 
@@ -89,6 +91,42 @@ async def wait_for(env, condition, limit, what, side="a"):
     return False
 
 
+async def check_registers(env, settled=True):
+    """Coherence registers against the model; settled means nothing is in flight."""
+    for side in ("a", "b"):
+        peer = PEER[side]
+        cap1 = await env.csr_read(side, R_PEER_CAP1_LO)
+        if not cap1 >> 2 & 1:
+            env.error(f"{side}: peer capability vector 1 has no snoop channel bit")
+        granted = sum(1 for m in env.coh.accepted[side] if m.channel == "go" and m.packed is not None)
+        count = await env.csr_read(side, R_COH_CNT["GO_TX"])
+        if count != granted:
+            env.error(f"{side}: CNT_GO_TX {count}, but {granted} GOs were sent")
+        refused = env.coh_refused[side]
+        count = await env.csr_read(side, R_COH_CNT["COH_REFUSED"])
+        if count != len(refused):
+            env.error(f"{side}: CNT_COH_REFUSED {count}, expected {len(refused)}")
+        log = await env.csr_read(side, R_COH_REFUSE_LOG)
+        if refused:
+            _, source, addr = refused[0]
+            want = 1 << 31 | source << 16
+            where = await env.csr_read(side, R_COH_REFUSE_ADDR)
+            if log != want or where != (addr >> 8) & 0xFFFFFFFF:
+                env.error(f"{side}: COH_REFUSE_LOG {log:#x} ADDR {where:#x}, expected {want:#x} and "
+                          f"{(addr >> 8) & 0xFFFFFFFF:#x}")
+        elif log >> 31:
+            env.error(f"{side}: COH_REFUSE_LOG {log:#x} with no coherent request refused")
+        if settled:
+            status = await env.csr_read(side, R_COH_STATUS)
+            credit = await env.csr_read(side, R_COH_SNP_CREDIT)
+            want = SNP_INGRESS[env.layout]
+            if status != 0 or credit != want:
+                env.error(f"{side}: at rest COH_STATUS {status:#x}, COH_SNP_CREDIT {credit:#x}, expected 0 and "
+                          f"{want:#x}")
+        held = await env.csr_read(side, R_COH_CNT["SNP_HELD"])
+        env.log.info(f"{side}: CNT_SNP_HELD {held}, sent to {peer}")
+
+
 def report_figures(env):
     for name, (low, high, count) in env.coh_figures().items():
         env.log.info(f"figure coherence {name}: n={count} min={low} max={high}")
@@ -127,6 +165,16 @@ async def memory_build_port(dut):
         if txn.status != ST_SLVERR:
             env.error(f"{txn.side}: AxUSER {txn.kind} {txn.addr:#x} completed with {txn.status}, not SLVERR")
     for side in ("a", "b"):
+        cap1 = await env.csr_read(side, R_PEER_CAP1_LO)
+        if cap1 >> 2 & 1:
+            env.error(f"{side}: the memory build's peer reports a snoop channel")
+        for addr in (R_COH_STATUS, R_COH_SNP_CREDIT, R_COH_REFUSE_LOG, R_COH_REFUSE_ADDR, *R_COH_CNT.values()):
+            try:
+                data = await env.apb[side].read(addr, error_expected=True)
+                if int.from_bytes(data, "little"):
+                    env.error(f"{side}: memory build reads {addr:#x} as nonzero")
+            except Exception as exc:
+                env.error(f"{side}: memory build register {addr:#x}: {exc}")
         if env.agent[side].pending() != 40:
             env.error(f"{side}: the memory build took coherence messages")
         refused = await env.csr_read(PEER[side], R_CNT["REFUSED"])
@@ -157,6 +205,9 @@ async def coh_random(dut):
     for task in tasks:
         await task
     await env.drain()
+    await env.coh_drain()
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
     report_figures(env)
     waited = sum(1 for s in ("a", "b") for m in env.coh.accepted[s] if m.waited_for_go)
@@ -193,6 +244,8 @@ async def crc_go_credit(dut):
         if hits and len(env.coh.accepted["a"]) > 120:
             break
     await env.coh_drain()
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
     if not hits:
         raise AssertionError("no flit with a credit unit and a GO was corrupted")
@@ -410,27 +463,45 @@ async def go_tracker_full(dut):
     env = await setup(dut, watchdog=400000)
     await env.bring_up()
     tracker = TRACKER[env.layout]
+    pool = SNP_POOL[env.layout]
     credits = INGRESS[env.layout]
     env.agent["b"].hold["go"] = True
-    for index in range(credits + tracker + 16):
-        env.agent["a"].send("go", row_line(0x40000 + 0x100 * index))
+    lines = [row_line(0x40000 + 0x100 * index) for index in range(credits + tracker + 16)]
+    for line in lines:
+        env.agent["a"].send("go", line)
     await env.cycles(credits * 4 + 800)
     accepted = len(env.agent["a"].accepts["go"])
     env.log.info(f"figure GO tracker: {accepted} GOs accepted with the receiver holding coh_go_rx_ready low "
                  f"({credits} RSP credits, {tracker} tracker entries)")
-    if accepted != credits + tracker:
+    # the receiver's coh_go_rx output stage may hold one more GO out of RSP ingress
+    if not credits + tracker <= accepted <= credits + tracker + 1:
         env.error(f"{accepted} GOs accepted, expected {credits} RSP credits plus {tracker} tracker entries")
     peak = env.coh.tracker_peak("a", 14)
     if peak > tracker:
         env.error(f"{peak} GOs held at once, beyond the {tracker}-entry tracker")
-    # a snoop to a held line waits; one to another line is packed but not delivered
-    env.agent["a"].send("snp", row_line(0x40000 + 0x100 * (credits + 2)))
-    env.agent["a"].send("snp", row_line(0x60000))
-    await env.cycles(300)
-    if any(m.channel == "snp" and m.delivered is not None for m in env.coh.accepted["a"]):
-        env.error("a snoop was delivered while the GOs packed before it were not")
+    status = await env.csr_read("a", R_COH_STATUS)
+    if status & 0x7F != tracker:
+        env.error(f"a: COH_STATUS shows {status & 0x7F} tracker entries in use, expected {tracker}")
+    # snoops to held lines fill the pool, and one to another line then waits for room
+    held = [m.line for m in env.coh.accepted["a"] if m.channel == "go" and m.packed is None]
+    for index in range(pool + 2):
+        env.agent["a"].send("snp", held[index % len(held)])
+    await env.cycles(200)
+    taken = len(env.agent["a"].accepts["snp"])
+    if taken != pool:
+        env.error(f"{taken} snoops to lines with a GO in the tracker were accepted, expected the pool of {pool}")
+    status = await env.csr_read("a", R_COH_STATUS)
+    if status >> 8 & 0xF != pool:
+        env.error(f"a: COH_STATUS shows {status >> 8 & 0xF} snoops held, expected {pool}")
+    if any(m.channel == "snp" and m.packed is not None for m in env.coh.accepted["a"]):
+        env.error("a snoop was packed while a GO to its line was in the tracker")
     env.agent["b"].hold["go"] = False
     await env.coh_drain(limit=40000)
+    held = await env.csr_read("a", R_COH_CNT["SNP_HELD"])
+    if held != pool + 2:
+        env.error(f"a: CNT_SNP_HELD {held}, expected {pool + 2}")
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -487,6 +558,19 @@ async def watch_link_reset(env, side, limit=600):
     return None, None
 
 
+async def check_drops(env, side):
+    """CNT_COH_DROP counts what the link reset found held, which the model bounds from both sides."""
+    count = await env.csr_read(side, R_COH_CNT["COH_DROP"])
+    peer = PEER[side]
+    dropped = [m for m in env.coh.accepted[side] if m.dropped and m.packed is None]
+    # a message granted in the calendar shortly before the link reset is lost uncounted
+    sure = sum(1 for m in dropped if m.dropped_at is None or m.cycle < m.dropped_at - 20)
+    bound = len(dropped) + sum(1 for m in env.coh.accepted[peer] if m.lossy and m.delivered is None)
+    env.log.info(f"{side}: CNT_COH_DROP {count}, model bounds {sure}..{bound}")
+    if not sure <= count <= bound:
+        env.error(f"{side}: CNT_COH_DROP {count}, expected {sure} to {bound}")
+
+
 @cocotb.test()
 async def link_reset_coh(dut):
     env = await setup(dut, watchdog=400000)
@@ -513,6 +597,9 @@ async def link_reset_coh(dut):
     env.link_state["a"] = LINK_DOWN
     reset_cycle, taken = await watcher
     env.log.info(f"a: GO offered in the cycle after the link reset (cycle {reset_cycle}) taken at {taken}")
+    if reset_cycle is not None and taken != reset_cycle + 1:
+        env.error(f"a: the GO offered in the cycle after the link reset (cycle {reset_cycle}) was taken at "
+                  f"{taken}, not at once")
     env.agent["b"].hold["go"] = False
     for task in tasks[2:]:
         await task
@@ -528,6 +615,9 @@ async def link_reset_coh(dut):
         for k in range(20):
             env.agent[side].send(("go", "snp", "srsp")[k % 3], lines[k % 4])
     await env.coh_drain()
+    await check_drops(env, "a")
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
     env.log.info(f"messages lost at the link reset: {len(env.coh.lost)}")
 
@@ -562,6 +652,8 @@ async def rst_one_side_coh(dut):
     first = env.now("b") + 1
     taken = await first_cycle_go(env, "b", 0xBCD)
     env.log.info(f"b: GO offered from cycle {first}, the first after rst, taken at {taken}")
+    if taken != first:
+        env.error(f"b: the GO offered in the first cycle after rst ({first}) was taken at {taken}")
     if await env.csr_read("b", R_ID) != 0x47534C01:
         env.error("b: APB does not answer after rst")
     env.agent["a"].hold["go"] = False
@@ -576,6 +668,9 @@ async def rst_one_side_coh(dut):
         for k in range(20):
             env.agent[side].send(("go", "snp", "srsp")[k % 3], lines[k % 4])
     await env.coh_drain()
+    await check_drops(env, "a")
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
     env.log.info(f"messages lost at the reset: {len(env.coh.lost)}")
 
@@ -599,8 +694,9 @@ async def coh_latency(dut):
     for name, (low, high, count) in figures.items():
         if low != high:
             env.error(f"coherence {name} latency varies from {low} to {high} on an idle link")
-        want = LAT_COH_TX if name.startswith("tx") else LAT_COH_RX
-        if want is not None and low != want:
+        way, channel = name.split()
+        want = LAT_COH_TX[channel] if way == "tx" else LAT_COH_RX
+        if low != want or high != want:
             env.error(f"coherence {name} latency {low}, the specification states {want}")
     if env.errors:
         raise AssertionError(env.errors[0])

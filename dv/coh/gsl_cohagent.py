@@ -6,6 +6,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 HERE = Path(__file__).resolve().parent
 for folder in (HERE.parent / "top", HERE.parent / "model", HERE.parent / "common"):
@@ -26,7 +27,18 @@ ANY_CONTROL = 1 << 6
 ANY_PAYLOAD = 1 << 7
 
 TRACKER = {1: 16, 0: 64}
+SNP_POOL = {1: 4, 0: 8}
 SNP_INGRESS = {1: 16, 0: 64}
+
+# coherent build registers
+R_COH_STATUS = 0x0D0
+R_COH_SNP_CREDIT = 0x0D4
+R_COH_REFUSE_LOG = 0x0D8
+R_COH_REFUSE_ADDR = 0x0DC
+R_COH_CNT = {"GO_TX": 0x160, "SNP_HELD": 0x164, "COH_DROP": 0x168, "COH_REFUSED": 0x16C}
+
+# order of coherence messages within one flit
+FLIT_ORDER = {codec.OP_GO: 0, codec.OP_SNP: 1, codec.OP_SRSP: 2}
 
 
 class CohPort:
@@ -142,7 +154,8 @@ class CohPort:
                 self.accepts[channel].append(cycle)
                 if model is not None:
                     model.accept(self.side, channel, cycle, shown["dst"], shown["txn"], shown["ctype"],
-                                 shown["line"])
+                                 shown["line"], time=get_sim_time("step"),
+                                 active=self.env.coh_state[self.side] != "down")
         for channel in CHANNELS:
             if flags >> RX_BIT[channel] & 1:
                 prefix = f"coh_{channel}_rx_"
@@ -152,7 +165,8 @@ class CohPort:
                 line = int(sig(prefix + "line").value) if channel != "srsp" else 0
                 entry = None
                 if model is not None:
-                    entry = model.delivered(self.side, channel, cycle, agent, txn, ctype, line)
+                    entry = model.delivered(self.side, channel, cycle, agent, txn, ctype, line,
+                                            time=get_sim_time("step"))
                 for handler in self.handlers[channel]:
                     handler(cycle, agent, txn, ctype, line, entry)
 
@@ -175,6 +189,8 @@ class CohEnv(Env):
         self.m_axi_hooks = []
         self.link_reset_hooks = []
         self.coh_in_reset = {"a": 0, "b": 0}
+        self.coh_state = {"a": "down", "b": "down"}
+        self.coh_refused = {"a": [], "b": []}
         self.link.tx_listeners.append(self._coh_tx)
         self.link.rx_listeners.append(self._coh_rx)
 
@@ -221,6 +237,16 @@ class CohEnv(Env):
         flit = record.flit
         if flit.ftype != codec.FT_PROT or flit.replayed:
             return
+        ops = [m.op for m in record.messages if m.op in codec.COHERENCE]
+        if ops and self.coherent:
+            for op in set(ops):
+                if ops.count(op) > 1:
+                    self.error(f"{record.side}: flit at cycle {record.cycle} carries {ops.count(op)} "
+                               f"{codec.OP_NAMES[op]} messages")
+            ranks = [FLIT_ORDER[op] for op in ops]
+            if ranks != sorted(ranks):
+                self.error(f"{record.side}: flit at cycle {record.cycle} has its coherence messages in the order "
+                           f"{[codec.OP_NAMES[op] for op in ops]}, not GO, SNP, SRSP")
         for message in record.messages:
             if message.op in codec.COHERENCE:
                 if not self.coherent:
@@ -253,10 +279,25 @@ class CohEnv(Env):
 
     def _link_rst(self, side, cycle):
         super()._link_rst(side, cycle)
+        self.coh_state[side] = "down"
         if self.coh is not None:
-            self.coh.link_reset(side)
+            self.coh.link_reset(side, time=get_sim_time("step"), cycle=cycle)
         for hook in self.link_reset_hooks:
             hook(side, cycle)
+
+    async def wait_active(self, side, limit=20000):
+        waited = await super().wait_active(side, limit)
+        self.coh_state[side] = "active"
+        return waited
+
+    def _arrived(self, side, cycle, message):
+        super()._arrived(side, cycle, message)
+        if message.op == codec.OP_ATOM or not message["coherent"]:
+            return
+        kind = "read" if message.op in (codec.OP_RD_S, codec.OP_RD_L) else "write"
+        window = self.model.lookup(side, message["addr"] >> 8)
+        if window is not None and window.noncoh and {"read": window.r, "write": window.w}[kind]:
+            self.coh_refused[side].append((cycle, message["src"], message["addr"]))
 
     # ATOMICS
 

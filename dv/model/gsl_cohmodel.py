@@ -27,6 +27,9 @@ class CohMessage:
     gos_before: int = None              # SNP: GOs packed ahead of it since the last link reset
     delivered: int = None               # coh_<channel>_rx handshake, receiver's cycles
     lossy: bool = False                 # a link reset may have dropped it
+    time: int = 0                       # simulation time of acceptance
+    dropped: bool = False               # must never be delivered
+    dropped_at: int = None              # sender's link reset cycle that dropped it
     waited_for_go: bool = False
 
     def key(self):
@@ -52,6 +55,7 @@ class GslCohModel:
         self.tx_latency = {c: [] for c in CHANNELS}
         self.rx_latency = {c: [] for c in CHANNELS}
         self.rx_arrival = {"a": defaultdict(deque), "b": defaultdict(deque)}
+        self.reset_times = {"a": [], "b": []}
         self.counts = defaultdict(int)
         self.lost = []
 
@@ -60,9 +64,13 @@ class GslCohModel:
 
     # SENDER PORT
 
-    def accept(self, side, channel, cycle, dst, txn, ctype, line=0):
+    def accept(self, side, channel, cycle, dst, txn, ctype, line=0, time=0, active=True):
         message = CohMessage(channel, side, dst, txn, ctype, line if channel != "srsp" else 0, cycle,
-                             self.order[side], self.epoch[side])
+                             self.order[side], self.epoch[side], time=time)
+        if not active:
+            # taken while the link is not ACTIVE, so it is dropped
+            message.dropped = True
+            message.lossy = True
         self.order[side] += 1
         self.accepted[side].append(message)
         self.unpacked[side][message.key()].append(message)
@@ -85,6 +93,10 @@ class GslCohModel:
         # a GO that a link reset may have dropped no longer holds back a later snoop
         return [go for go in found if not go.lossy or go.epoch == snoop.epoch and snoop.lossy]
 
+    def _unpacked_before(self, side, entry):
+        return [m for queue in self.unpacked[side].values() for m in queue
+                if m.order < entry.order and not m.lossy]
+
     # WIRE, NEW PROTOCOL FLITS ONLY
 
     def packed(self, side, cycle, message, agent_id):
@@ -97,6 +109,19 @@ class GslCohModel:
                        f"{cycle} matches no accepted message")
             return
         entry = queue.popleft()
+        if entry.dropped and entry.dropped_at is not None and cycle <= entry.dropped_at:
+            # its flit was already on pcs_tx at the link reset and is finished
+            entry.dropped = False
+        if entry.dropped:
+            self.error(f"{side}: {channel.upper()} txn {entry.txn:#x} taken while the link was not ACTIVE "
+                       f"was packed at cycle {cycle}")
+        for other in self._unpacked_before(side, entry):
+            if other.channel == "go" and channel == "go":
+                self.error(f"{side}: GO txn {entry.txn:#x} packed at cycle {cycle} ahead of GO txn "
+                           f"{other.txn:#x} accepted before it")
+            elif other.channel == "snp" and channel == "snp" and other.line == entry.line:
+                self.error(f"{side}: SNP txn {entry.txn:#x} packed at cycle {cycle} ahead of SNP txn "
+                           f"{other.txn:#x} to the same line accepted before it")
         if message["dst"] != entry.dst or message["src"] != agent_id:
             self.error(f"{side}: {channel.upper()} txn {entry.txn:#x} packed with destination "
                        f"{message['dst']:#x} source {message['src']:#x}, expected {entry.dst:#x} and "
@@ -119,7 +144,7 @@ class GslCohModel:
         """A coherence message in a flit accepted on pcs_rx."""
         self.rx_arrival[side][CHANNEL_OF[message.op]].append(cycle)
 
-    def delivered(self, side, channel, cycle, agent, txn, ctype, line=0):
+    def delivered(self, side, channel, cycle, agent, txn, ctype, line=0, time=None):
         sender = PEER[side]
         key = (channel, txn, ctype, line if channel != "srsp" else 0)
         queue = self.undelivered[sender][key]
@@ -137,6 +162,12 @@ class GslCohModel:
         entry = queue.popleft()
         entry.delivered = cycle
         self.counts[f"delivered_{channel}"] += 1
+        if entry.dropped:
+            self.error(f"{side}: {channel.upper()} txn {txn:#x} delivered at cycle {cycle}, but it was taken "
+                       f"while the link was not ACTIVE or held at a link reset of its sender")
+        elif time is not None and any(entry.time < reset < time for reset in self.reset_times[side]):
+            self.error(f"{side}: {channel.upper()} txn {txn:#x} accepted before a link reset of {side} was "
+                       f"delivered after it, at cycle {cycle}")
         if agent != self.agents[sender]:
             self.error(f"{side}: {channel.upper()} txn {txn:#x} delivered with agent {agent:#x}, expected "
                        f"the source {self.agents[sender]:#x}")
@@ -159,9 +190,15 @@ class GslCohModel:
 
     # LINK RESET
 
-    def link_reset(self, side):
-        """Messages not yet delivered in either direction may be lost; those still delivered count once."""
+    def link_reset(self, side, time=0, cycle=None):
+        """Messages not yet delivered in either direction may be lost; those still delivered count once.
+        Those still held in the sender's transmit path are dropped and never delivered."""
         self.epoch[side] += 1
+        self.reset_times[side].append(time)
+        for queue in self.unpacked[side].values():
+            for message in queue:
+                message.dropped = True
+                message.dropped_at = cycle
         for sender in (side, PEER[side]):
             for table in (self.unpacked[sender], self.undelivered[sender]):
                 for queue in table.values():

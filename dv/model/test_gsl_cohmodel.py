@@ -103,3 +103,27 @@ def test_tracker_peak():
     for k in range(4):
         coh.packed("a", 30 + 2 * k, wire("go", k, 0, 0x40 + k), 5)
     assert coh.tracker_peak("a", 14) == 4
+
+
+def test_go_order_and_dropped_messages():
+    coh = model()
+    coh.accept("a", "go", 1, 9, 1, 0, 0x40)
+    coh.accept("a", "go", 2, 9, 2, 0, 0x80)
+    coh.packed("a", 20, wire("go", 2, 0, 0x80), 5)
+    assert any("ahead of GO" in e for e in coh.errors)
+    coh = model()
+    coh.accept("a", "go", 1, 9, 1, 0, 0x40, time=10, active=False)
+    coh.packed("a", 20, wire("go", 1, 0, 0x40), 5)
+    coh.delivered("b", "go", 40, 5, 1, 0, 0x40)
+    assert len(coh.errors) == 2
+    coh = model()
+    coh.accept("a", "go", 1, 9, 1, 0, 0x40, time=10)
+    coh.link_reset("a", time=20, cycle=20)
+    coh.packed("a", 19, wire("go", 1, 0, 0x40), 5)
+    coh.delivered("b", "go", 40, 5, 1, 0, 0x40, time=30)
+    assert coh.errors == []
+    coh.accept("a", "srsp", 50, 9, 2, 1, time=50)
+    coh.link_reset("b", time=60, cycle=60)
+    coh.packed("a", 52, wire("srsp", 2, 1), 5)
+    coh.delivered("b", "srsp", 70, 5, 2, 1, time=70)
+    assert any("delivered after it" in e for e in coh.errors)
