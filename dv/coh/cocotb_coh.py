@@ -202,8 +202,12 @@ async def coh_random(dut):
         tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(side_rng.getrandbits(32)),
                                                coherent=0.3).run(120)))
         tasks.append(cocotb.start_soon(atomics(env, side, random.Random(side_rng.getrandbits(32)), 8)))
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0.004)
     for task in tasks:
         await task
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0)
     await env.drain()
     await env.coh_drain()
     await env.cycles(200)
@@ -284,6 +288,8 @@ async def snoop_behind_go_no_credit(dut):
     line_y = row_line(0x7100)
     await starve_rsp(env, "a", [line_x])
     await wait_for(env, lambda: env.agent["a"].pending() == 0, 400, "GO(X) to be accepted")
+    if not env.coh.accepted["a"]:
+        raise AssertionError(env.errors[0])
     go_x = env.coh.accepted["a"][-1]
     snp_x = env.agent["a"].send("snp", line_x)
     snp_y = env.agent["a"].send("snp", line_y)
