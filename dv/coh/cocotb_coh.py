@@ -554,8 +554,8 @@ async def watch_link_reset(env, side, limit=600):
         await RisingEdge(port.clk)
         await ReadOnly()
         if int(port.link_rst.value):
-            if int(env.agent[side].mon.value) & 0x7:
-                env.error(f"{side}: a coherence message was taken in the link reset cycle")
+            if int(env.agent[side].mon.value) & 0x3F:
+                env.error(f"{side}: a coherence message was taken or delivered in the link reset cycle")
             cycle = env.now(side)
             await RisingEdge(port.clk)
             taken = await first_cycle_go(env, side, 0xABC)

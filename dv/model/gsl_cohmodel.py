@@ -97,6 +97,12 @@ class GslCohModel:
         return [m for queue in self.unpacked[side].values() for m in queue
                 if m.order < entry.order and not m.lossy]
 
+    def _undelivered_before(self, side, entry):
+        found = []
+        for table in (self.unpacked[side], self.undelivered[side]):
+            found += [m for queue in table.values() for m in queue if m.order < entry.order and not m.lossy]
+        return found
+
     # WIRE, NEW PROTOCOL FLITS ONLY
 
     def packed(self, side, cycle, message, agent_id):
@@ -174,6 +180,11 @@ class GslCohModel:
         arrivals = self.rx_arrival[side][channel]
         if arrivals:
             self.rx_latency[channel].append((cycle - arrivals.popleft(), entry))
+        for other in self._undelivered_before(sender, entry):
+            if other.channel == channel and (channel != "snp" or other.line == entry.line):
+                self.error(f"{side}: {channel.upper()} txn {txn:#x} delivered at cycle {cycle} ahead of "
+                           f"{channel.upper()} txn {other.txn:#x} accepted before it")
+                break
         if channel == "go":
             self.delivered_gos[side] += 1
         elif channel == "snp":

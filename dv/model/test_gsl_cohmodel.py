@@ -127,3 +127,13 @@ def test_go_order_and_dropped_messages():
     coh.packed("a", 52, wire("srsp", 2, 1), 5)
     coh.delivered("b", "srsp", 70, 5, 2, 1, time=70)
     assert any("delivered after it" in e for e in coh.errors)
+
+
+def test_delivery_order_per_channel():
+    coh = model()
+    coh.accept("a", "srsp", 1, 9, 1, 0)
+    coh.accept("a", "srsp", 2, 9, 2, 0)
+    coh.packed("a", 20, wire("srsp", 1, 0), 5)
+    coh.packed("a", 22, wire("srsp", 2, 0), 5)
+    coh.delivered("b", "srsp", 40, 5, 2, 0)
+    assert any("ahead of SRSP" in e for e in coh.errors)
