@@ -272,10 +272,14 @@ async def starve_rsp(env, sender, extra_lines):
     """Fill the receiver's RSP ingress with GOs it does not take, then send the GOs to extra_lines."""
     receiver = PEER[sender]
     env.agent[receiver].hold["go"] = True
-    credits = INGRESS[env.layout]
-    for index in range(credits):
+    # one GO at a time, so none is left in the tracker when the credits run out
+    for index in range(INGRESS[env.layout] + 8):
+        if credits_left(env, sender, "rsp") == 0:
+            break
         env.agent[sender].send("go", row_line(0x20000 + 0x100 * index))
-    await wait_for(env, lambda: credits_left(env, sender, "rsp") == 0, 4000, "RSP credits to run out", sender)
+        await env.cycles(40, sender)
+    if credits_left(env, sender, "rsp") != 0:
+        env.error(f"{sender}: RSP credits did not run out with the receiver holding coh_go_rx_ready low")
     for line in extra_lines:
         env.agent[sender].send("go", line)
 
@@ -706,3 +710,24 @@ async def coh_latency(dut):
             env.error(f"coherence {name} latency {low}, the specification states {want}")
     if env.errors:
         raise AssertionError(env.errors[0])
+
+
+@cocotb.test()
+async def coh_full_rate(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    channels = [c for c in os.environ.get("GSL_COH_CHANNELS", "go,snp,srsp").split(",") if c]
+    count = 40
+    start = env.now("a")
+    for index in range(count):
+        for channel in channels:
+            env.agent["a"].send(channel, row_line(0x8000 + 0x100 * index))
+    await env.coh_drain()
+    await env.finish()
+    for channel in channels:
+        accepts = env.agent["a"].accepts[channel]
+        span = accepts[-1] - accepts[0]
+        env.log.info(f"figure full rate {channel}: {count} accepted in {span} cycles from cycle {accepts[0]} "
+                     f"(test start {start})")
+        if span > 2 * (count - 1) + 4:
+            raise AssertionError(f"{channel}: {count} messages took {span} cycles, not one per flit")

@@ -84,3 +84,7 @@ def test_ce7_snoops_req_credits():
 
 def test_ce8_snoop_overtakes_go():
     run("ce8_snoop_overtakes_go", seed=31)
+
+
+def test_coh_full_rate():
+    run("coh_full_rate", seed=37)
