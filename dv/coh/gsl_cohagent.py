@@ -190,6 +190,7 @@ class CohEnv(Env):
         self.link_reset_hooks = []
         self.coh_in_reset = {"a": 0, "b": 0}
         self.coh_state = {"a": "down", "b": "down"}
+        self.rst_last = {"a": 0, "b": 0}
         self.coh_refused = {"a": [], "b": []}
         self.link.tx_listeners.append(self._coh_tx)
         self.link.rx_listeners.append(self._coh_rx)
@@ -218,6 +219,7 @@ class CohEnv(Env):
             cycle = port.cycle
             in_rst = int(port.mon.value) >> 16 & 1
             if in_rst:
+                self.rst_last[side] = cycle
                 self.coh_in_reset[side] += 1
                 if self.coh_in_reset[side] > 1 and flags & ANY_CONTROL:
                     self.error(f"{side}: a coherence port ready or valid is high in cycle "
@@ -284,6 +286,14 @@ class CohEnv(Env):
             self.coh.link_reset(side, time=get_sim_time("step"), cycle=cycle)
         for hook in self.link_reset_hooks:
             hook(side, cycle)
+
+    def _credit_unit(self, side, record):
+        # A flit whose beat 0 was on pcs_tx at a link reset is finished with the counts from before
+        # it, so it must not set the base for the counts that start again at zero.
+        resets = self.link_resets[side]
+        if resets and record.cycle <= resets[-1]:
+            return
+        super()._credit_unit(side, record)
 
     async def wait_active(self, side, limit=20000):
         waited = await super().wait_active(side, limit)
