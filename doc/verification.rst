@@ -239,6 +239,94 @@ back to the freed RSP count in A's credit units, so credits stay conserved.
 ``mgt_poison_unknown`` does the same for the management credits of the two
 messages it writes in.
 
+Coherent-attach build
+---------------------
+
+We run the coherent-attach build in ``dv/coh/tb_pair_coh.v``, which is the
+pair testbench with both coherence ports brought out. The memory build uses
+the same testbench for its own short check. The environment is the one of
+``dv/top`` with three additions:
+
+* a coherent-agent model on each side, which offers snoops, snoop responses
+  and GOs with random gaps on every ``coh_*_tx`` channel, takes deliveries
+  with random ``ready`` gaps, and can hold a channel to fill the peer's
+  ingress;
+* ``dv/model/gsl_cohmodel.py``, the reference model of the coherence
+  channels, fed from the port handshakes and from the messages the link model
+  decodes on the wire;
+* hooks on ``m_axi`` and on link resets, so a home agent can hold a coherent
+  read at its memory until the peer answers a snoop.
+
+The model checks every accepted message against its delivery at the far
+port (exactly once, fields unchanged, source agent), that no snoop is packed
+while an earlier GO to its line is unpacked, that no snoop is delivered
+before an earlier GO to its line or before the GOs counted ahead of it, GO
+and SRSP order, snoop order per line, the per-flit limits and order of
+coherence messages, and that nothing from before a link reset is delivered
+after it. Messages taken while the link is down must never be delivered.
+Credit conservation covers the SNP channel.
+
+Atomics in these tests are accepted with SLVERR, which the specification
+gives while atomics are not executed, or with the model's result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``memory_build_port``
+     - memory build: coherence outputs stay zero with the inputs driven, no
+       coherence message on the wire, no SNP credits granted, ``AxUSER``
+       requests complete with SLVERR, the coherence registers are absent
+   * - ``coh_random`` (two seeds)
+     - random snoops, responses and GOs to six lines with reads, writes,
+       coherent requests and atomics both ways, backpressure on every channel
+       and corrupted flits, then the coherence registers at rest
+   * - ``coh_latency``
+     - send and delivery latencies on an idle link
+   * - ``coh_full_rate``
+     - one GO, one SNP and one SRSP per flit within their credits
+   * - ``crc_go_credit``
+     - a CRC error on a flit with a credit unit and a GO. The GO is delivered
+       once after the replay, ``CNT_GO_TX`` counts it once and credits are
+       conserved
+   * - ``snoop_behind_go_no_credit``
+     - a GO without RSP credits holds a snoop to its line, a snoop to another
+       line waits at the receiver, both arrive in order once credits return
+   * - ``snoop_deadlock_320``
+     - 320 coherent reads each way, each held at the completer's memory until
+       a snoop of the requester is answered, with REQ credits exhausted
+   * - ``go_tracker_full`` (both sizes)
+     - tracker and snoop pool limits with the receiver holding GOs,
+       ``COH_STATUS`` and ``CNT_SNP_HELD``
+   * - ``link_reset_coh``, ``rst_one_side_coh``
+     - resets with GOs in the tracker and in flight, a GO offered in the
+       first cycle after each reset (taken and dropped), ``CNT_COH_DROP``
+       against the model's bounds, traffic after the link is back
+   * - ``ce7_snoops_req_credits``, ``ce8_snoop_overtakes_go``
+     - the two counterexamples of the GO-ordering model
+
+Measured with ``pytest dv/coh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - GO and SRSP send latency
+     - exactly 17
+     - 17 in all 20 and 20 messages of ``coh_latency``
+   * - SNP send latency
+     - exactly 18
+     - 18 in all 20 messages
+   * - delivery latency, all three kinds
+     - exactly 10
+     - 10 in all 60 messages
+   * - GOs accepted with the receiver holding them (``LAYOUT=1``)
+     - 32 RSP credits and 16 tracker entries
+     - 50, as two more GOs wait on ``coh_go_rx`` outside RSP ingress
+
 Unit testbench for gsl_xfr
 --------------------------
 
@@ -337,5 +425,4 @@ met its conditions.
 ``atomics`` and ``peer_cap_features`` are expected to fail until
 ``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
 after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
-the hole comes up to four cycles late. The coherent-attach build is not
-simulated yet.
+the hole comes up to four cycles late.
