@@ -323,9 +323,10 @@ Measured with ``pytest dv/coh``:
    * - delivery latency, all three kinds
      - exactly 10
      - 10 in all 60 messages
-   * - GOs accepted with the receiver holding them (``LAYOUT=1``)
-     - 32 RSP credits and 16 tracker entries
-     - 50, as two more GOs wait on ``coh_go_rx`` outside RSP ingress
+   * - GOs accepted with the receiver holding them
+     - RSP credits and tracker entries: 32 and 16 at ``LAYOUT=1``, 256 and
+       64 at full size
+     - 50 and 322, as two more GOs wait on ``coh_go_rx`` outside RSP ingress
 
 Unit testbench for gsl_xfr
 --------------------------
@@ -367,6 +368,41 @@ until a two-cycle hole shows in ``xt_busy_ahead``. After a rise in cycle
 On the receive side it checks REQ entries on ``xr_req0`` and ``xr_req1`` at
 ``r+8``, DAT rows and strobes, read-buffer rows before their RSP entries, MGT
 and grant outputs, and one free per entry removed.
+
+Unit testbench for the coherence port
+-------------------------------------
+
+``dv/coh_unit`` joins two coherent-attach instances at the layout size by a
+fixed eight-cycle wire with no errors, brings the link up over APB and drives
+the coherence ports from Python. Expected order and contents come from the
+rules of the specification, not from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``latency``
+     - one message at a time on an idle link: 17 cycles from a GO or SRSP
+       handshake and 18 from a snoop handshake to the first beat of its
+       protocol flit, 10 cycles from the last beat on ``pcs_rx`` to
+       ``coh_*_rx_valid``, and the delivered fields
+   * - ``order``
+     - random GOs, snoops and SRSPs both ways on three lines with slow
+       receivers: every message delivered once, GOs and SRSPs in order, each
+       snoop after every GO to its line accepted in its cycle or before,
+       ``CNT_GO_TX`` and ``CNT_SNP_HELD``
+   * - ``link_reset_drops``
+     - messages held on both sides at a link reset are not delivered and are
+       counted in ``CNT_COH_DROP``; the port works after bring-up; capability
+       vector 1 bit 2
+   * - ``full_rate``
+     - fourteen of each kind offered at once within credits leave in fifteen
+       back-to-back flits
+
+The bound checker ``gsl_coh_sva`` adds the handshake rules, the tracker and
+pool counts, an order check with its own acceptance stamps, and the snoop
+release against the delivered GO count.
 
 Running
 -------
@@ -425,4 +461,10 @@ met its conditions.
 ``atomics`` and ``peer_cap_features`` are expected to fail until
 ``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
 after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
+<<<<<<< HEAD
 the hole comes up to four cycles late.
+=======
+the hole comes up to four cycles late. The coherence latencies of the
+specification were exact for the six messages of each kind in
+``test_coh_unit.py::test_latency``, which is all that has measured them.
+>>>>>>> coh
