@@ -461,10 +461,6 @@ met its conditions.
 ``atomics`` and ``peer_cap_features`` are expected to fail until
 ``gsl_atomic`` and ``gsl_time`` are built. ``stop_gap_replay_limit`` fails:
 after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
-<<<<<<< HEAD
-the hole comes up to four cycles late.
-=======
 the hole comes up to four cycles late. The coherence latencies of the
-specification were exact for the six messages of each kind in
-``test_coh_unit.py::test_latency``, which is all that has measured them.
->>>>>>> coh
+specification were also exact for the six messages of each kind in
+``test_coh_unit.py::test_latency``.
