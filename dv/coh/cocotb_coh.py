@@ -301,7 +301,6 @@ async def snoop_behind_go_no_credit(dut):
     snp_x = env.agent["a"].send("snp", line_x)
     snp_y = env.agent["a"].send("snp", line_y)
     # reads both ways keep the link busy meanwhile
-    rng = random.Random(env.rng.getrandbits(32))
     for side in ("a", "b"):
         for index in range(8):
             env.req[side].read(env.remote(side, 0x1000 + 0x100 * index), length=1, arid=index)
@@ -410,10 +409,9 @@ async def ce7_snoops_req_credits(dut):
         await env.finish()
         return
     # each home snoops the lines of the requests parked at its m_axi
-    sent = {}
     for side in ("a", "b"):
-        peer = PEER[side]
-        sent[side] = [env.agent[peer].send("snp", row_line(row << 8), ctype=2) for row in rows[side][:8]]
+        for row in rows[side][:8]:
+            env.agent[PEER[side]].send("snp", row_line(row << 8), ctype=2)
 
     def answer(side):
         def handler(cycle, agent, txn, ctype, line, entry):

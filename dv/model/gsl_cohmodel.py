@@ -1,5 +1,5 @@
 from collections import defaultdict, deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from gsl_codec import OP_GO, OP_SNP, OP_SRSP
 
