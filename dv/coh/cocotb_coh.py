@@ -206,11 +206,14 @@ async def coh_random(dut):
                                                coherent=0.3).run(120)))
         tasks.append(cocotb.start_soon(atomics(env, side, random.Random(side_rng.getrandbits(32)), 8)))
     for side in ("a", "b"):
-        env.link.corrupt_random(side, 0.004)
+        env.link.corrupt_random(side, 0.01)
+        env.link.drop_when(side, lambda record: random.Random(record.cycle + 7).random() < 0.003
+                           and record.flit.ftype != codec.FT_INIT)
     for task in tasks:
         await task
     for side in ("a", "b"):
         env.link.corrupt_random(side, 0)
+        env.link.drop_when(side, None)
     await env.drain()
     await env.coh_drain()
     await env.cycles(200)
