@@ -296,6 +296,9 @@ gives while atomics are not executed, or with the model's result.
    * - ``snoop_deadlock_320``
      - 320 coherent reads each way, each held at the completer's memory until
        a snoop of the requester is answered, with REQ credits exhausted
+   * - ``dr04_snoop_behind_70_gos`` (full size)
+     - the design review's case: 80 GOs held at the receiver, a snoop to the
+       line of the 70th is sent but delivered only after that GO
    * - ``go_tracker_full`` (both sizes)
      - tracker and snoop pool limits with the receiver holding GOs,
        ``COH_STATUS`` and ``CNT_SNP_HELD``

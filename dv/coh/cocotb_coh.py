@@ -737,3 +737,28 @@ async def coh_full_rate(dut):
                      f"(test start {start})")
         if span > 2 * (count - 1) + 4:
             raise AssertionError(f"{channel}: {count} messages took {span} cycles, not one per flit")
+
+
+@cocotb.test()
+async def dr04_snoop_behind_70_gos(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    env.agent["b"].hold["go"] = True
+    line_x = row_line(0x50000 + 0x100 * 69)
+    for index in range(80):
+        env.agent["a"].send("go", row_line(0x50000 + 0x100 * index))
+    await wait_for(env, lambda: len(env.agent["a"].accepts["go"]) == 80, 2000, "80 GOs to be accepted")
+    snoop = env.agent["a"].send("snp", line_x)
+    await env.cycles(400)
+    entry = next((m for m in env.coh.accepted["a"] if m.channel == "snp" and m.txn == snoop["txn"]), None)
+    if entry is None or entry.packed is None:
+        env.error("SNP(X) behind 80 GOs within the RSP credits was not sent")
+    elif entry.gos_before < 70 or entry.delivered is not None:
+        env.error(f"SNP(X) counted {entry.gos_before} GOs ahead and was delivered at {entry.delivered} with "
+                  f"every GO held")
+    env.agent["b"].hold["go"] = False
+    await env.coh_drain()
+    await env.finish()
+    go_x = next(m for m in env.coh.accepted["a"] if m.channel == "go" and m.line == line_x)
+    if entry is None or entry.delivered is None or entry.delivered <= go_x.delivered:
+        raise AssertionError(f"GO(X) delivered at {go_x.delivered}, SNP(X) at {entry and entry.delivered}")

@@ -88,3 +88,7 @@ def test_ce8_snoop_overtakes_go():
 
 def test_coh_full_rate():
     run("coh_full_rate", seed=37)
+
+
+def test_dr04_snoop_behind_70_gos():
+    run("dr04_snoop_behind_70_gos", layout=0, seed=41)
