@@ -50,8 +50,9 @@ First review
      - high
      - The receiver counts GOs unpacked before each snoop; the tracker stays
        on the transmit side.
-     - ``test_coh_unit.py::test_order``, checker ``a_snoop_count`` in
-       ``gsl_coh_sva``; Murphi GO model (``make model``)
+     - ``test_coh_unit.py::test_order``,
+       ``test_coh.py::test_dr04_snoop_behind_70_gos``, checker
+       ``a_snoop_count`` in ``gsl_coh_sva``; Murphi GO model (``make model``)
    * - DR-05
      - A remote atomic's read-modify-write loses a concurrent local update.
      - medium

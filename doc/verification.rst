@@ -327,9 +327,9 @@ Measured with ``pytest dv/coh``:
      - exactly 10
      - 10 in all 60 messages
    * - GOs accepted with the receiver holding them
-     - RSP credits and tracker entries: 32 and 16 at ``LAYOUT=1``, 256 and
-       64 at full size
-     - 50 and 322, as two more GOs wait on ``coh_go_rx`` outside RSP ingress
+     - RSP credits, tracker entries and the output stage of two: 50 at
+       ``LAYOUT=1``, 322 at full size
+     - 50 and 322, the credits and tracker plus the output stage of two
 
 Unit testbench for gsl_xfr
 --------------------------

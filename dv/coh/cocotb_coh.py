@@ -487,9 +487,10 @@ async def go_tracker_full(dut):
     accepted = len(env.agent["a"].accepts["go"])
     env.log.info(f"figure GO tracker: {accepted} GOs accepted with the receiver holding coh_go_rx_ready low "
                  f"({credits} RSP credits, {tracker} tracker entries)")
-    # GOs waiting on coh_go_rx have left RSP ingress; the specification does not state how many
-    if not credits + tracker <= accepted <= credits + tracker + 2:
-        env.error(f"{accepted} GOs accepted, expected {credits} RSP credits plus {tracker} tracker entries")
+    # two more wait in B's coh_go_rx output stage, where their credits have been freed
+    if accepted != credits + tracker + 2:
+        env.error(f"{accepted} GOs accepted, expected {credits} RSP credits, {tracker} tracker entries and the "
+                  f"output stage of two")
     peak = env.coh.tracker_peak("a", 14)
     if peak > tracker:
         env.error(f"{peak} GOs held at once, beyond the {tracker}-entry tracker")
@@ -664,8 +665,7 @@ async def rst_one_side_coh(dut):
     await RisingEdge(port.clk)
     port.rst.value = 0
     taken = await first_cycle_go(env, "b", 0xBCD)
-    # rst is sampled high at the edge after its last cycle, so the port leaves reset one edge later
-    first = env.rst_last["b"] + 2
+    first = env.rst_last["b"] + 1
     env.log.info(f"b: GO offered from cycle {first}, the first after rst, taken at {taken}")
     if taken != first:
         env.error(f"b: the GO offered in the first cycle after rst ({first}) was taken at {taken}")
