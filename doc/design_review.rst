@@ -51,7 +51,9 @@ First review
      - The receiver counts GOs unpacked before each snoop; the tracker stays
        on the transmit side.
      - ``test_coh_unit.py::test_order``,
-       ``test_coh.py::test_dr04_snoop_behind_70_gos``, checker
+       ``test_coh.py::test_dr04_snoop_behind_70_gos``,
+       ``test_coh.py::test_ce8_snoop_overtakes_go``,
+       ``test_coh.py::test_snoop_behind_go_no_credit``, checker
        ``a_snoop_count`` in ``gsl_coh_sva``; Murphi GO model (``make model``)
    * - DR-05
      - A remote atomic's read-modify-write loses a concurrent local update.
