@@ -127,7 +127,7 @@ async def check_registers(env, settled=True):
                 env.error(f"{side}: at rest COH_STATUS {status:#x}, COH_SNP_CREDIT {credit:#x}, expected 0 and "
                           f"{want:#x}")
         held = await env.csr_read(side, R_COH_CNT["SNP_HELD"])
-        env.log.info(f"{side}: CNT_SNP_HELD {held}, sent to {peer}")
+        env.log.info(f"{side}: CNT_SNP_HELD {held}, sent to {peer}; CNT_COH_REFUSED {len(refused)}")
 
 
 def report_figures(env):
@@ -597,8 +597,10 @@ async def link_reset_coh(dut):
              for side in ("a", "b")]
     tasks += [cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(30))
               for side in ("a", "b")]
-    # GOs pile up in b's RSP ingress and a's tracker
+    # GOs pile up in b's RSP ingress and a's tracker, with replays in flight
     env.agent["b"].hold["go"] = True
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0.02)
     await env.cycles(400)
     stop["now"] = True
     for task in tasks[:2]:
@@ -611,6 +613,8 @@ async def link_reset_coh(dut):
     await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
     env.link_state["a"] = LINK_DOWN
     reset_cycle, taken = await watcher
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0)
     env.log.info(f"a: GO offered in the cycle after the link reset (cycle {reset_cycle}) taken at {taken}")
     if reset_cycle is not None and taken != reset_cycle + 1:
         env.error(f"a: the GO offered in the cycle after the link reset (cycle {reset_cycle}) was taken at "
@@ -647,10 +651,14 @@ async def rst_one_side_coh(dut):
     tasks = [cocotb.start_soon(coherent_load(env, side, random.Random(rng.getrandbits(32)), lines, stop))
              for side in ("a", "b")]
     env.agent["a"].hold["go"] = True
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0.02)
     await env.cycles(300)
     stop["now"] = True
     for task in tasks:
         await task
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0)
     # rst of b alone, its local agent with it
     env.mark_outstanding_fuzzy("a")
     env.void_requester("b")

@@ -225,6 +225,12 @@ class CohEnv(Env):
                     self.error(f"{side}: a coherence port ready or valid is high in cycle "
                                f"{self.coh_in_reset[side]} of rst")
             else:
+                if self.coh_in_reset[side]:
+                    # entries dropped during rst may pulse the free probe, and the counts start at zero
+                    for name in self.free_log[side]:
+                        self.free_log[side][name].clear()
+                        self.free_total[side][name] = 0
+                    self.free_fresh[side] = True
                 self.coh_in_reset[side] = 0
             if not self.coherent:
                 if flags & (ANY_CONTROL | ANY_PAYLOAD | ANY_HANDSHAKE):
@@ -281,6 +287,8 @@ class CohEnv(Env):
 
     def _link_rst(self, side, cycle):
         super()._link_rst(side, cycle)
+        # a link reset clears the replay buffer, so a NAK taken just before it starts no replay
+        self.nak_pending[side] = []
         self.coh_state[side] = "down"
         if self.coh is not None:
             self.coh.link_reset(side, time=get_sim_time("step"), cycle=cycle)
