@@ -244,7 +244,8 @@ Coherent-attach build
 
 We run the coherent-attach build in ``dv/coh/tb_pair_coh.v``, which is the
 pair testbench with both coherence ports brought out. The memory build uses
-the same testbench for its own short check. The environment is the one of
+the same testbench for its own short check, and ``COHERENT_B`` makes B a
+memory build beside a coherent A. The environment is the one of
 ``dv/top`` with three additions:
 
 * a coherent-agent model on each side, which offers snoops, snoop responses
@@ -278,6 +279,10 @@ gives while atomics are not executed, or with the model's result.
      - memory build: coherence outputs stay zero with the inputs driven, no
        coherence message on the wire, no SNP credits granted, ``AxUSER``
        requests complete with SLVERR, the coherence registers are absent
+   * - ``memory_build_peer``
+     - a coherent-attach A with a memory-build B: A takes its coherence
+       messages and drops them with ``CNT_COH_DROP``, sends none, and the
+       link carries ordinary traffic without a link reset
    * - ``coh_random`` (two seeds)
      - random snoops, responses and GOs to six lines with reads, writes,
        coherent requests and atomics both ways, backpressure on every channel

@@ -16,6 +16,7 @@ from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 COHERENT = int(os.environ.get("GSL_COHERENT", "1"))
+COHERENT_B = int(os.environ.get("GSL_COHERENT_B", str(COHERENT)))
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 # coherence port latencies with credits, nothing ahead and no replay
@@ -33,7 +34,7 @@ ATOMIC_CASES = [
 
 
 async def setup(dut, **kwargs):
-    env = CohEnv(dut, coherent=bool(COHERENT), seed=SEED, layout=LAYOUT, **kwargs)
+    env = CohEnv(dut, coherent=bool(COHERENT), coherent_b=bool(COHERENT_B), seed=SEED, layout=LAYOUT, **kwargs)
     await env.start()
     return env
 
@@ -183,6 +184,33 @@ async def memory_build_port(dut):
         refused = await env.csr_read(PEER[side], R_CNT["REFUSED"])
         env.log.info(f"{PEER[side]}: CNT_REFUSED {refused}")
         env.agent[side].queues = {c: type(q)() for c, q in env.agent[side].queues.items()}
+    await env.finish()
+
+
+@cocotb.test()
+async def memory_build_peer(dut):
+    env = await setup(dut)
+    await env.bring_up()
+    cap1 = await env.csr_read("a", R_PEER_CAP1_LO)
+    if cap1 >> 2 & 1:
+        env.error("a: a memory-build peer reports a snoop channel")
+    rng = random.Random(SEED)
+    agent = env.agent["a"]
+    agent.backpressure(valid_gap=0.3, ready_gap=0.3)
+    for index in range(30):
+        agent.send(("snp", "srsp", "go")[index % 3], line=rng.getrandbits(48))
+    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32)), coherent=0).run(40))
+             for side in ("a", "b")]
+    for task in tasks:
+        await task
+    await env.drain()
+    await env.coh_drain()
+    dropped = await env.csr_read("a", R_COH_CNT["COH_DROP"])
+    if dropped != 30 or len(env.coh.accepted["a"]) != 30:
+        env.error(f"a: {len(env.coh.accepted['a'])} messages taken, CNT_COH_DROP {dropped}, expected 30 and 30")
+    resets = await env.csr_read("a", R_CNT["LINK_RESET"])
+    if resets:
+        env.error(f"a: {resets} link resets with a memory-build peer")
     await env.finish()
 
 

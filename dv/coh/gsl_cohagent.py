@@ -155,7 +155,8 @@ class CohPort:
                 if model is not None:
                     model.accept(self.side, channel, cycle, shown["dst"], shown["txn"], shown["ctype"],
                                  shown["line"], time=get_sim_time("step"),
-                                 active=self.env.coh_state[self.side] != "down")
+                                 active=self.env.coh_state[self.side] != "down"
+                                 and self.env.peer_snoop[self.side])
         for channel in CHANNELS:
             if flags >> RX_BIT[channel] & 1:
                 prefix = f"coh_{channel}_rx_"
@@ -175,9 +176,13 @@ class CohEnv(Env):
     """The pair environment with the coherence ports driven by agent models and checked against the
     coherence reference model."""
 
-    def __init__(self, dut, coherent=True, **kwargs):
+    def __init__(self, dut, coherent=True, coherent_b=None, **kwargs):
         super().__init__(dut, **kwargs)
         self.coherent = coherent
+        coherent_b = coherent if coherent_b is None else coherent_b
+        self.side_coherent = {"a": coherent, "b": coherent_b}
+        # a side sends coherence messages only to a peer with a snoop channel
+        self.peer_snoop = {"a": coherent_b, "b": coherent}
         self.model = GslModel(coherent=coherent)
         self.link.tx_listeners.remove(self.audit.on_tx)
         self.link.rx_listeners.remove(self.audit.on_rx)
@@ -232,7 +237,7 @@ class CohEnv(Env):
                         self.free_total[side][name] = 0
                     self.free_fresh[side] = True
                 self.coh_in_reset[side] = 0
-            if not self.coherent:
+            if not self.side_coherent[side]:
                 if flags & (ANY_CONTROL | ANY_PAYLOAD | ANY_HANDSHAKE):
                     self.error(f"{side}: memory build drives its coherence port ({flags:#04x}) at cycle {cycle}")
                 continue
@@ -257,7 +262,7 @@ class CohEnv(Env):
                            f"{[codec.OP_NAMES[op] for op in ops]}, not GO, SNP, SRSP")
         for message in record.messages:
             if message.op in codec.COHERENCE:
-                if not self.coherent:
+                if not self.side_coherent[record.side] or not self.peer_snoop[record.side]:
                     self.error(f"{record.side}: memory build sends {codec.OP_NAMES[message.op]} at cycle "
                                f"{record.cycle}")
                 elif not message["zero_ok"]:

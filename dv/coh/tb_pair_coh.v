@@ -1,8 +1,9 @@
 // Two Gongola-SUL instances joined by the Python link model, coherence ports brought out.
 `include "gsl_defs.vh"
 module tb_pair_coh #(
-    parameter COHERENT = 0,
-    parameter LAYOUT   = 1
+    parameter COHERENT   = 0,
+    parameter COHERENT_B = COHERENT,  // a memory-build peer when 0
+    parameter LAYOUT     = 1
 ) (
     output wire [19:0] a_mon,
     output wire [19:0] b_mon,
@@ -518,7 +519,7 @@ module tb_pair_coh #(
   // INSTANCE B
 
   gsl_top #(
-      .COHERENT(COHERENT),
+      .COHERENT(COHERENT_B),
       .LAYOUT  (LAYOUT)
   ) u_b (
       .clk(b_clk),

@@ -13,9 +13,10 @@ import gsl_runner  # noqa: E402
 MODULE = "cocotb_coh"
 
 
-def run(testcase, layout=1, seed=1, coherent=1):
-    file_list = "gsl_coh.f" if coherent else "gsl_mem.f"
-    name = f"coh{coherent}_layout{layout}"
+def run(testcase, layout=1, seed=1, coherent=1, coherent_b=None):
+    coherent_b = coherent if coherent_b is None else coherent_b
+    file_list = "gsl_coh.f" if coherent or coherent_b else "gsl_mem.f"
+    name = f"coh{coherent}{coherent_b}_layout{layout}"
     sources = gsl_runner.file_list(file_list) + [HERE / "tb_pair_coh.v"] + gsl_runner.sva_sources()
     gsl_runner.run(
         name,
@@ -23,10 +24,10 @@ def run(testcase, layout=1, seed=1, coherent=1):
         sources,
         MODULE,
         testcase=testcase,
-        parameters={"COHERENT": coherent, "LAYOUT": layout},
+        parameters={"COHERENT": coherent, "COHERENT_B": coherent_b, "LAYOUT": layout},
         seed=seed,
         test_dir=gsl_runner.BUILD / name / f"run_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": str(layout), "GSL_COHERENT": str(coherent)},
+        extra_env={"GSL_LAYOUT": str(layout), "GSL_COHERENT": str(coherent), "GSL_COHERENT_B": str(coherent_b)},
     )
 
 
@@ -34,6 +35,10 @@ def run(testcase, layout=1, seed=1, coherent=1):
 
 def test_memory_build_port():
     run("memory_build_port", coherent=0, seed=3)
+
+
+def test_memory_build_peer():
+    run("memory_build_peer", coherent=1, coherent_b=0, seed=43)
 
 
 # TRAFFIC
