@@ -15,11 +15,12 @@ TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 
 SEED = "gsl-mutants-1"
 PER_CLASS = 15
-EXCLUDED = {"gsl_top.v", "gsl_ram_sp.v", "gsl_ram_1r1w.v"}
+EXCLUDED = {"gsl_top.v", "gsl_ram_sp.v", "gsl_ram_1r1w.v", "gsl_ram_sp_macro.v", "gsl_ram_1r1w_macro.v"}
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "note"]
 
 # UNITS AND THEIR TESTS
 UNIT_PREFIXES = [
+    ("gsl_xfr_tx_coh", "gsl_coh"),
     ("gsl_atomic", "gsl_atomic"),
     ("gsl_axi_tx", "gsl_axi_tx"),
     ("gsl_coh", "gsl_coh"),
@@ -555,9 +556,8 @@ def design_files(rtl, name="gsl_mem.f"):
 
 def build_of(rtl, name):
     """File list and builds that elaborate a file; files of the coherent build alone use gsl_coh.f."""
-    files = design_files(rtl)
-    if str(rtl / name) in files:
-        return files, (0, 1)
+    if str(rtl / name) in design_files(rtl):
+        return design_files(rtl, "gsl_coh.f"), (0, 1)
     return design_files(rtl, "gsl_coh.f"), (1,)
 
 
@@ -617,7 +617,7 @@ def main():
         # Work on a copy, so edits made to rtl/ during the draw cannot shift its lines.
         rtl = work / "rtl"
         shutil.copytree(RTL, rtl)
-        if not elaborates(rtl, design_files(rtl)):
+        if not elaborates(rtl, design_files(rtl, "gsl_coh.f")):
             sys.exit("draw: the unmodified design does not elaborate")
 
         # CANDIDATE LINES
