@@ -43,8 +43,9 @@ First review
      - Flits already scheduled leave on time, the replay follows them, and
        timing messages in replayed flits are ignored.
      - ``test_link.py::test_link[test_random_errors]``,
-       ``test_top.py::test_replay_under_load``; the timebase is not built
-       yet
+       ``test_top.py::test_replay_under_load``,
+       ``test_time.py::test_tsync_crc_replay``,
+       ``test_time.py::test_traffic_during_sync``
    * - DR-04
      - GOs beyond a 64-entry receive tracker let a snoop pass its GO.
      - high
@@ -139,7 +140,8 @@ First review
      - medium
      - Rate over the longest power-of-two baseline, agreement measured with
        interpolation, numerical model before the RTL.
-     - timebase not built yet
+     - ``dv/model/test_timemodel.py``,
+       ``test_time.py::test_sync_agreement``
 
 Second review
 -------------
