@@ -1,4 +1,5 @@
 import os
+import itertools
 import random
 
 import cocotb
@@ -430,6 +431,8 @@ async def ce7_snoops_req_credits(dut):
     count = 60
     rows = {side: [(0x30000 + 0x100 * index) >> 8 for index in range(count)] for side in ("a", "b")}
     for side in ("a", "b"):
+        # AR stalls park the reads in REQ ingress, as the completer has a read slot for every tag of its peer
+        env.slave[PEER[side]].read_if.ar_channel.set_pause_generator(itertools.repeat(True))
         for row in rows[side]:
             env.slave[PEER[side]].read_if.hold_rows.add(row)
         for index, row in enumerate(rows[side]):
@@ -451,6 +454,8 @@ async def ce7_snoops_req_credits(dut):
 
     def release(side):
         def handler(cycle, agent, txn, ctype, line, entry):
+            env.slave[side].read_if.ar_channel.pause = False
+            env.slave[side].read_if.ar_channel.clear_pause_generator()
             for row in rows[PEER[side]]:
                 env.slave[side].read_if.release(row)
         return handler
