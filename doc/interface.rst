@@ -1725,6 +1725,30 @@ WC any write clears. Unlisted bits read zero.
      - [7:0] exchange number of the last request (at the root, of the last
        request answered), [8] exchange open, [9] locked, [11:10] rate updates
        since the start (0 to 2)
+   * - 0x0D0
+     - ``COH_STATUS``
+     - RO
+     - 0
+     - coherent build: [6:0] GOs in the transmit tracker, [11:8] snoops in
+       the transmit pool, [22:16] snoops in SNP ingress
+   * - 0x0D4
+     - ``COH_SNP_CREDIT``
+     - RO
+     - 0
+     - coherent build: [8:0] SNP credits held for sending, [24:16] GOs
+       unpacked and not yet delivered on ``coh_go_rx``
+   * - 0x0D8
+     - ``COH_REFUSE_LOG``
+     - RO, WC
+     - 0
+     - coherent build: the first coherent request refused for a non-coherent
+       window since the last write. [31] valid, [25:16] source agent. Any
+       write clears it and ``COH_REFUSE_ADDR``.
+   * - 0x0DC
+     - ``COH_REFUSE_ADDR``
+     - RO
+     - 0
+     - coherent build: address bits 39 to 8 of that request
    * - 0x100 to 0x134
      - counters
      - WC
@@ -1751,30 +1775,6 @@ WC any write clears. Unlisted bits read zero.
        completed; root: responses granted), 0x154 ``CNT_TSYNC_LOST``, 0x158
        ``CNT_TSYNC_STALE``, 0x15C ``CNT_TSYNC_UNLOCK`` (``tb_locked`` cleared
        by an offset)
-   * - 0x0D0
-     - ``COH_STATUS``
-     - RO
-     - 0
-     - coherent build: [6:0] GOs in the transmit tracker, [11:8] snoops in
-       the transmit pool, [22:16] snoops in SNP ingress
-   * - 0x0D4
-     - ``COH_SNP_CREDIT``
-     - RO
-     - 0
-     - coherent build: [8:0] SNP credits held for sending, [24:16] GOs
-       unpacked and not yet delivered on ``coh_go_rx``
-   * - 0x0D8
-     - ``COH_REFUSE_LOG``
-     - RO, WC
-     - 0
-     - coherent build: the first coherent request refused for a non-coherent
-       window since the last write. [31] valid, [25:16] source agent. Any
-       write clears it and ``COH_REFUSE_ADDR``.
-   * - 0x0DC
-     - ``COH_REFUSE_ADDR``
-     - RO
-     - 0
-     - coherent build: address bits 39 to 8 of that request
    * - 0x160 to 0x16C
      - coherence counters
      - WC

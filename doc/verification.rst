@@ -123,8 +123,7 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        ``RESP_LIFETIME``
      - capability exchange
    * - ``peer_cap_features``
-     - the atomics and time-sync bits of vector 1 (expected to fail until both
-       are built)
+     - the atomics and time-sync bits of vector 1
      - capability exchange
    * - ``directed``
      - INCR, WRAP, narrow, unaligned, sparse and empty strobes, FIXED,
@@ -652,10 +651,31 @@ met its conditions.
      - detected 3001 to 3069 cycles after the handshake
      - SLVERR R beat 3059 cycles after the AR handshake
 
-``completer_reads`` fails because with reads both ways one completer gets only
-0.873 requests per flit time, as its peer's transmitter gives the peer's own
-read requests the smaller share next to its read completions.
-``stop_gap_replay_limit`` fails: after a rise of ``lt_gap_req`` the packer still grants in the next cycle, so
-the hole comes up to four cycles late. The coherence latencies of the
-specification were exact for the six messages of each kind in
-``test_coh_unit.py::test_latency``, which is all that has measured them.
+``completer_reads`` and ``test_completer.py::test_read_rate`` are expected
+to fail: with reads both ways one completer gets only 0.873 requests per flit
+time, as its peer's transmitter gives the peer's own read requests the
+smaller share next to its read completions.
+
+Further figures of the same run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - coherence send latency, ``coh_go_tx`` or ``coh_srsp_tx`` handshake
+       to the first beat of its flit (``test_coh_latency``)
+     - exactly 17
+     - 17 in all 20 of each kind
+   * - coherence send latency, ``coh_snp_tx`` handshake (``test_coh_latency``)
+     - exactly 18
+     - 18 in all 20
+   * - coherence delivery latency, last beat on ``pcs_rx`` to
+       ``coh_*_rx_valid`` (``test_coh_latency``)
+     - exactly 10
+     - 10 in all 60
+   * - timebase agreement after the third exchange, delays 100, 1,000 and
+       5,000 cycles, clocks 100 ppm apart (``test_time.py::test_sync_agreement``)
+     - within one cycle
+     - at most 0.558 cycle (1.396 ns)
