@@ -77,7 +77,9 @@ The test command is `make ci`, which runs these targets:
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (outside CI; `LAYOUT=1` for the layout size) |
 | `make model` | the Murphi models with rumur (outside CI) |
 
-`.ci/run` installs what these need and runs `make ci`. Tests use
+`make mutants` runs 31 of the 36 rows of the mutant table, deliberate test
+bugs applied to a copy of `rtl/`; the five it leaves out are listed under
+known issues. `.ci/run` installs what these need and runs `make ci`. Tests use
 `build/` unless `GSL_BUILD` names another folder. On an 8-core machine
 `make ci` takes about 30 minutes, most of it in `make test` and in the
 Verilator builds of the top-level mutant rows.
