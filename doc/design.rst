@@ -489,8 +489,11 @@ choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
 Both builds meet 2.5 ns at full size in every unit. The least slack is
-about 360 ps, on the reservation path that starts at the staging rows of
-``gsl_axi_tx`` and runs through the calendar's grant. The packer's row-fetch
+about 160 ps in the memory build, inside ``gsl_rx_exec`` with its 128 slots
+and ``gsl_atomic``, and about 350 ps in the coherent build. Before those
+joined, the least slack was about 360 ps, on the reservation path that starts
+at the staging rows of ``gsl_axi_tx`` and runs through the calendar's grant.
+The packer's row-fetch
 requests leave from registers, because ``gsl_rx_exec`` fans them out widely
 and a gate driving them ate most of the cycle. The timing is taken before
 placement, with no wire load:

@@ -100,8 +100,8 @@ Verilator builds of the top-level mutant rows.
 | `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | `coh_snp_tx` handshake to first flit beat | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`) |
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
-| worst setup slack per unit, full size, before placement | at least 0 | 363 ps (`gsl_axi_tx`), no failing endpoint | `make synth`, on the tree before `gsl_atomic`, `gsl_time` and `gsl_coh` joined |
-| cells at full size, memory build | | 669,476 | `make synth`, same tree |
+| worst setup slack, full size, slow corner, before placement | at least 0 | 163.8 ps (memory build, `gsl_rx_exec`), 350.0 ps (coherent build); no failing endpoint | `make synth` |
+| cells at full size | | 821,102 (memory build), 913,176 (coherent build) | `make synth` |
 
 ## Known issues
 
@@ -116,13 +116,13 @@ Targets missed and checks not yet in place:
 - Two-way writes meet 90% with 90.1% at seed 73, but seed 75 gives 89.97%,
   so the figure sits on the target.
 - Area. At the layout size `gsl_xfr_tx` is 137k cells, `gsl_xfr_rx` 201k
-  (`gsl_xfr_rx_msg` alone 105k) and `gsl_cpl` 145k (`make synth LAYOUT=1`),
-  above the 60,000 a single layout takes on these machines. `doc/design.rst`
+  (`gsl_xfr_rx_msg` alone 105k) and `gsl_cpl` 145k (`make synth LAYOUT=1`,
+  memory build, run before `gsl_atomic`, `gsl_time` and `gsl_coh` joined),
+  above the 60,000 a single layout takes on these machines. At full size
+  `gsl_rx_exec` with `gsl_atomic` is 257k cells. `doc/design.rst`
   (Area) names the sub-units to lay out separately.
-- `make synth` was last run before `gsl_atomic`, `gsl_time` and `gsl_coh`
-  joined, so those units, the completer at 128 slots and its B list table are
-  neither synthesized nor timed. Timing is before placement, with no wire
-  load and `rst` as a false path.
+- `make synth` times before placement, with no wire load and `rst` as a
+  false path. It took 33 minutes for both builds here.
 - `make pnr`, `make coverage` and `make formal` do not exist yet. Nothing has
   been laid out and no gate-level run has been made.
 - `make ci` takes about 30 minutes, above the ten the project aims at, and
