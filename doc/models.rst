@@ -28,7 +28,7 @@ Results
 -------
 
 Measured with ``make model`` (rumur 2025.02.02, gcc 12.4, 8 threads, on a
-machine shared with other jobs, load about 25). Times are the verifiers' own.
+machine shared with other jobs, load about 25). Times are those of the checkers' own runs.
 The whole target took 247 s, most of the rest being compilation of the
 generated C. A later run at lower load took 24 s for ``link.m`` and 9 s for
 ``txpipe.m``.
