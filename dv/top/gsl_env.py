@@ -221,11 +221,13 @@ class Requester:
                 source.set_pause_generator(gen(valid_gap))
             else:
                 source.clear_pause_generator()
+                source.pause = False
         for sink in (self.b, self.r):
             if ready_gap:
                 sink.set_pause_generator(gen(ready_gap))
             else:
                 sink.clear_pause_generator()
+                sink.pause = False
 
 
 class ScriptedRead(AxiSlaveRead):
@@ -1241,7 +1243,9 @@ class Env:
             if prob:
                 channel.set_pause_generator(gen())
             else:
+                # clearing the generator leaves the last pause value in place
                 channel.clear_pause_generator()
+                channel.pause = False
         self.issue_exact[side] = not prob
 
     def void_requester(self, side):
