@@ -679,3 +679,81 @@ Further figures of the same run:
        5,000 cycles, clocks 100 ppm apart (``test_time.py::test_sync_agreement``)
      - within one cycle
      - at most 0.558 cycle (1.396 ns)
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the deliberate faults, one line of RTL
+each, as old text, new text and the test that is expected to catch it.
+``make mutants`` (``dv/mutants/run.py``) applies every row to a copy of
+``rtl/`` and runs its test against the copy. A row is killed when the test
+fails in simulation, and the testbench's cycle watchdog counts as a failure.
+A build error or a wall-clock time-out is reported as an error and is never
+a kill.
+
+A row that no test kills is proved equivalent to the product where we can.
+``make mutant-proofs`` runs ``dv/mutants/prove.py`` once for each such row.
+The script builds a miter with Yosys from the product and the mutant, both
+read with ``read_slang`` and flattened, and SymbiYosys proves in prove mode
+that every output of the two agrees in every cycle after the first. Both
+sides get the same inputs. In the first cycle they start from the same
+arbitrary state, because every flop of the mutant shows the value of its
+twin in the product in that cycle, and the reset input is forced high.
+Undefined constants are set to zero on both sides. The engine is ABC
+(``scorr``, then ``pdr``), so a pass holds for every cycle. A
+counterexample, an error or a time-out fails the target. Where a single
+module differs at its ports but not in use, the proof takes the module
+together with the one that reads the difference, joined as ``gsl_cpl`` or
+``gsl_top`` joins them (``dv/mutants/sweep_pool.v``,
+``dv/mutants/mgmt_time.v``). Every other port of the pair is a free input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - proved on
+     - parameters
+     - result
+     - time
+   * - m08
+     - ``gsl_cpl_sweep`` with ``gsl_cpl_pool``
+     - ``TAGS=8``
+     - equivalent
+     - 18 s
+   * - m10
+     - ``gsl_link_rx`` with ``gsl_crc32``
+     - its own
+     - equivalent
+     - 94 s
+   * - m25
+     - ``gsl_mgmt`` with ``gsl_time``
+     - ``TAGS=64``, ``REPLAY_DEPTH=32``
+     - equivalent
+     - 98 s
+   * - m27
+     - ``gsl_xfr_rx_parse``
+     - ``COHERENT=0`` and ``COHERENT=1``
+     - equivalent
+     - 229 s and 226 s
+
+The times were taken on a shared 8-core machine under load, so the target
+takes about ten minutes and runs outside ``make ci``. The rows it proves are
+left out of the test runs of ``make mutants``. As a check that the setup
+finds differences, ``gsl_cpl_sweep`` alone against m08 fails in the first
+cycle after reset, where the mutant's return is visible at the port.
+
+One row is waived. m04 changes ``row_ready`` of ``gsl_axi_tx_stage`` only
+in a cycle with a write-row fetch. With no row write pending it withholds
+the write offer for that cycle, so a W handshake comes later, which the
+specification leaves free. With a row write pending it would drop a staged
+row, but only when write rows are fetched in two consecutive cycles. We
+looked for that with a probe on the product (not kept) through both tests of
+``dv/top/test_staging.py``, which send short writes against a peer whose
+memory is slowed, and found none. A proof would need ``gsl_xfr_tx`` in the
+miter beside ``gsl_axi_tx``, and we did not run one.
+
+``test_short_writes_stalled_peer`` is an expected failure. When the
+backpressure on B's memory changes between phases (0.3, 0.6, 0.8, 0.5),
+about 30 writes from A never complete, although the link model loses no
+flit. The same traffic at a steady 0.6 passes
+(``test_short_writes_steady_peer``).
