@@ -228,7 +228,8 @@ def main():
         status = "equivalent"
     elif "DONE (FAIL" in output:
         status = "different"
-    print(f"{args.id}  {status:<10} {elapsed:6.0f} s  {args.top} {' '.join(args.set)}  {len(twins)} flops matched, {unmatched} not")
+    print(f"{args.id}  {status:<10} {elapsed:6.0f} s  {args.top} {' '.join(args.set)}  "
+          f"{len(twins)} flops matched, {unmatched} not")
     sys.exit(0 if status == "equivalent" else 1)
 
 

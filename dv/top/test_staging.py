@@ -34,7 +34,7 @@ def test_short_writes_steady_peer():
     run("short_writes_steady_peer", seed=97)
 
 
-@pytest.mark.xfail(strict=True, reason="some 30 writes from A never complete when the backpressure "
-                   "on B's memory changes between phases, and the link model loses no flit")
+@pytest.mark.xfail(strict=True, reason="some 30 writes from A never complete with heavy or changing "
+                   "backpressure on B's memory, and the link model loses no flit")
 def test_short_writes_stalled_peer():
     run("short_writes_stalled_peer", seed=97)
