@@ -752,8 +752,7 @@ looked for that with a probe on the product (not kept) through both tests of
 memory is slowed, and found none. A proof would need ``gsl_xfr_tx`` in the
 miter beside ``gsl_axi_tx``, and we did not run one.
 
-``test_short_writes_stalled_peer`` is an expected failure. With the
-backpressure on B's memory at 0.3, 0.6, 0.8 and 0.5 in turn, about 30 writes
-from A never complete, although the link model loses no flit. Runs of the
-same traffic at 0.8 throughout lost writes as well, and at 0.6 throughout
-they did not, which ``test_short_writes_steady_peer`` keeps.
+The two tests in ``dv/top/test_staging.py`` were written for m04 and are
+kept. ``test_short_writes_stalled_peer`` keeps the last backpressure level
+on B's memory through the drain, because cocotbext-axi leaves a channel
+paused for good when its pause generator is cleared in a paused cycle.

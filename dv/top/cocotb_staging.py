@@ -27,7 +27,6 @@ def peer_reader(env, rng):
 
 
 async def finish_soon(env):
-    # A lost write shows within 20,000 cycles, so the full drain limit is not waited out.
     await env.drain(limit=20000)
     await env.cycles(400)
     await env.finish(drain=False)
@@ -63,5 +62,7 @@ async def short_writes_stalled_peer(dut):
                  cocotb.start_soon(peer_reader(env, rng).run(100, outstanding=8, write=False))]
         for task in tasks:
             await task
-    env.memory_backpressure("b", rng, 0.0)
+
+    # The last level stays on through the drain. cocotbext-axi leaves a channel
+    # paused for good when its pause generator is cleared in a paused cycle.
     await finish_soon(env)

@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -34,7 +32,5 @@ def test_short_writes_steady_peer():
     run("short_writes_steady_peer", seed=97)
 
 
-@pytest.mark.xfail(strict=True, reason="some 30 writes from A never complete with heavy or changing "
-                   "backpressure on B's memory, and the link model loses no flit")
 def test_short_writes_stalled_peer():
     run("short_writes_stalled_peer", seed=97)
