@@ -717,30 +717,30 @@ together with the one that reads the difference, joined as ``gsl_cpl`` or
      - time
    * - m08
      - ``gsl_cpl_sweep`` with ``gsl_cpl_pool``
-     - ``TAGS=8``
+     - ``TAGS=64``
      - equivalent
-     - 18 s
+     - 135 s
    * - m10
      - ``gsl_link_rx`` with ``gsl_crc32``
-     - its own
+     - full size
      - equivalent
-     - 94 s
+     - 88 s
    * - m25
      - ``gsl_mgmt`` with ``gsl_time``
-     - ``TAGS=64``, ``REPLAY_DEPTH=32``
+     - full size
      - equivalent
-     - 98 s
+     - 104 s
    * - m27
      - ``gsl_xfr_rx_parse``
      - ``COHERENT=0`` and ``COHERENT=1``
      - equivalent
-     - 229 s and 226 s
+     - 272 s and 215 s
 
-The times were taken on a shared 8-core machine under load, so the target
-takes about ten minutes and runs outside ``make ci``. The rows it proves are
-left out of the test runs of ``make mutants``. As a check that the setup
-finds differences, ``gsl_cpl_sweep`` alone against m08 fails in the first
-cycle after reset, where the mutant's return is visible at the port.
+``make mutant-proofs`` took 817 s in all on a shared 8-core machine under
+load, so it runs outside ``make ci``. The rows it proves are left out of the
+test runs of ``make mutants``. As a check that the setup finds differences,
+``gsl_cpl_sweep`` alone at ``TAGS=8`` against m08 fails in the first cycle
+after reset, where the mutant's return is visible at the port.
 
 One row is waived. m04 changes ``row_ready`` of ``gsl_axi_tx_stage`` only
 in a cycle with a write-row fetch. With no row write pending it withholds
@@ -749,8 +749,9 @@ specification leaves free. With a row write pending it would drop a staged
 row, but only when write rows are fetched in two consecutive cycles. We
 looked for that with a probe on the product (not kept) through both tests of
 ``dv/top/test_staging.py``, which send short writes against a peer whose
-memory is slowed, and found none. A proof would need ``gsl_xfr_tx`` in the
-miter beside ``gsl_axi_tx``, and we did not run one.
+memory is slowed, and found none. m04 passes both tests. A proof would
+need ``gsl_xfr_tx`` in the miter beside ``gsl_axi_tx``, and we did not run
+one.
 
 The two tests in ``dv/top/test_staging.py`` were written for m04 and are
 kept. ``test_short_writes_stalled_peer`` keeps the last backpressure level
