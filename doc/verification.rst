@@ -745,11 +745,13 @@ after reset, where the mutant's return is visible at the port.
 One row is waived. m04 changes ``row_ready`` of ``gsl_axi_tx_stage`` only
 in a cycle with a write-row fetch. With no row write pending it withholds
 the write offer for that cycle, so a W handshake comes later, which the
-specification leaves free. With a row write pending it would drop a staged
-row, but only when write rows are fetched in two consecutive cycles. We
-looked for that with a probe on the product (not kept) through both tests of
-``dv/top/test_staging.py``, which send short writes against a peer whose
-memory is slowed, and found none. m04 passes both tests. A proof would
+specification leaves free. A probe on the product (not kept) counted 77 and
+50 row grants in such cycles in the two tests of ``dv/top/test_staging.py``,
+which send short writes against a peer whose memory is slowed. With a row
+write pending the mutant would drop a staged row, but only when write rows
+are fetched in two consecutive cycles, and the probe found none in those
+tests, ``test_directed`` or ``test_latency_figures``. m04 passes both
+staging tests. A proof would
 need ``gsl_xfr_tx`` in the miter beside ``gsl_axi_tx``, and we did not run
 one.
 
