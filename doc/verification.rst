@@ -756,6 +756,9 @@ need ``gsl_xfr_tx`` in the miter beside ``gsl_axi_tx``, and we did not run
 one.
 
 The two tests in ``dv/top/test_staging.py`` were written for m04 and are
-kept. ``test_short_writes_stalled_peer`` keeps the last backpressure level
-on B's memory through the drain, because cocotbext-axi leaves a channel
-paused for good when its pause generator is cleared in a paused cycle.
+kept. ``test_short_writes_stalled_peer`` first showed about 30 writes that
+never completed. The cause was the testbench: cocotbext-axi leaves a channel
+paused for good when its pause generator is cleared in a paused cycle, so
+turning B's memory backpressure off stalled B's ``m_axi``. The environment
+now clears the pause as well, and the test passes with the backpressure
+turned off before the drain.

@@ -62,7 +62,5 @@ async def short_writes_stalled_peer(dut):
                  cocotb.start_soon(peer_reader(env, rng).run(100, outstanding=8, write=False))]
         for task in tasks:
             await task
-
-    # The last level stays on through the drain. cocotbext-axi leaves a channel
-    # paused for good when its pause generator is cleared in a paused cycle.
+    env.memory_backpressure("b", rng, 0.0)
     await finish_soon(env)
