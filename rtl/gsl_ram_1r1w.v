@@ -13,9 +13,12 @@ module gsl_ram_1r1w #(
     output wire [WIDTH-1:0] rdata
 );
 
-  // Arrays above 4,096 bits go to PDK macros in synthesis, smaller ones stay in flops.
+  // Arrays above 512 bits go to PDK macros in synthesis, smaller ones stay in
+  // flops. In flops an array maps to about five cells per bit, and a macro is
+  // one cell. From 512 to about 1,100 bits the macro with its halo takes more
+  // area than the flops, which we accept to keep units small enough to place.
 `ifdef GSL_RAM_MACROS
-  localparam USE_MACRO = (WIDTH * DEPTH > 4096);
+  localparam USE_MACRO = (WIDTH * DEPTH > 512);
 `else
   localparam USE_MACRO = 0;
 `endif

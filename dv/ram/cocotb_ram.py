@@ -11,7 +11,8 @@ from gsl_tb import start_clock
 ONE_PORT = [(2016, 256, 0, "sp0_rdata"), (12, 1024, 10, "sp1_rdata"), (2304, 16, 20, "sp2_rdata"),
             (2048, 512, 30, "sp3_rdata")]
 REGISTER_FILES = [(12, 1024, 0, "rf0_rdata"), (1024, 64, 10, "rf1_rdata"), (20, 256, 20, "rf2_rdata"),
-                  (29, 576, 30, "rf3_rdata")]
+                  (29, 576, 30, "rf3_rdata"), (40, 32, 40, "rf4_rdata"), (7, 128, 50, "rf5_rdata"),
+                  (32, 64, 60, "rf6_rdata")]
 
 
 @cocotb.test()

@@ -12,15 +12,18 @@ module tb_ram (
     output wire [2303:0] sp2_rdata,
     output wire [2047:0] sp3_rdata,
     // REGISTER FILES
-    input  wire [   3:0] rf_we,
-    input  wire [  39:0] rf_waddr,
+    input  wire [   6:0] rf_we,
+    input  wire [  69:0] rf_waddr,
     input  wire [1023:0] rf_wdata,
-    input  wire [   3:0] rf_re,
-    input  wire [  39:0] rf_raddr,
+    input  wire [   6:0] rf_re,
+    input  wire [  69:0] rf_raddr,
     output wire [  11:0] rf0_rdata,
     output wire [1023:0] rf1_rdata,
     output wire [  19:0] rf2_rdata,
-    output wire [  28:0] rf3_rdata
+    output wire [  28:0] rf3_rdata,
+    output wire [  39:0] rf4_rdata,
+    output wire [   6:0] rf5_rdata,
+    output wire [  31:0] rf6_rdata
 );
 
   // ONE-PORT ARRAYS
@@ -123,6 +126,45 @@ module tb_ram (
       .re   (rf_re[3]),
       .raddr(rf_raddr[39:30]),
       .rdata(rf3_rdata)
+  );
+
+  gsl_ram_1r1w #(
+      .WIDTH(40),
+      .DEPTH(32)
+  ) u_rf4 (
+      .clk  (clk),
+      .we   (rf_we[4]),
+      .waddr(rf_waddr[44:40]),
+      .wdata(rf_wdata[39:0]),
+      .re   (rf_re[4]),
+      .raddr(rf_raddr[44:40]),
+      .rdata(rf4_rdata)
+  );
+
+  gsl_ram_1r1w #(
+      .WIDTH(7),
+      .DEPTH(128)
+  ) u_rf5 (
+      .clk  (clk),
+      .we   (rf_we[5]),
+      .waddr(rf_waddr[56:50]),
+      .wdata(rf_wdata[6:0]),
+      .re   (rf_re[5]),
+      .raddr(rf_raddr[56:50]),
+      .rdata(rf5_rdata)
+  );
+
+  gsl_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(64)
+  ) u_rf6 (
+      .clk  (clk),
+      .we   (rf_we[6]),
+      .waddr(rf_waddr[65:60]),
+      .wdata(rf_wdata[31:0]),
+      .re   (rf_re[6]),
+      .raddr(rf_raddr[65:60]),
+      .rdata(rf6_rdata)
   );
 
 endmodule
