@@ -511,19 +511,69 @@ RAMs
 
 ``gsl_ram_sp`` and ``gsl_ram_1r1w`` hold their behavioural models in flops.
 With ``GSL_RAM_MACROS`` defined (only the synthesis script defines it), an
-array above 4,096 bits is tiled from one shape of ASAP7 macro instead:
-``fakeram7_*`` for ``gsl_ram_sp`` and ``fakeregfile_*`` for ``gsl_ram_1r1w``.
-The shape is the one with the least macro area, where every macro is charged
-500 square microns more for its halo and pin access, so that wide arrays are
-not built from hundreds of small macros. The rows of a tiled array share the
-address, and the row of the last read selects the read data.
+array is tiled from one shape of ASAP7 macro instead: ``fakeram7_*`` for a
+``gsl_ram_sp`` above 4,096 bits and ``fakeregfile_*`` for a ``gsl_ram_1r1w``
+above 512 bits. The shape is the one with the least macro area, where every
+macro is charged 500 square microns more for its halo and pin access, so that
+wide arrays are not built from hundreds of small macros. The rows of a tiled
+array share the address, and the row of the last read selects the read data.
 
 * A one-port macro also reads on a write, so the read data of ``gsl_ram_sp``
   is valid only in the cycle after a read. Every user takes it in that cycle.
 * A 1024 x 12 array maps to eight ``fakeregfile_128x64`` as ``gsl_ram_1r1w``
   and to four ``fakeram7_256x32`` as ``gsl_ram_sp``.
 * ``dv/ram`` runs the wrappers in their macro form against a model of each
-  array, on eight shapes, with simulation models of the macros.
+  array, on eleven shapes, with simulation models of the macros. Three of
+  them (40 x 32, 7 x 128 and 32 x 64) cover the three ``fakeregfile``
+  shapes as single macros.
+
+The register-file threshold was set from a synthesis of ``gsl_ram_1r1w``
+alone with the cells and mapping of ``make synth``. In flops an array costs
+about five cells and 0.7 square microns per bit with its write enables and
+read multiplexer, while a macro is one cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array (width x depth)
+     - cells in flops
+     - area in flops (um2)
+     - macros
+     - area as macros (um2)
+   * - 7 x 128
+     - 4,174
+     - 636
+     - one ``fakeregfile_128x64``
+     - 275
+   * - 16 x 64
+     - 4,668
+     - 721
+     - one ``fakeregfile_64x64``
+     - 229
+   * - 32 x 64
+     - 9,203
+     - 1,434
+     - one ``fakeregfile_64x64``
+     - 229
+   * - 14 x 256
+     - 16,307
+     - 2,522
+     - two ``fakeregfile_128x64``
+     - 554
+   * - 29 x 128
+     - 16,691
+     - 2,583
+     - one ``fakeregfile_128x64``
+     - 275
+
+With the 500 square microns of halo added, a macro is larger than the flops
+it replaces below about 1,100 bits. We map register files from 513 bits all
+the same, because a unit has to stay below about 60,000 cells to be laid out
+as one block, and arrays of 513 to 4,096 bits were most of the cells of
+``gsl_cpl``. The threshold applies to every unit and to both sizes. Note
+that a macro's read data arrives about 218 ps after the clock in the slow
+corner, against about 100 ps from a flop, so a path that starts at a register
+file now has less of the cycle.
 
 Area
 ~~~~
@@ -545,8 +595,8 @@ count as one cell each.
      - 33,221
      - 33,260
    * - ``gsl_cpl``
-     - 145,353
-     - 145,495
+     - 150,688
+     - 59,089
    * - ``gsl_credit``
      - 1,425
      - 1,425
@@ -581,8 +631,12 @@ Changes:
   ``gsl_link_tx`` and ``gsl_link_rx``. The CRC is still ready for beat 1.
 * Arrays above 4,096 bits are macros, so the DAT ingress rows, the read
   buffer, the replay buffer and the staging rows no longer count as flops.
+* Register files above 512 bits are macros (see RAMs), so the per-ID tails,
+  descriptors, links and timestamps of ``gsl_cpl`` no longer count as flops.
+  The ``gsl_cpl`` row comes from a synthesis of the unit alone with the
+  script of ``make synth``, before and after this change.
 
-Three units stay above 60,000 cells at the layout size. A later ``make pnr``
+Two units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
 from a synthesis of each unit with its hierarchy kept.
 
@@ -597,11 +651,44 @@ from a synthesis of each unit with its hierarchy kept.
   (105,000) is above the limit on its own and has to be reduced by its
   owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their
   flop banks), the DAT ingress and the parser fit in one block with the rest.
-* ``gsl_cpl`` (about 133,000): about 90,000 cells are register files of
-  2,000 to 4,000 bits held in flops, mainly the per-ID tails (25,000), the
-  read descriptors (17,000) and the two timestamp arrays (18,000). The read
-  data path ``gsl_cpl_rdata`` (20,000), the read release ``gsl_cpl_rrel``
-  with its tables (29,000), the write release ``gsl_cpl_wrel`` (19,000)
-  and the sweep ``gsl_cpl_sweep`` (20,000) are laid out separately. Mapping
-  register files from 2,048 bits to ``fakeregfile`` macros would bring the
-  unit below 60,000 cells as one block.
+
+``gsl_cpl`` is laid out as one block. Its nine register files above 512
+bits are now eleven macros (nine ``fakeregfile_128x64`` and two
+``fakeregfile_64x64``) beside the eight ``fakeram7_64x256`` of the read
+buffer. The table gives
+its parts at the layout size from a synthesis of the unit alone with the
+script of ``make synth`` and its hierarchy kept, which counts a few
+thousand cells more than the flat run above. What remains in flops is
+mainly the two row registers of ``gsl_cpl_rdata``, the entry and tag flags,
+and the FIFOs of 384 and 448 bits in the pools and release queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cells before
+     - cells after
+   * - flags, registration and completion stages
+     - 13,708
+     - 13,558
+   * - per-ID tails (``u_write_tail``, ``u_read_tail``)
+     - 27,850
+     - 70
+   * - entry pools (``gsl_cpl_pool``, two)
+     - 9,344
+     - 9,344
+   * - read release ``gsl_cpl_rrel``
+     - 33,419
+     - 4,848
+   * - write release ``gsl_cpl_wrel``
+     - 27,400
+     - 10,225
+   * - sweep ``gsl_cpl_sweep``
+     - 22,469
+     - 1,387
+   * - read data ``gsl_cpl_rdata``
+     - 22,367
+     - 22,367
+   * - total
+     - 156,557
+     - 61,799
