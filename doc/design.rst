@@ -655,12 +655,12 @@ from a synthesis of each unit with its hierarchy kept.
 ``gsl_cpl`` is laid out as one block. Its nine register files above 512
 bits are now eleven macros (nine ``fakeregfile_128x64`` and two
 ``fakeregfile_64x64``) beside the eight ``fakeram7_64x256`` of the read
-buffer. The table gives
-its parts at the layout size from a synthesis of the unit alone with the
-script of ``make synth`` and its hierarchy kept, which counts a few
-thousand cells more than the flat run above. What remains in flops is
-mainly the two row registers of ``gsl_cpl_rdata``, the entry and tag flags,
-and the FIFOs of 384 and 448 bits in the pools and release queues.
+buffer. What remains in flops is mainly the two row registers of
+``gsl_cpl_rdata``, the entry and tag flags, and the FIFOs of 384 and 448
+bits in the pools and release queues. The table gives the parts at the
+layout size from a synthesis of the unit alone with the script of
+``make synth`` and its hierarchy kept, which counts a few thousand cells more
+than the flat synthesis in the unit table.
 
 .. list-table::
    :header-rows: 1
@@ -692,3 +692,10 @@ and the FIFOs of 384 and 448 bits in the pools and release queues.
    * - total
      - 156,557
      - 61,799
+
+At full size the flat synthesis of the unit gives 100,710 cells against
+118,131 before. The logic delay that ABC reports for the unit is 1,533 ps at
+the layout size and 1,765 ps at full size (1,469 and 1,752 ps before). Timed
+alone with OpenSTA under the constraints of ``make synth``, the unit has
+630 ps of slack at full size, and the worst path that starts at a register
+file has 957 ps.
