@@ -634,7 +634,10 @@ Changes:
 * Register files above 512 bits are macros (see RAMs), so the per-ID tails,
   descriptors, links and timestamps of ``gsl_cpl`` no longer count as flops.
   The ``gsl_cpl`` row comes from a synthesis of the unit alone with the
-  script of ``make synth``, before and after this change.
+  script of ``make synth``, before and after this change. Measured the same
+  way, the change takes ``gsl_xfr_rx`` from 197,739 to 168,058 cells,
+  because the banks of its REQ and RSP ingress queues become sixteen
+  ``fakeregfile_64x64``, and leaves ``gsl_rx_exec`` at 114,864.
 
 Two units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
