@@ -1,0 +1,591 @@
+import os
+import random
+
+import cocotb
+
+import gsl_codec as codec
+import gsl_env
+from gsl_atomicmodel import ATOP_COMPARE, every_atomic
+from gsl_axiram import ExclusiveRam
+from gsl_env import CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_PEER_RESET, MAP, R_CNT, R_CTRL, \
+    R_ERR_COR_STATUS, Env
+from gsl_linkmodel import PEER
+from gsl_model import BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_OKAY
+from gsl_packmodel import PLACED_CLASSES, FlitWalker, PackCoverage, spread, spread_target, walk
+from gsl_traffic import Traffic
+
+LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
+
+R_TSYNC_CFG = 0x068
+# exchanges every 2^7 cycles keep MGT messages in the mix; the round trip is far shorter
+TSYNC_K = 7
+TSYNC_EN = 1 << 10
+
+ATOMIC_BASE = 0x30000
+ATOMIC_ROWS = 16
+ATOMIC_IDS = range(0x40, 0x50)
+
+# shortest message of each class, for the units a whole message can start at
+SHORTEST = {"mgt": 1, "cpl": 1, "cpl_a": 2, "read": 1, "atom": 3}
+
+
+async def setup(dut, **kwargs):
+    env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, **kwargs)
+    await env.start()
+    return env
+
+
+async def start_tsync(env):
+    await env.csr_write("b", R_TSYNC_CFG, TSYNC_K | TSYNC_EN)
+
+
+# FLIT WATCH
+
+class PackWatch:
+    """Lays out every protocol flit on both ends of the wire, checks continuations and keeps coverage."""
+
+    def __init__(self, env):
+        self.env = env
+        self.tx_walker = {s: FlitWalker() for s in ("a", "b")}
+        self.rx_state = {s: (None, 0) for s in ("a", "b")}
+        self.tx = {s: PackCoverage() for s in ("a", "b")}
+        self.rx = {s: PackCoverage() for s in ("a", "b")}
+        self.starts = {s: {} for s in ("a", "b")}
+        self.errors = []
+        env.link.tx_listeners.append(self.on_tx)
+        env.link.rx_listeners.append(self.on_rx)
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.env.log.error(text)
+        self.errors.append(text)
+
+    def on_tx(self, record):
+        side = record.side
+        flit = record.flit
+        if flit.ftype == codec.FT_INIT:
+            if record.epoch_start:
+                self.tx_walker[side].reset()
+                self.rx_state[side] = (None, 0)
+                self.starts[side].clear()
+            return
+        if flit.ftype != codec.FT_PROT:
+            return
+        try:
+            layout = self.tx_walker[side].layout(flit)
+        except codec.ProtocolError as exc:
+            self.error(f"{side}: {exc}")
+            return
+        record.pack_layout = layout
+        if flit.replayed:
+            return
+        self.tx[side].add(layout)
+        self.starts[side][flit.seq] = record.cycle
+        for message in record.messages:
+            if message.op not in codec.ROW_OPS:
+                continue
+            covered = (message.last_seq - message.first_seq) % codec.SEQ_MOD
+            self.tx[side].note_span(covered + 1)
+            first = self.starts[side].get(message.first_seq)
+            if first is not None and record.cycle - first != 2 * covered:
+                self.error(f"{side}: {message.name} tag {message['tag']:#x} starts in flit {message.first_seq} "
+                           f"at cycle {first} and ends in flit {flit.seq} at cycle {record.cycle}; its flits "
+                           f"are not back to back")
+
+    def on_rx(self, record):
+        if not record.accepted:
+            return
+        side = record.side
+        open_op, owed = self.rx_state[side]
+        try:
+            layout, open_op, owed = walk(record.flit, open_op, owed)
+        except codec.ProtocolError as exc:
+            self.error(f"{side}: received {exc}")
+            return
+        self.rx_state[side] = (open_op, owed)
+        self.rx[side].add(layout)
+
+    def report(self):
+        for side in ("a", "b"):
+            for line in self.tx[side].summary():
+                self.env.log.info(f"{side} sent {line}")
+            for line in self.rx[side].summary():
+                self.env.log.info(f"{side} received {line}")
+        for text in self.errors:
+            self.env.errors.append(f"packing: {text}")
+
+    def expect_sent(self, problems):
+        """Coverage the packer must reach with this traffic, for each side."""
+        for side in ("a", "b"):
+            cover = self.tx[side]
+            for name in PLACED_CLASSES:
+                if not cover.starts.get(name):
+                    problems.append(f"{side}: no {name} header sent")
+            if not cover.cu_cont:
+                problems.append(f"{side}: no continuation after a credit unit")
+            for name in ("read", "cpl", "mgt"):
+                if not cover.cont_with.get(name):
+                    problems.append(f"{side}: no {name} after a continuation")
+        heads = {unit for side in ("a", "b") for unit in self.tx[side].row_heads}
+        for unit in (29, 30):
+            if unit not in heads:
+                problems.append(f"no row message header at unit {unit}")
+        if not any(self.tx[side].spans.get(3) for side in ("a", "b")):
+            problems.append("no row message across three flits")
+        if max(self.tx[side].richest() for side in ("a", "b")) < 5:
+            problems.append("no flit with five message classes")
+
+
+class Spreader:
+    """Moves the whole messages of every protocol flit on one direction apart with NOP units."""
+
+    def __init__(self, env, sender, seed):
+        self.env = env
+        self.walker = FlitWalker()
+        self.rng = random.Random(seed)
+        self.count = 0
+        self.moved = 0
+        env.link.mutate_when(sender, self.mutate)
+
+    def mutate(self, record):
+        flit = record.flit
+        if flit.ftype == codec.FT_INIT:
+            if record.epoch_start:
+                self.walker.reset()
+            return None
+        if flit.ftype != codec.FT_PROT:
+            return None
+        layout = self.walker.layout(flit)
+        self.count += 1
+        changed = spread(flit, layout, self.rng, spread_target(self.count))
+        if changed is not None:
+            self.moved += 1
+        return changed
+
+
+# STIMULUS
+
+class Release:
+    def __init__(self, action):
+        self.action = action
+        self.open = True
+
+    def release(self):
+        if self.open:
+            self.open = False
+            self.action()
+
+
+def atomic_beat(rng, addr, atop, size, value, swap=0):
+    nbytes = 1 << size
+    block = (addr & ~(nbytes - 1)) % 128
+    if atop == ATOP_COMPARE:
+        half = nbytes // 2
+        outbound = (value | swap << (8 * half)) if addr % nbytes == 0 else (swap | value << (8 * half))
+    else:
+        outbound = value
+    mask = (1 << (8 * nbytes)) - 1
+    data = rng.getrandbits(1024) & ~(mask << (8 * block)) | outbound << (8 * block)
+    return data, ((1 << nbytes) - 1) << block
+
+
+class AtomicTraffic:
+    """Atomics from one side to private rows of the peer, one at a time per row."""
+
+    def __init__(self, env, side, rng):
+        self.env = env
+        self.side = side
+        self.rng = rng
+        base = MAP["rw"][0] + ATOMIC_BASE + (0x10000 if side == "b" else 0)
+        self.free_rows = [base + 256 * k for k in range(ATOMIC_ROWS)]
+        self.free_ids = list(ATOMIC_IDS)
+        self.kinds = every_atomic()
+        peer = PEER[side]
+        for row in self.free_rows:
+            data = rng.randbytes(256)
+            env.mem[peer].mem.write(row, data)
+            env.model.memory[peer].write(row, data)
+
+    def _issue(self):
+        rng = self.rng
+        env = self.env
+        row = self.free_rows.pop(rng.randrange(len(self.free_rows)))
+        axid = self.free_ids.pop(0)
+        atop, size = rng.choice(self.kinds)
+        operand = (1 << size) // 2 if atop == ATOP_COMPARE else 1 << size
+        addr = row + rng.randrange(256 // operand) * operand
+        value = rng.getrandbits(8 * operand)
+        if atop == ATOP_COMPARE and rng.random() < 0.5:
+            value = int.from_bytes(env.model.memory[PEER[self.side]].read(addr, operand), "little")
+        beat = atomic_beat(rng, addr, atop, size, value, rng.getrandbits(8 * operand))
+
+        def done():
+            self.free_rows.append(row)
+            self.free_ids.append(axid)
+        env.req[self.side].write(env.remote(self.side, addr), [beat], awid=axid, size=size, atop=atop,
+                                 info=Release(done))
+
+    async def run(self, count, gap=24):
+        issued = 0
+        while issued < count:
+            if self.free_rows and self.free_ids and env_room(self.env, self.side):
+                self._issue()
+                issued += 1
+                await self.env.cycles(self.rng.randrange(1, gap), self.side)
+            else:
+                await self.env.cycles(4, self.side)
+
+
+def env_room(env, side):
+    requester = env.req[side]
+    return requester.aw.count() < 4 and requester.w.count() < 64
+
+
+async def mixed_traffic(env, count, atomics, backpressure=0.0, outstanding=12):
+    """Random bursts, full-row streams and atomics from both sides at once."""
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        if backpressure:
+            env.req[side].backpressure(rng, valid_gap=backpressure / 2, ready_gap=backpressure)
+            env.memory_backpressure(side, random.Random(rng.getrandbits(32)), backpressure)
+        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(
+            count, outstanding=outstanding)))
+        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32)), full_rows=True,
+                                               regions=[("rw", 1)]).run(count, outstanding=outstanding)))
+        tasks.append(cocotb.start_soon(AtomicTraffic(env, side, random.Random(rng.getrandbits(32))).run(atomics)))
+    for task in tasks:
+        await task
+
+
+def rx_gaps(env, seed, probability):
+    """Cycles without pcs_rx_valid between any two beats, on both receivers."""
+    rng = random.Random(seed)
+    deliver = env.link.next_rx
+
+    def gappy(side, cycle, time):
+        if rng.random() < probability:
+            return None
+        return deliver(side, cycle, time)
+    env.link.next_rx = gappy
+
+
+def check_problems(env, problems):
+    for text in problems:
+        env.error(f"coverage: {text}")
+
+
+# PACKING
+
+@cocotb.test()
+async def packing_mix(dut):
+    env = await setup(dut, watchdog=300000)
+    await env.bring_up()
+    await start_tsync(env)
+    watch = PackWatch(env)
+    await mixed_traffic(env, 200 if LAYOUT else 300, atomics=40)
+    await env.drain()
+    watch.report()
+    problems = []
+    watch.expect_sent(problems)
+    check_problems(env, problems)
+    await env.finish()
+
+
+@cocotb.test()
+async def unpack_positions(dut):
+    env = await setup(dut, watchdog=300000)
+    await env.bring_up()
+    await start_tsync(env)
+    watch = PackWatch(env)
+    spreaders = [Spreader(env, side, SEED * 10 + index) for index, side in enumerate(("a", "b"))]
+    await mixed_traffic(env, 200, atomics=60)
+    await env.drain()
+    watch.report()
+    problems = []
+    for side in ("a", "b"):
+        cover = watch.rx[side]
+        for name, shortest in SHORTEST.items():
+            seen = cover.starts.get(name, set())
+            missing = sorted(set(range(1, codec.UNITS - shortest + 1)) - seen)
+            env.log.info(f"{side} received {name} at {len(seen)} units, missing {missing}")
+            if len(missing) > 3:
+                problems.append(f"{side}: {name} header never received at units {missing}")
+    env.log.info(f"flits spread {[s.moved for s in spreaders]} of {[s.count for s in spreaders]}")
+    check_problems(env, problems)
+    await env.finish()
+
+
+# REPLAY OF MIXED FLITS
+
+@cocotb.test()
+async def replay_mixed_flits(dut):
+    env = await setup(dut, watchdog=300000)
+    await env.bring_up()
+    await start_tsync(env)
+    watch = PackWatch(env)
+    hits = {s: {"rich": 0, "cont_new": 0, "tail_out": 0, "cu_cont": 0} for s in ("a", "b")}
+    last = {"a": -1000, "b": -1000}
+    kinds = ("corrupt", "err", "drop")
+
+    def chooser(side, kind):
+        def select(record):
+            layout = getattr(record, "pack_layout", None)
+            flit = record.flit
+            if layout is None or flit.replayed or record.cycle - last[side] < 300:
+                return False
+            if kinds[flit.seq % 3] != kind:
+                return False
+            classes = layout.classes()
+            tally = hits[side]
+            wanted = None
+            if len(classes - {"cu"}) >= 4 and tally["rich"] < 6:
+                wanted = "rich"
+            elif "cu" in classes and "cont" in classes and tally["cu_cont"] < 3:
+                wanted = "cu_cont"
+            elif "cont" in classes and len(classes - {"cu", "cont"}) >= 2 and tally["cont_new"] < 4:
+                wanted = "cont_new"
+            elif layout.tail() is not None and len(layout.whole()) >= 2 and tally["tail_out"] < 4:
+                wanted = "tail_out"
+            if wanted is None:
+                return False
+            tally[wanted] += 1
+            last[side] = record.cycle
+            return True
+        return select
+    for side in ("a", "b"):
+        env.link.corrupt_when(side, chooser(side, "corrupt"))
+        env.link.err_when(side, chooser(side, "err"))
+        env.link.drop_when(side, chooser(side, "drop"))
+    await mixed_traffic(env, 250, atomics=60)
+    await env.drain()
+    for side in ("a", "b"):
+        env.link.corrupt_when(side, None)
+        env.link.err_when(side, None)
+        env.link.drop_when(side, None)
+    watch.report()
+    env.log.info(f"flits hit {hits}")
+    problems = []
+    for side in ("a", "b"):
+        for name, count in hits[side].items():
+            if not count:
+                problems.append(f"{side}: no {name} flit was hit")
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        if resets:
+            env.error(f"{side}: {resets} link resets")
+    if not env.lat["replay"]:
+        problems.append("no replay measured")
+    check_problems(env, problems)
+    await env.finish()
+
+
+# COMPLETION ORDER
+
+class ReadPool:
+    """Reads of the local memory, each with its own latency, returned earliest due first."""
+
+    def __init__(self, ram):
+        self.ram = ram
+        self.items = []
+        self.current = None
+        self.serial = 0
+        self.sent = []
+
+    def append(self, entry):
+        entry[0] += self.ram.rng.randrange(self.ram.spread)
+        entry.append(self.serial)
+        self.serial += 1
+        self.items.append(entry)
+
+    def __len__(self):
+        return len(self.items)
+
+    def __getitem__(self, index):
+        if index != 0:
+            raise IndexError(index)
+        if self.current is not None and self.current[6]:
+            return self.current
+        heads = {}
+        for entry in self.items:
+            heads.setdefault(entry[1], entry)
+        self.current = min(heads.values(), key=lambda e: (e[0], e[8]))
+        return self.current
+
+    def popleft(self):
+        self.items.remove(self.current)
+        self.sent.append(self.current[8])
+        self.current = None
+
+    def clear(self):
+        self.items.clear()
+        self.current = None
+
+    def inversions(self):
+        return sum(1 for before, after in zip(self.sent, self.sent[1:]) if after < before)
+
+
+class ReorderRam(ExclusiveRam):
+    spread = 400
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.reads = ReadPool(self)
+
+
+async def reorder_env(dut, spread):
+    ReorderRam.spread = spread
+    original = gsl_env.ExclusiveRam
+    gsl_env.ExclusiveRam = ReorderRam
+    try:
+        env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, mem_latency=4, watchdog=400000)
+        await env.start()
+    finally:
+        gsl_env.ExclusiveRam = original
+    return env
+
+
+class ReadMix:
+    """Reads of many IDs, sizes and burst types from one side, over rows nobody writes."""
+
+    def __init__(self, env, side, rng, ids):
+        self.env = env
+        self.side = side
+        self.rng = rng
+        self.ids = ids
+        self.in_flight = 0
+
+    def _shape(self):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.15:
+            size = rng.choice([4, 5, 6, 7])
+            length = rng.choice([1, 3, 7, 15])
+            return BURST_WRAP, size, length
+        size = rng.choice([0, 2, 3, 5, 6, 7, 7, 7])
+        length = rng.choice([0, 1, 1, 3, 7, 15, 31, 63]) if size == 7 else rng.randrange(64)
+        return BURST_INCR, size, min(length, 4096 // (1 << size) - 1)
+
+    def issue(self):
+        rng = self.rng
+        burst, size, length = self._shape()
+        nbytes = 1 << size
+        total = nbytes * (length + 1)
+        page = MAP["rw"][0] + rng.randrange(16) * 4096
+        if burst == BURST_WRAP:
+            addr = page + rng.randrange(4096 // total) * total + rng.randrange(length + 1) * nbytes
+        else:
+            addr = page + rng.randrange((4096 - total) // nbytes + 1) * nbytes
+            if rng.random() < 0.3:
+                addr += rng.randrange(nbytes)
+        self.in_flight += 1
+
+        def done():
+            self.in_flight -= 1
+        self.env.req[self.side].read(self.env.remote(self.side, addr), length=length, arid=rng.choice(self.ids),
+                                     size=size, burst=burst, info=Release(done))
+
+    async def run(self, count, outstanding):
+        for _ in range(count):
+            while self.in_flight >= outstanding or self.env.req[self.side].ar.count() >= 4:
+                await self.env.cycles(2, self.side)
+            self.issue()
+
+
+def out_of_order(env, side):
+    """Read bursts that completed on s_axi ahead of one accepted before them."""
+    reads = [t for t in env.completed[side] if t.kind == "read" and t.status is not None]
+    reads.sort(key=lambda t: t.r_cycle)
+    count = 0
+    latest = -1
+    for txn in reads:
+        if txn.cycle < latest:
+            count += 1
+        latest = max(latest, txn.cycle)
+    return count
+
+
+@cocotb.test()
+async def completion_order(dut):
+    env = await reorder_env(dut, spread=400)
+    await env.bring_up()
+    await start_tsync(env)
+    tasks = []
+    for side, ids in (("a", list(range(0x00, 0x20))), ("b", list(range(0x80, 0xA0)))):
+        rng = random.Random(env.rng.getrandbits(32))
+        # reads use the first 16 pages of rw, writes the pages above them
+        tasks.append(cocotb.start_soon(ReadMix(env, side, rng, ids).run(300 if LAYOUT else 400, outstanding=48)))
+        writes = Traffic(env, side, random.Random(rng.getrandbits(32)), regions=[("rw", 1)], full_rows=True)
+        writes._address = lambda burst, size, length, t=writes: MAP["rw"][0] + 0x10000 + t.rng.randrange(256) * 256
+        tasks.append(cocotb.start_soon(writes.run(150, outstanding=8, write=True)))
+    for task in tasks:
+        await task
+    await env.drain()
+    for side in ("a", "b"):
+        late = out_of_order(env, side)
+        pool = env.slave[PEER[side]].reads
+        env.log.info(f"{side}: {late} read bursts completed ahead of an earlier one; memory of "
+                     f"{PEER[side]} returned {pool.inversions()} reads out of order")
+        if late < 20:
+            env.error(f"{side}: only {late} read bursts completed out of order, the case is not exercised")
+        data_beats = sum(t.length + 1 for t in env.completed[side] if t.kind == "read" and t.status == ST_OKAY)
+        env.log.info(f"{side}: {data_beats} read beats compared byte for byte")
+        bad = [t for t in env.completed[side] if t.kind == "read" and t.status != ST_OKAY]
+        if bad:
+            env.error(f"{side}: {len(bad)} reads of a readable window completed with an error")
+    await env.finish()
+
+
+# BACKPRESSURE
+
+@cocotb.test()
+async def backpressure_mix(dut):
+    env = await setup(dut, watchdog=400000)
+    await env.bring_up()
+    await start_tsync(env)
+    watch = PackWatch(env)
+    rx_gaps(env, SEED + 77, 0.25)
+    await mixed_traffic(env, 150, atomics=30, backpressure=0.4)
+    await env.drain(limit=200000)
+    watch.report()
+    await env.finish()
+
+
+# LINK RESET UNDER MIXED TRAFFIC
+
+@cocotb.test()
+async def link_reset_mixed(dut):
+    env = await setup(dut, watchdog=300000, link_hold=300)
+    await env.bring_up()
+    await start_tsync(env)
+    watch = PackWatch(env)
+    traffic = cocotb.start_soon(mixed_traffic(env, 120, atomics=30))
+    await env.cycles(2500)
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    env.link_state["b"] = LINK_DOWN
+    resets = len(env.link_resets["b"])
+    for _ in range(200):
+        if len(env.link_resets["b"]) > resets:
+            break
+        await env.cycles(4)
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    await traffic
+    await env.drain(limit=60000)
+    env.fuzzy["a"] = False
+    env.fuzzy["b"] = False
+    env.resync_unknown()
+    await cocotb.start_soon(mixed_traffic(env, 60, atomics=15))
+    await env.drain()
+    watch.report()
+    await env.finish()
+    link_resets = [await env.csr_read(side, R_CNT["LINK_RESET"]) for side in ("a", "b")]
+    if link_resets != [1, 1]:
+        raise AssertionError(f"link resets {link_resets}, expected one on each side")
+    status = await env.csr_read("b", R_ERR_COR_STATUS)
+    if not status >> ERRC_PEER_RESET & 1:
+        raise AssertionError("b: PEER_RESET not recorded")

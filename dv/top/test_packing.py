@@ -1,0 +1,67 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import gsl_runner  # noqa: E402
+
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
+MODULE = "cocotb_packing"
+
+
+def run(testcase, layout=1, seed=1):
+    # The build is shared with the other top-level tests of the same size.
+    name = f"top_layout{layout}"
+    test_dir = gsl_runner.BUILD / name / f"run_{testcase}_{seed}"
+    gsl_runner.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        seed=seed,
+        test_dir=test_dir,
+        extra_env={"GSL_LAYOUT": str(layout)},
+    )
+
+
+# PACKING AND UNPACKING
+
+def test_packing_mix():
+    run("packing_mix", seed=101)
+
+
+def test_packing_mix_full():
+    run("packing_mix", layout=0, seed=103)
+
+
+def test_unpack_positions():
+    run("unpack_positions", seed=107)
+
+
+def test_replay_mixed_flits():
+    run("replay_mixed_flits", seed=109)
+
+
+# COMPLETIONS
+
+def test_completion_order():
+    run("completion_order", seed=113)
+
+
+def test_completion_order_full():
+    run("completion_order", layout=0, seed=127)
+
+
+# BACKPRESSURE AND RESET
+
+def test_backpressure_mix():
+    run("backpressure_mix", seed=131)
+
+
+def test_link_reset_mixed():
+    run("link_reset_mixed", seed=137)
