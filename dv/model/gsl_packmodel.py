@@ -112,6 +112,21 @@ def walk(flit, open_op, owed):
     return layout, None, 0
 
 
+def room(layout):
+    """First and end unit of the part of a flit whose whole messages can move, and its free units."""
+    start = (1 if layout.cu else 0) + next((s.length for s in layout.segments if not s.head), 0)
+    tail = layout.tail()
+    end = tail.unit if tail is not None else UNITS
+    return start, end, end - start - sum(s.length for s in layout.whole())
+
+
+def reachable(layout, index):
+    """Units at which whole message index of the flit can be made to start."""
+    start, _, free = room(layout)
+    lowest = start + sum(s.length for s in layout.whole()[:index])
+    return range(lowest, lowest + max(free, 0) + 1)
+
+
 def spread(flit, layout, rng, target=None):
     """The same flit with its whole messages moved apart by NOP units.
 
@@ -122,11 +137,7 @@ def spread(flit, layout, rng, target=None):
     whole = layout.whole()
     if not whole:
         return None
-    start = (1 if layout.cu else 0) + next((s.length for s in layout.segments if not s.head), 0)
-    tail = layout.tail()
-    end = tail.unit if tail is not None else UNITS
-    used = sum(s.length for s in whole)
-    free = end - start - used
+    start, end, free = room(layout)
     if free <= 0:
         return None
     gaps = [0] * (len(whole) + 1)
@@ -167,6 +178,7 @@ class PackCoverage:
         self.cont_with = defaultdict(int)       # class placed after a continuation -> count
         self.cu_cont = 0                        # credit unit followed by a continuation
         self.cu_only_cont = 0                   # credit unit and a continuation that fills the flit
+        self.shortest = {}                      # class -> fewest units of a whole message seen
         self.flits = 0
 
     def add(self, layout):
@@ -175,7 +187,10 @@ class PackCoverage:
         self.mixes[frozenset(classes)] += 1
         for segment in layout.segments:
             if segment.head:
-                self.starts[CLASS_OF.get(segment.op, segment.name)].add(segment.unit)
+                name = CLASS_OF.get(segment.op, segment.name)
+                self.starts[name].add(segment.unit)
+                if segment.ends:
+                    self.shortest[name] = min(segment.length, self.shortest.get(name, UNITS))
                 if segment.op in ROW_OPS:
                     self.row_heads[segment.unit] += 1
             elif layout.cu:

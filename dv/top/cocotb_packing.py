@@ -11,7 +11,7 @@ from gsl_env import CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_PEER_RESET, M
     R_ERR_COR_STATUS, Env
 from gsl_linkmodel import PEER
 from gsl_model import BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_OKAY
-from gsl_packmodel import PLACED_CLASSES, FlitWalker, PackCoverage, spread, spread_target, walk
+from gsl_packmodel import CLASS_OF, PLACED_CLASSES, FlitWalker, PackCoverage, reachable, spread, spread_target, walk
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -26,8 +26,8 @@ ATOMIC_BASE = 0x30000
 ATOMIC_ROWS = 16
 ATOMIC_IDS = range(0x40, 0x50)
 
-# shortest message of each class, for the units a whole message can start at
-SHORTEST = {"mgt": 1, "cpl": 1, "cpl_a": 2, "read": 1, "atom": 3}
+# classes without row data, which the spreader can move to any unit
+MOVABLE = ("mgt", "cpl", "cpl_a", "read", "atom")
 
 
 async def setup(dut, **kwargs):
@@ -38,6 +38,12 @@ async def setup(dut, **kwargs):
 
 async def start_tsync(env):
     await env.csr_write("b", R_TSYNC_CFG, TSYNC_K | TSYNC_EN)
+
+
+async def stop_tsync(env):
+    # an exchange still on the wire would leave its MGT credit out at rest
+    await env.csr_write("b", R_TSYNC_CFG, TSYNC_K)
+    await env.cycles(400)
 
 
 # FLIT WATCH
@@ -138,7 +144,12 @@ class PackWatch:
 
 
 class Spreader:
-    """Moves the whole messages of every protocol flit on one direction apart with NOP units."""
+    """Moves the whole messages of every protocol flit on one direction apart with NOP units.
+
+    Messages of the rarer classes are aimed at units where that class has not started yet.
+    """
+
+    rare = ("mgt", "cpl_a", "atom")
 
     def __init__(self, env, sender, seed):
         self.env = env
@@ -146,7 +157,20 @@ class Spreader:
         self.rng = random.Random(seed)
         self.count = 0
         self.moved = 0
+        self.placed = {name: set() for name in self.rare}
         env.link.mutate_when(sender, self.mutate)
+
+    def _aim(self, layout):
+        for index, segment in enumerate(layout.whole()):
+            name = CLASS_OF.get(segment.op)
+            if name not in self.rare:
+                continue
+            units = reachable(layout, index)
+            missing = [u for u in units if u not in self.placed[name]]
+            unit = self.rng.choice(missing or list(units))
+            self.placed[name].add(unit)
+            return index, unit
+        return spread_target(self.count)
 
     def mutate(self, record):
         flit = record.flit
@@ -158,7 +182,7 @@ class Spreader:
             return None
         layout = self.walker.layout(flit)
         self.count += 1
-        changed = spread(flit, layout, self.rng, spread_target(self.count))
+        changed = spread(flit, layout, self.rng, self._aim(layout))
         if changed is not None:
             self.moved += 1
         return changed
@@ -284,8 +308,9 @@ async def packing_mix(dut):
     await env.bring_up()
     await start_tsync(env)
     watch = PackWatch(env)
-    await mixed_traffic(env, 200 if LAYOUT else 300, atomics=40)
+    await mixed_traffic(env, 400 if LAYOUT else 500, atomics=80)
     await env.drain()
+    await stop_tsync(env)
     watch.report()
     problems = []
     watch.expect_sent(problems)
@@ -301,16 +326,28 @@ async def unpack_positions(dut):
     watch = PackWatch(env)
     spreaders = [Spreader(env, side, SEED * 10 + index) for index, side in enumerate(("a", "b"))]
     await mixed_traffic(env, 200, atomics=60)
+
+    # light load leaves room in the flits, so the rarer classes can be moved anywhere
+    tasks = []
+    for side in ("a", "b"):
+        rng = random.Random(env.rng.getrandbits(32))
+        tasks.append(cocotb.start_soon(AtomicTraffic(env, side, rng).run(150, gap=40)))
+        reads = Traffic(env, side, random.Random(rng.getrandbits(32)), regions=[("rw", 1)], full_rows=True)
+        tasks.append(cocotb.start_soon(reads.run(150, outstanding=2, write=False)))
+    for task in tasks:
+        await task
     await env.drain()
+    await stop_tsync(env)
     watch.report()
     problems = []
     for side in ("a", "b"):
         cover = watch.rx[side]
-        for name, shortest in SHORTEST.items():
+        for name in MOVABLE:
+            shortest = cover.shortest.get(name, codec.UNITS)
             seen = cover.starts.get(name, set())
             missing = sorted(set(range(1, codec.UNITS - shortest + 1)) - seen)
             env.log.info(f"{side} received {name} at {len(seen)} units, missing {missing}")
-            if len(missing) > 3:
+            if missing:
                 problems.append(f"{side}: {name} header never received at units {missing}")
     env.log.info(f"flits spread {[s.moved for s in spreaders]} of {[s.count for s in spreaders]}")
     check_problems(env, problems)
@@ -364,6 +401,7 @@ async def replay_mixed_flits(dut):
         env.link.corrupt_when(side, None)
         env.link.err_when(side, None)
         env.link.drop_when(side, None)
+    await stop_tsync(env)
     watch.report()
     env.log.info(f"flits hit {hits}")
     problems = []
@@ -521,6 +559,7 @@ async def completion_order(dut):
     for task in tasks:
         await task
     await env.drain()
+    await stop_tsync(env)
     for side in ("a", "b"):
         late = out_of_order(env, side)
         pool = env.slave[PEER[side]].reads
@@ -547,6 +586,7 @@ async def backpressure_mix(dut):
     rx_gaps(env, SEED + 77, 0.25)
     await mixed_traffic(env, 150, atomics=30, backpressure=0.4)
     await env.drain(limit=200000)
+    await stop_tsync(env)
     watch.report()
     await env.finish()
 
@@ -581,6 +621,7 @@ async def link_reset_mixed(dut):
     env.resync_unknown()
     await cocotb.start_soon(mixed_traffic(env, 60, atomics=15))
     await env.drain()
+    await stop_tsync(env)
     watch.report()
     await env.finish()
     link_resets = [await env.csr_read(side, R_CNT["LINK_RESET"]) for side in ("a", "b")]
