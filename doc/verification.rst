@@ -265,6 +265,43 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        records ``PROTOCOL`` (``FIRST_ERR`` too), takes a link reset and comes
        back up
      - credit conservation
+   * - ``packing_mix`` (both sizes, ``test_packing.py``)
+     - random bursts, full-row streams, atomics and time-sync exchanges both
+       ways. Row messages cover back-to-back flits. Each side must send
+       headers of every class, a continuation after a credit unit, and reads,
+       ``CPL`` and ``MGT`` after a continuation. Row headers must be seen at
+       units 29 and 30, a row message over three flits and a flit with five
+       classes
+     - placement, continuation, credit unit position
+   * - ``unpack_positions``
+     - the same traffic, then a light phase, with the link model moving the
+       whole messages of every flit apart with NOP units. Each class without
+       row data reaches each receiver at every unit from 1 to the last it
+       fits in
+     - unpacking at every unit
+   * - ``replay_mixed_flits``
+     - a CRC error, ``pcs_rx_err`` or a dropped flit, at least 300 cycles
+       apart, on flits of four or more classes, flits with a credit unit and
+       a continuation, flits with a continuation and new messages, and flits
+       whose row message runs into the next one. Each kind is hit at least
+       once per direction, with no link reset
+     - messages across a replay
+   * - ``completion_order`` (both sizes)
+     - reads on 32 IDs per side, 1 to 128-byte beats, INCR up to 4 KiB and
+       WRAP, with full-row writes beside them. The local memory gives each
+       read its own latency of 4 to 404 cycles. At least 20 bursts per side
+       must complete ahead of an earlier one
+     - per-ID order, read data
+   * - ``backpressure_mix``
+     - the mixed traffic with ``s_axi`` valid gaps of 20% and B and R ready
+       gaps of 40%, ``m_axi`` ready and response gaps of 40%, and no
+       ``pcs_rx_valid`` in 25% of cycles, between any two beats
+     - backpressure
+   * - ``link_reset_mixed``
+     - ``CTRL.LINK_RESET`` of A with mixed traffic, atomics and time sync
+       running both ways, exactly one link reset on each side,
+       ``PEER_RESET`` at B, then mixed traffic again
+     - resets under traffic
 
 Credits cap the requests that one peer can hold below 512 (REQ ingress plus
 completer slots), so ``link_reset_all_tags`` first takes 448 tags out of use by
@@ -272,6 +309,25 @@ timeouts. The link model removes the completions of those reads and adds them
 back to the freed RSP count in A's credit units, so credits stay conserved.
 ``mgt_poison_unknown`` does the same for the management credits of the two
 messages it writes in.
+
+The packing tests lay out every protocol flit on both ends of the wire with
+``dv/model/gsl_packmodel.py``. It walks the unit stream from the
+specification alone and gives each message's segments, the continuation at
+the start of a flit and the classes a flit holds. The model keeps the
+units still owed at the start of each flit by sequence number, so a
+replayed flit is laid out as it was first sent. Its own tests in
+``dv/model/test_gsl_packmodel.py`` check that moving messages never changes
+the decoded stream.
+
+``unpack_positions`` relies on the rule that a NOP unit may stand anywhere
+outside a message. The link model moves only messages that start and end in
+the flit, so the continuation and a row message running into the next flit
+keep their units and the next flit is unchanged. Classes whose messages are
+rare (``MGT``, ``CPL_A`` and ``ATOM``) are aimed at units where they have not
+yet been received. The PCS takes every beat on ``pcs_tx``, so only
+``pcs_rx`` has gaps. The endpoint runs time-sync exchanges every 2^7 cycles
+to keep management messages in the mix, and they are stopped before the
+credit check at rest.
 
 Switch environment
 ------------------
