@@ -8,9 +8,9 @@ import gsl_env
 from gsl_atomicmodel import ATOP_COMPARE, every_atomic
 from gsl_axiram import ExclusiveRam
 from gsl_env import CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_PEER_RESET, MAP, R_CNT, R_CTRL, \
-    R_ERR_COR_STATUS, Env
+    R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_STATUS, R_TAG_TIMEOUT, Env
 from gsl_linkmodel import PEER
-from gsl_model import BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_OKAY
+from gsl_model import BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR
 from gsl_packmodel import CLASS_OF, PLACED_CLASSES, FlitWalker, PackCoverage, reachable, spread, spread_target, walk
 from gsl_traffic import Traffic
 
@@ -432,6 +432,8 @@ class ReadPool:
 
     def append(self, entry):
         entry[0] += self.ram.rng.randrange(self.ram.spread)
+        if entry[2] >> 8 in self.ram.slow_rows:
+            entry[0] += self.ram.slow_latency
         entry.append(self.serial)
         self.serial += 1
         self.items.append(entry)
@@ -469,6 +471,8 @@ class ReorderRam(ExclusiveRam):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.reads = ReadPool(self)
+        self.slow_rows = set()
+        self.slow_latency = 0
 
 
 async def reorder_env(dut, spread):
@@ -486,11 +490,15 @@ async def reorder_env(dut, spread):
 class ReadMix:
     """Reads of many IDs, sizes and burst types from one side, over rows nobody writes."""
 
-    def __init__(self, env, side, rng, ids):
+    def __init__(self, env, side, rng, ids, pages=16, slow_rows=(), slow_share=0.0):
         self.env = env
         self.side = side
         self.rng = rng
         self.ids = ids
+        self.pages = pages
+        self.slow_rows = sorted(slow_rows)
+        self.slow_share = slow_share
+        self.slow_issued = 0
         self.in_flight = 0
 
     def _shape(self):
@@ -506,10 +514,16 @@ class ReadMix:
 
     def issue(self):
         rng = self.rng
+        if self.slow_rows and rng.random() < self.slow_share:
+            self.slow_issued += 1
+            self.in_flight += 1
+            self.env.req[self.side].read(self.env.remote(self.side, rng.choice(self.slow_rows) << 8), length=1,
+                                         arid=rng.choice(self.ids), info=Release(self._done))
+            return
         burst, size, length = self._shape()
         nbytes = 1 << size
         total = nbytes * (length + 1)
-        page = MAP["rw"][0] + rng.randrange(16) * 4096
+        page = MAP["rw"][0] + rng.randrange(self.pages) * 4096
         if burst == BURST_WRAP:
             addr = page + rng.randrange(4096 // total) * total + rng.randrange(length + 1) * nbytes
         else:
@@ -517,11 +531,11 @@ class ReadMix:
             if rng.random() < 0.3:
                 addr += rng.randrange(nbytes)
         self.in_flight += 1
-
-        def done():
-            self.in_flight -= 1
         self.env.req[self.side].read(self.env.remote(self.side, addr), length=length, arid=rng.choice(self.ids),
-                                     size=size, burst=burst, info=Release(done))
+                                     size=size, burst=burst, info=Release(self._done))
+
+    def _done(self):
+        self.in_flight -= 1
 
     async def run(self, count, outstanding):
         for _ in range(count):
@@ -572,6 +586,52 @@ async def completion_order(dut):
         bad = [t for t in env.completed[side] if t.kind == "read" and t.status != ST_OKAY]
         if bad:
             env.error(f"{side}: {len(bad)} reads of a readable window completed with an error")
+    await env.finish()
+
+
+@cocotb.test()
+async def completion_timeouts(dut):
+    env = await reorder_env(dut, spread=300)
+    await env.bring_up()
+    timeout = 2000
+    slow_latency = timeout + env.tags + 1000
+    slow_rows = {(MAP["rw"][0] + 15 * 4096 >> 8) + k for k in range(16)}
+    for side in ("a", "b"):
+        await env.csr_write(side, R_TAG_TIMEOUT, timeout)
+        env.slave[side].slow_rows = slow_rows
+        env.slave[side].slow_latency = slow_latency
+    memory_status = env.model.memory_status
+
+    def status(peer, row, kind, coherent=False):
+        # a read of a slow row outlives its tag, so the requester answers it with SLVERR
+        if kind == "read" and row in slow_rows:
+            return ST_SLVERR
+        return memory_status(peer, row, kind, coherent)
+    env.model.memory_status = status
+    mixes = {}
+    tasks = []
+    for side, ids in (("a", list(range(0x00, 0x10))), ("b", list(range(0xF0, 0x100)))):
+        rng = random.Random(env.rng.getrandbits(32))
+        mixes[side] = ReadMix(env, side, rng, ids, pages=15, slow_rows=slow_rows, slow_share=0.04)
+        tasks.append(cocotb.start_soon(mixes[side].run(250, outstanding=32)))
+    for task in tasks:
+        await task
+    await env.drain()
+    await env.cycles(slow_latency + 600)
+    for side in ("a", "b"):
+        slow = mixes[side].slow_issued
+        env.log.info(f"{side}: {slow} reads timed out, {out_of_order(env, side)} bursts completed ahead of an "
+                     f"earlier one")
+        if slow < 4:
+            env.error(f"{side}: only {slow} reads of slow rows")
+        for name in ("TIMEOUT", "LATE_RSP"):
+            value = await env.csr_read(side, R_CNT[name])
+            if value != slow:
+                env.error(f"{side}: CNT_{name} is {value}, expected {slow}")
+        quarantined = (await env.csr_read(side, R_STATUS)) >> 16 & 0x3FF
+        uncorrectable = await env.csr_read(side, R_ERR_UNCOR_STATUS)
+        if quarantined or uncorrectable:
+            env.error(f"{side}: {quarantined} tags still quarantined, uncorrectable status {uncorrectable:#x}")
     await env.finish()
 
 

@@ -57,6 +57,24 @@ def test_completion_order_full():
     run("completion_order", layout=0, seed=127)
 
 
+def test_completion_timeouts():
+    run("completion_timeouts", seed=139)
+
+
+# FULL SIZE
+
+def test_unpack_positions_full():
+    run("unpack_positions", layout=0, seed=149)
+
+
+def test_replay_mixed_flits_full():
+    run("replay_mixed_flits", layout=0, seed=151)
+
+
+def test_link_reset_mixed_full():
+    run("link_reset_mixed", layout=0, seed=157)
+
+
 # BACKPRESSURE AND RESET
 
 def test_backpressure_mix():
