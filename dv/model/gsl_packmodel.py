@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 from gsl_codec import (
     FT_PROT, HEADER_UNITS, OP_ATOM, OP_CPL, OP_CPL_A, OP_CPL_D, OP_GRANT, OP_MGT, OP_NAMES,
     OP_NOP, OP_RD_L, OP_RD_S, OP_WR_L, OP_WR_S, ROW_OPS, UNITS, Flit, ProtocolError, bits,
-    data_units_for,
+    data_units_for, header_channel,
 )
 
 # message classes of the memory build, as the placement order names them
@@ -174,6 +174,8 @@ class PackCoverage:
         self.starts = defaultdict(set)          # class -> units where a header starts
         self.mixes = defaultdict(int)           # frozenset of classes -> flits
         self.row_heads = defaultdict(int)       # unit of a row message header -> count
+        self.op_heads = defaultdict(set)        # row message name -> units of its header
+        self.headers = defaultdict(int)         # (channel, headers started in one flit) -> flits
         self.spans = defaultdict(int)           # flits a row message covers -> count
         self.cont_with = defaultdict(int)       # class placed after a continuation -> count
         self.cu_cont = 0                        # credit unit followed by a continuation
@@ -185,6 +187,12 @@ class PackCoverage:
         self.flits += 1
         classes = layout.classes()
         self.mixes[frozenset(classes)] += 1
+        started = defaultdict(int)
+        for segment in layout.segments:
+            if segment.head and header_channel(segment.op):
+                started[header_channel(segment.op)] += 1
+        for channel, count in started.items():
+            self.headers[(channel, count)] += 1
         for segment in layout.segments:
             if segment.head:
                 name = CLASS_OF.get(segment.op, segment.name)
@@ -193,6 +201,7 @@ class PackCoverage:
                     self.shortest[name] = min(segment.length, self.shortest.get(name, UNITS))
                 if segment.op in ROW_OPS:
                     self.row_heads[segment.unit] += 1
+                    self.op_heads[segment.name].add(segment.unit)
             elif layout.cu:
                 self.cu_cont += 1
                 if segment.length == UNITS - 1:
@@ -213,6 +222,9 @@ class PackCoverage:
             units = sorted(self.starts[name])
             lines.append(f"  {name}: headers at {len(units)} units {units}")
         lines.append(f"  row headers by unit {dict(sorted(self.row_heads.items()))}")
+        for name in sorted(self.op_heads):
+            lines.append(f"  {name} headers at units {sorted(self.op_heads[name])}")
+        lines.append(f"  flits by headers started per channel {dict(sorted(self.headers.items()))}")
         lines.append(f"  row messages by flits covered {dict(sorted(self.spans.items()))}")
         lines.append(f"  after a continuation {dict(self.cont_with)}; credit unit then continuation "
                      f"{self.cu_cont}, of which filling the flit {self.cu_only_cont}")

@@ -1,5 +1,6 @@
 import os
 import random
+from collections import deque
 
 import cocotb
 
@@ -133,10 +134,12 @@ class PackWatch:
             for name in ("read", "cpl", "mgt"):
                 if not cover.cont_with.get(name):
                     problems.append(f"{side}: no {name} after a continuation")
-        heads = {unit for side in ("a", "b") for unit in self.tx[side].row_heads}
-        for unit in (29, 30):
-            if unit not in heads:
-                problems.append(f"no row message header at unit {unit}")
+        def heads(name):
+            return {unit for side in ("a", "b") for unit in self.tx[side].op_heads.get(name, ())}
+        # a two-unit header is never split, so unit 29 is the last a WR_L can start at
+        for name, unit in (("WR_L", 29), ("WR_S", 30), ("CPL_D", 30)):
+            if unit not in heads(name):
+                problems.append(f"no {name} header at unit {unit}")
         if not any(self.tx[side].spans.get(3) for side in ("a", "b")):
             problems.append("no row message across three flits")
         if max(self.tx[side].richest() for side in ("a", "b")) < 5:
@@ -465,18 +468,33 @@ class ReadPool:
         return sum(1 for before, after in zip(self.sent, self.sent[1:]) if after < before)
 
 
+class WriteQueue(deque):
+    """Writes of the local memory in arrival order, each with its own extra latency."""
+
+    def __init__(self, ram):
+        super().__init__()
+        self.ram = ram
+
+    def append(self, entry):
+        entry[0] += self.ram.rng.randrange(self.ram.write_spread)
+        super().append(entry)
+
+
 class ReorderRam(ExclusiveRam):
     spread = 400
+    write_spread = 1
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.reads = ReadPool(self)
+        self.writes = WriteQueue(self)
         self.slow_rows = set()
         self.slow_latency = 0
 
 
-async def reorder_env(dut, spread):
+async def reorder_env(dut, spread, write_spread=1):
     ReorderRam.spread = spread
+    ReorderRam.write_spread = write_spread
     original = gsl_env.ExclusiveRam
     gsl_env.ExclusiveRam = ReorderRam
     try:
@@ -490,8 +508,9 @@ async def reorder_env(dut, spread):
 class ReadMix:
     """Reads of many IDs, sizes and burst types from one side, over rows nobody writes."""
 
-    def __init__(self, env, side, rng, ids, pages=16, slow_rows=(), slow_share=0.0):
+    def __init__(self, env, side, rng, ids, pages=16, slow_rows=(), slow_share=0.0, refused_share=0.0):
         self.env = env
+        self.refused_share = refused_share
         self.side = side
         self.rng = rng
         self.ids = ids
@@ -523,7 +542,11 @@ class ReadMix:
         burst, size, length = self._shape()
         nbytes = 1 << size
         total = nbytes * (length + 1)
-        page = MAP["rw"][0] + rng.randrange(self.pages) * 4096
+        region = "rw"
+        if rng.random() < self.refused_share:
+            # refused or read-only windows answer without the memory's latency
+            region = rng.choice(["ro", "wo", "hole", "none"])
+        page = MAP[region][0] + rng.randrange(self.pages) * 4096
         if burst == BURST_WRAP:
             addr = page + rng.randrange(4096 // total) * total + rng.randrange(length + 1) * nbytes
         else:
@@ -544,13 +567,14 @@ class ReadMix:
             self.issue()
 
 
-def out_of_order(env, side):
-    """Read bursts that completed on s_axi ahead of one accepted before them."""
-    reads = [t for t in env.completed[side] if t.kind == "read" and t.status is not None]
-    reads.sort(key=lambda t: t.r_cycle)
+def out_of_order(env, side, kind="read"):
+    """Bursts that completed on s_axi ahead of one of the same kind accepted before them."""
+    done = "r_cycle" if kind == "read" else "b_cycle"
+    bursts = [t for t in env.completed[side] if t.kind == kind and hasattr(t, done) and not t.atop]
+    bursts.sort(key=lambda t: getattr(t, done))
     count = 0
     latest = -1
-    for txn in reads:
+    for txn in bursts:
         if txn.cycle < latest:
             count += 1
         latest = max(latest, txn.cycle)
@@ -559,17 +583,21 @@ def out_of_order(env, side):
 
 @cocotb.test()
 async def completion_order(dut):
-    env = await reorder_env(dut, spread=400)
+    env = await reorder_env(dut, spread=400, write_spread=200)
     await env.bring_up()
     await start_tsync(env)
     tasks = []
     for side, ids in (("a", list(range(0x00, 0x20))), ("b", list(range(0x80, 0xA0)))):
         rng = random.Random(env.rng.getrandbits(32))
-        # reads use the first 16 pages of rw, writes the pages above them
-        tasks.append(cocotb.start_soon(ReadMix(env, side, rng, ids).run(300 if LAYOUT else 400, outstanding=48)))
-        writes = Traffic(env, side, random.Random(rng.getrandbits(32)), regions=[("rw", 1)], full_rows=True)
-        writes._address = lambda burst, size, length, t=writes: MAP["rw"][0] + 0x10000 + t.rng.randrange(256) * 256
-        tasks.append(cocotb.start_soon(writes.run(150, outstanding=8, write=True)))
+        # reads use the first 16 pages of rw, writes the pages above them and windows reads never see
+        tasks.append(cocotb.start_soon(ReadMix(env, side, rng, ids, refused_share=0.1).run(
+            300 if LAYOUT else 400, outstanding=48)))
+        rows = Traffic(env, side, random.Random(rng.getrandbits(32)), regions=[("rw", 1)], full_rows=True)
+        rows._address = lambda burst, size, length, t=rows: MAP["rw"][0] + 0x10000 + t.rng.randrange(256) * 256
+        tasks.append(cocotb.start_soon(rows.run(150, outstanding=8, write=True)))
+        others = Traffic(env, side, random.Random(rng.getrandbits(32)),
+                         regions=[("wo", 3), ("ro", 1), ("hole", 1), ("none", 1)], fixed=0, coherent=0)
+        tasks.append(cocotb.start_soon(others.run(120, outstanding=8, write=True)))
     for task in tasks:
         await task
     await env.drain()
@@ -583,9 +611,15 @@ async def completion_order(dut):
             env.error(f"{side}: only {late} read bursts completed out of order, the case is not exercised")
         data_beats = sum(t.length + 1 for t in env.completed[side] if t.kind == "read" and t.status == ST_OKAY)
         env.log.info(f"{side}: {data_beats} read beats compared byte for byte")
-        bad = [t for t in env.completed[side] if t.kind == "read" and t.status != ST_OKAY]
-        if bad:
-            env.error(f"{side}: {len(bad)} reads of a readable window completed with an error")
+        late_writes = out_of_order(env, side, "write")
+        env.log.info(f"{side}: {late_writes} write bursts completed ahead of an earlier one")
+        for kind in ("read", "write"):
+            failed = sum(1 for t in env.completed[side] if t.kind == kind and t.status != ST_OKAY)
+            env.log.info(f"{side}: {failed} {kind} bursts completed with an error")
+            if not failed:
+                env.error(f"{side}: no {kind} was refused, so no completion overtook a memory access")
+        if late_writes < 10:
+            env.error(f"{side}: only {late_writes} write bursts completed out of order")
     await env.finish()
 
 
