@@ -9,7 +9,7 @@ from gsl_codec import (
 
 # message classes of the memory build, as the placement order names them
 CLASS_OF = {
-    OP_MGT: "mgt", OP_GRANT: "mgt", OP_CPL: "cpl", OP_CPL_A: "cpl_a", OP_RD_S: "read", OP_RD_L: "read",
+    OP_MGT: "mgt", OP_GRANT: "grant", OP_CPL: "cpl", OP_CPL_A: "cpl_a", OP_RD_S: "read", OP_RD_L: "read",
     OP_ATOM: "atom", OP_WR_S: "row_write", OP_WR_L: "row_write", OP_CPL_D: "cpl_d",
 }
 PLACED_CLASSES = ("mgt", "cpl", "cpl_a", "read", "atom", "row_write", "cpl_d")

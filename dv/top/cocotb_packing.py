@@ -59,6 +59,8 @@ class PackWatch:
         self.tx = {s: PackCoverage() for s in ("a", "b")}
         self.rx = {s: PackCoverage() for s in ("a", "b")}
         self.starts = {s: {} for s in ("a", "b")}
+        self.built = {s: {} for s in ("a", "b")}
+        self.replays_compared = {s: 0 for s in ("a", "b")}
         self.errors = []
         env.link.tx_listeners.append(self.on_tx)
         env.link.rx_listeners.append(self.on_rx)
@@ -76,6 +78,7 @@ class PackWatch:
                 self.tx_walker[side].reset()
                 self.rx_state[side] = (None, 0)
                 self.starts[side].clear()
+                self.built[side].clear()
             return
         if flit.ftype != codec.FT_PROT:
             return
@@ -85,8 +88,19 @@ class PackWatch:
             self.error(f"{side}: {exc}")
             return
         record.pack_layout = layout
+        # only the link fields, the credit unit among them, may change in a replay
+        first = 1 if flit.cu else 0
         if flit.replayed:
+            built = self.built[side].get(flit.seq)
+            if built is None:
+                self.error(f"{side}: replayed flit {flit.seq} at cycle {record.cycle} was never sent")
+            elif built != flit.units[first:]:
+                changed = [first + k for k, (x, y) in enumerate(zip(built, flit.units[first:])) if x != y]
+                self.error(f"{side}: replayed flit {flit.seq} at cycle {record.cycle} differs from the first "
+                           f"transmission in units {changed}")
+            self.replays_compared[side] += 1
             return
+        self.built[side][flit.seq] = list(flit.units[first:])
         self.tx[side].add(layout)
         self.starts[side][flit.seq] = record.cycle
         for message in record.messages:
@@ -114,6 +128,7 @@ class PackWatch:
         self.rx[side].add(layout)
 
     def report(self):
+        self.env.log.info(f"replayed flits compared with their first transmission {self.replays_compared}")
         for side in ("a", "b"):
             for line in self.tx[side].summary():
                 self.env.log.info(f"{side} sent {line}")
@@ -126,7 +141,7 @@ class PackWatch:
         """Coverage the packer must reach with this traffic, for each side."""
         for side in ("a", "b"):
             cover = self.tx[side]
-            for name in PLACED_CLASSES:
+            for name in PLACED_CLASSES + ("grant",):
                 if not cover.starts.get(name):
                     problems.append(f"{side}: no {name} header sent")
             if not cover.cu_cont:
@@ -308,9 +323,9 @@ def check_problems(env, problems):
 @cocotb.test()
 async def packing_mix(dut):
     env = await setup(dut, watchdog=300000)
+    watch = PackWatch(env)
     await env.bring_up()
     await start_tsync(env)
-    watch = PackWatch(env)
     await mixed_traffic(env, 400 if LAYOUT else 500, atomics=80)
     await env.drain()
     await stop_tsync(env)
@@ -589,6 +604,7 @@ async def completion_order(dut):
     tasks = []
     for side, ids in (("a", list(range(0x00, 0x20))), ("b", list(range(0x80, 0xA0)))):
         rng = random.Random(env.rng.getrandbits(32))
+        env.req[side].backpressure(random.Random(rng.getrandbits(32)), ready_gap=0.3)
         # reads use the first 16 pages of rw, writes the pages above them and windows reads never see
         tasks.append(cocotb.start_soon(ReadMix(env, side, rng, ids, refused_share=0.1).run(
             300 if LAYOUT else 400, outstanding=48)))

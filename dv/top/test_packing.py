@@ -75,6 +75,14 @@ def test_link_reset_mixed_full():
     run("link_reset_mixed", layout=0, seed=157)
 
 
+def test_completion_timeouts_full():
+    run("completion_timeouts", layout=0, seed=163)
+
+
+def test_backpressure_mix_full():
+    run("backpressure_mix", layout=0, seed=167)
+
+
 # BACKPRESSURE AND RESET
 
 def test_backpressure_mix():
