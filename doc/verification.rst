@@ -267,19 +267,21 @@ Tests run at ``LAYOUT=1`` unless marked full size.
      - credit conservation
    * - ``packing_mix`` (both sizes, ``test_packing.py``)
      - random bursts, full-row streams, atomics and time-sync exchanges both
-       ways. Row messages cover back-to-back flits. Each side must send
-       headers of every class, a continuation after a credit unit, and reads,
-       ``CPL`` and ``MGT`` after a continuation. Row headers must be seen at
-       units 29 and 30, a row message over three flits and a flit with five
-       classes
+       ways, watched from the bootstrap on. Each side must send headers of
+       every class and its
+       ``GRANT``, a continuation after a credit unit, and reads, ``CPL`` and
+       ``MGT`` after a continuation. ``WR_L`` headers must be seen at unit
+       29, ``WR_S`` and ``CPL_D`` headers at unit 30, a row message over
+       three flits, a flit with five classes and every pair of classes in
+       one flit
      - placement, continuation, credit unit position
-   * - ``unpack_positions``
+   * - ``unpack_positions`` (both sizes)
      - the same traffic, then a light phase, with the link model moving the
        whole messages of every flit apart with NOP units. Each class without
        row data reaches each receiver at every unit from 1 to the last it
        fits in
      - unpacking at every unit
-   * - ``replay_mixed_flits``
+   * - ``replay_mixed_flits`` (both sizes)
      - a CRC error, ``pcs_rx_err`` or a dropped flit, at least 300 cycles
        apart, on flits of four or more classes, flits with a credit unit and
        a continuation, flits with a continuation and new messages, and flits
@@ -288,16 +290,26 @@ Tests run at ``LAYOUT=1`` unless marked full size.
      - messages across a replay
    * - ``completion_order`` (both sizes)
      - reads on 32 IDs per side, 1 to 128-byte beats, INCR up to 4 KiB and
-       WRAP, with full-row writes beside them. The local memory gives each
-       read its own latency of 4 to 404 cycles. At least 20 bursts per side
+       WRAP, a tenth of them to refused or read-only windows. Writes of every
+       shape on IDs 0 to 7 go to the rows above and to the windows reads do
+       not see. The local memory gives each read its own latency of 4 to 404
+       cycles and each write 4 to 204, and ``s_axi`` B and R are not ready
+       in 30% of cycles. At least 20 read bursts and 10 write bursts per side
        must complete ahead of an earlier one
      - per-ID order, read data
-   * - ``backpressure_mix``
+   * - ``completion_timeouts`` (both sizes)
+     - the read mix on 16 IDs with ``TAG_TIMEOUT`` 2000 and 4% of reads to
+       rows the memory holds for ``TAG_TIMEOUT`` + ``TAGS`` + 1000 cycles.
+       Those reads complete with SLVERR in ID order among the others, and
+       ``CNT_TIMEOUT`` and ``CNT_LATE_RSP`` equal their count, with no tag
+       left quarantined and no uncorrectable error
+     - timeout amid reordering
+   * - ``backpressure_mix`` (both sizes)
      - the mixed traffic with ``s_axi`` valid gaps of 20% and B and R ready
        gaps of 40%, ``m_axi`` ready and response gaps of 40%, and no
        ``pcs_rx_valid`` in 25% of cycles, between any two beats
      - backpressure
-   * - ``link_reset_mixed``
+   * - ``link_reset_mixed`` (both sizes)
      - ``CTRL.LINK_RESET`` of A with mixed traffic, atomics and time sync
        running both ways, exactly one link reset on each side,
        ``PEER_RESET`` at B, then mixed traffic again
@@ -317,7 +329,19 @@ the start of a flit and the classes a flit holds. The model keeps the
 units still owed at the start of each flit by sequence number, so a
 replayed flit is laid out as it was first sent. Its own tests in
 ``dv/model/test_gsl_packmodel.py`` check that moving messages never changes
-the decoded stream.
+the decoded stream. Apart from the two completion tests, every packing test
+also checks that the flits of a row message start two cycles apart and that
+a replayed flit equals its first transmission outside the credit unit.
+
+We count eight classes in a flit for coverage: the credit unit, a
+continuation, ``MGT``, ``CPL``, ``CPL_A``, reads, ``ATOM`` and one row
+message (write or ``CPL_D``). They form 254 sets that hold more than the
+credit unit. ``packing_mix`` at ``LAYOUT=1`` (seed 101) sent 105 and 110 of
+them, one set per direction, with all 28 pairs. The packer never started
+more than two REQ or two RSP headers in one flit, below the caps of four, so
+no flit held more than five classes besides the credit unit. Mixes that
+the packer does not build are never seen by the unpacker either, because the
+link model only moves messages within a flit.
 
 ``unpack_positions`` relies on the rule that a NOP unit may stand anywhere
 outside a message. The link model moves only messages that start and end in

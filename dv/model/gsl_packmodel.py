@@ -167,6 +167,31 @@ def spread(flit, layout, rng, target=None):
                 units=units, high=flit.high)
 
 
+MIX_CLASSES = ("cu", "cont") + PLACED_CLASSES
+
+
+def mix_key(classes):
+    """A flit's classes with both row classes taken as one, since one row message starts per flit."""
+    rows = {"row_write", "cpl_d"}
+    return frozenset("row" if name in rows else name for name in classes if name != "grant")
+
+
+def possible_mixes():
+    """Class sets a protocol flit of the memory build can hold outside the bootstrap."""
+    names = ("cu", "cont", "mgt", "cpl", "cpl_a", "read", "atom", "row")
+    found = set()
+    for mask in range(1, 1 << len(names)):
+        mix = frozenset(n for k, n in enumerate(names) if mask >> k & 1)
+        if mix - {"cu"}:
+            found.add(mix)
+    return found
+
+
+def class_pairs():
+    names = ("cu", "cont", "mgt", "cpl", "cpl_a", "read", "atom", "row")
+    return {frozenset((x, y)) for k, x in enumerate(names) for y in names[k + 1:]}
+
+
 class PackCoverage:
     """Header positions, class mixes and continuations seen in protocol flits of one side."""
 
@@ -228,7 +253,14 @@ class PackCoverage:
         lines.append(f"  row messages by flits covered {dict(sorted(self.spans.items()))}")
         lines.append(f"  after a continuation {dict(self.cont_with)}; credit unit then continuation "
                      f"{self.cu_cont}, of which filling the flit {self.cu_only_cont}")
-        lines.append(f"  {len(self.mixes)} class mixes, richest {self.richest()} classes besides the credit unit")
+        seen = {mix_key(mix) for mix in self.mixes}
+        possible = possible_mixes()
+        pairs = {pair for pair in class_pairs() if any(pair <= mix for mix in seen)}
+        lines.append(f"  {len(seen & possible)} of {len(possible)} class mixes, {len(pairs)} of {len(class_pairs())} "
+                     f"class pairs in one flit, richest {self.richest()} classes besides the credit unit")
+        missing = sorted(tuple(sorted(pair)) for pair in class_pairs() - pairs)
+        if missing:
+            lines.append(f"  pairs never in one flit {missing}")
         return lines
 
 

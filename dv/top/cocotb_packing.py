@@ -12,7 +12,9 @@ from gsl_env import CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_PEER_RESET, M
     R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_STATUS, R_TAG_TIMEOUT, Env
 from gsl_linkmodel import PEER
 from gsl_model import BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR
-from gsl_packmodel import CLASS_OF, PLACED_CLASSES, FlitWalker, PackCoverage, reachable, spread, spread_target, walk
+from gsl_packmodel import (
+    CLASS_OF, PLACED_CLASSES, FlitWalker, PackCoverage, class_pairs, mix_key, reachable, spread, spread_target, walk,
+)
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -24,8 +26,8 @@ TSYNC_K = 7
 TSYNC_EN = 1 << 10
 
 ATOMIC_BASE = 0x30000
-ATOMIC_ROWS = 16
-ATOMIC_IDS = range(0x40, 0x50)
+ATOMIC_ROWS = 32
+ATOMIC_IDS = range(0x40, 0x60)
 
 # classes without row data, which the spreader can move to any unit
 MOVABLE = ("mgt", "cpl", "cpl_a", "read", "atom")
@@ -155,6 +157,10 @@ class PackWatch:
         for name, unit in (("WR_L", 29), ("WR_S", 30), ("CPL_D", 30)):
             if unit not in heads(name):
                 problems.append(f"no {name} header at unit {unit}")
+        seen = {mix_key(mix) for side in ("a", "b") for mix in self.tx[side].mixes}
+        for pair in class_pairs():
+            if not any(pair <= mix for mix in seen):
+                problems.append(f"no flit holds both {' and '.join(sorted(pair))}")
         if not any(self.tx[side].spans.get(3) for side in ("a", "b")):
             problems.append("no row message across three flits")
         if max(self.tx[side].richest() for side in ("a", "b")) < 5:
@@ -284,7 +290,7 @@ def env_room(env, side):
     return requester.aw.count() < 4 and requester.w.count() < 64
 
 
-async def mixed_traffic(env, count, atomics, backpressure=0.0, outstanding=12):
+async def mixed_traffic(env, count, atomics, backpressure=0.0, outstanding=12, atomic_gap=24):
     """Random bursts, full-row streams and atomics from both sides at once."""
     tasks = []
     for side in ("a", "b"):
@@ -296,7 +302,8 @@ async def mixed_traffic(env, count, atomics, backpressure=0.0, outstanding=12):
             count, outstanding=outstanding)))
         tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32)), full_rows=True,
                                                regions=[("rw", 1)]).run(count, outstanding=outstanding)))
-        tasks.append(cocotb.start_soon(AtomicTraffic(env, side, random.Random(rng.getrandbits(32))).run(atomics)))
+        tasks.append(cocotb.start_soon(AtomicTraffic(env, side, random.Random(rng.getrandbits(32))).run(
+            atomics, gap=atomic_gap)))
     for task in tasks:
         await task
 
@@ -326,7 +333,7 @@ async def packing_mix(dut):
     watch = PackWatch(env)
     await env.bring_up()
     await start_tsync(env)
-    await mixed_traffic(env, 400 if LAYOUT else 500, atomics=80)
+    await mixed_traffic(env, 400 if LAYOUT else 500, atomics=250, atomic_gap=8)
     await env.drain()
     await stop_tsync(env)
     watch.report()
