@@ -336,8 +336,8 @@ a replayed flit equals its first transmission outside the credit unit.
 We count eight classes in a flit for coverage: the credit unit, a
 continuation, ``MGT``, ``CPL``, ``CPL_A``, reads, ``ATOM`` and one row
 message (write or ``CPL_D``). They form 254 sets that hold more than the
-credit unit. ``packing_mix`` at ``LAYOUT=1`` (seed 101) sent 105 and 110 of
-them, one set per direction, with all 28 pairs. The packer never started
+credit unit. ``packing_mix`` at ``LAYOUT=1`` (seed 101) sent 105 of them
+from A and 110 from B, with all 28 pairs. The packer never started
 more than two REQ or two RSP headers in one flit, below the caps of four, so
 no flit held more than five classes besides the credit unit. Mixes that
 the packer does not build are never seen by the unpacker either, because the

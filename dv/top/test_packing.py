@@ -2,7 +2,7 @@ import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
+for folder in (HERE, HERE.parent / "model", HERE.parent / "common", HERE.parent / "switch"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
@@ -29,6 +29,22 @@ def run(testcase, layout=1, seed=1):
     )
 
 
+def run_switch(testcase, seed):
+    # The build is shared with the switch tests.
+    name = "switch_layout1"
+    gsl_runner.run(
+        name,
+        "tb_switch",
+        gsl_runner.file_list("gsl_mem.f") + [HERE.parent / "switch" / "tb_switch.v"] + gsl_runner.sva_sources(),
+        "cocotb_packing_switch",
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": 1},
+        seed=seed,
+        test_dir=gsl_runner.BUILD / name / f"run_{testcase}_{seed}",
+        extra_env={"GSL_LAYOUT": "1"},
+    )
+
+
 # PACKING AND UNPACKING
 
 def test_packing_mix():
@@ -45,6 +61,10 @@ def test_unpack_positions():
 
 def test_replay_mixed_flits():
     run("replay_mixed_flits", seed=109)
+
+
+def test_unpack_switch_mix():
+    run_switch("unpack_switch_mix", seed=173)
 
 
 # COMPLETIONS
