@@ -314,6 +314,15 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        running both ways, exactly one link reset on each side,
        ``PEER_RESET`` at B, then mixed traffic again
      - resets under traffic
+   * - ``unpack_switch_mix`` (switch testbench)
+     - A, B and C send full-row writes, reads and AtomicLoad or AtomicStore
+       ADD of zero to both others on eight IDs at once. The switch model
+       packs each flit up to the per-flit caps, and the link model moves its
+       messages apart with NOP units. Reads and atomics return the rows'
+       data, every written row holds its write, and some endpoint receives a
+       flit that starts four RSP headers and one that starts three REQ
+       headers
+     - unpacking full flits
 
 Credits cap the requests that one peer can hold below 512 (REQ ingress plus
 completer slots), so ``link_reset_all_tags`` first takes 448 tags out of use by
@@ -339,9 +348,11 @@ message (write or ``CPL_D``). They form 254 sets that hold more than the
 credit unit. ``packing_mix`` at ``LAYOUT=1`` (seed 101) sent 105 of them
 from A and 110 from B, with all 28 pairs. The packer never started
 more than two REQ or two RSP headers in one flit, below the caps of four, so
-no flit held more than five classes besides the credit unit. Mixes that
-the packer does not build are never seen by the unpacker either, because the
-link model only moves messages within a flit.
+no flit held more than five classes besides the credit unit. The unpacker
+sees fuller flits only from the switch model in ``unpack_switch_mix``, whose
+endpoints received 101 of the sets (seed 173). That bench has no
+management traffic in ``ACTIVE``, so the pairs with ``MGT`` come from the
+pair tests alone.
 
 ``unpack_positions`` relies on the rule that a NOP unit may stand anywhere
 outside a message. The link model moves only messages that start and end in

@@ -105,7 +105,8 @@ async def traffic(env, side, rng, rounds, expect, problems):
             atomic_ids[axid] = env.write(side, dst, raddr, [(0, 0xFF << (raddr % 128))], awid=axid, size=3,
                                          atop=atop)
             handles.append(("atomic", dst, raddr, atop, atomic_ids[axid]))
-        await env.cycles(rng.randrange(1, 4))
+        if rng.random() < 0.4:
+            await env.cycles(1)
     for kind, dst, raddr, extra, handle in handles:
         await handle.wait()
         if kind == "write" and handle.bresp:
@@ -137,7 +138,7 @@ async def unpack_switch_mix(dut):
     watch = EndpointWatch(env, spread_seed=SEED * 7)
     expect = {}
     problems = []
-    tasks = [cocotb.start_soon(traffic(env, side, random.Random(rng.getrandbits(32)), 300, expect, problems))
+    tasks = [cocotb.start_soon(traffic(env, side, random.Random(rng.getrandbits(32)), 1200, expect, problems))
              for side in SIDES]
     for task in tasks:
         await task
@@ -151,6 +152,9 @@ async def unpack_switch_mix(dut):
                  f"{richest} classes besides the credit unit; flits spread {watch.moved}")
     for text in problems[:20] + watch.errors[:20]:
         env.error(text)
-    if richest < 6:
+    if richest < 5:
         env.error(f"no endpoint received a flit of more than {richest} classes besides the credit unit")
+    for channel, count in (("rsp", 4), ("req", 3)):
+        if not any(watch.cover[side].headers.get((channel, count)) for side in SIDES):
+            env.error(f"no endpoint received a flit that starts {count} {channel.upper()} headers")
     await env.finish()
