@@ -311,7 +311,10 @@ Tests run at ``LAYOUT=1`` unless marked full size.
      - backpressure
    * - ``link_reset_mixed`` (both sizes)
      - ``CTRL.LINK_RESET`` of A with mixed traffic, atomics and time sync
-       running both ways, exactly one link reset on each side,
+       running both ways and at least six requests outstanding on each side.
+       B keeps issuing through the reset, and A from the moment its link is
+       back. Requests in flight complete with SLVERR or their own result,
+       some with SLVERR on each side. Exactly one link reset on each side,
        ``PEER_RESET`` at B, then mixed traffic again
      - resets under traffic
    * - ``unpack_switch_mix`` (switch testbench)

@@ -110,10 +110,10 @@ class PackWatch:
                 continue
             covered = (message.last_seq - message.first_seq) % codec.SEQ_MOD
             self.tx[side].note_span(covered + 1)
-            first = self.starts[side].get(message.first_seq)
-            if first is not None and record.cycle - first != 2 * covered:
+            head_cycle = self.starts[side].get(message.first_seq)
+            if head_cycle is not None and record.cycle - head_cycle != 2 * covered:
                 self.error(f"{side}: {message.name} tag {message['tag']:#x} starts in flit {message.first_seq} "
-                           f"at cycle {first} and ends in flit {flit.seq} at cycle {record.cycle}; its flits "
+                           f"at cycle {head_cycle} and ends in flit {flit.seq} at cycle {record.cycle}; its flits "
                            f"are not back to back")
 
     def on_rx(self, record):
@@ -140,7 +140,7 @@ class PackWatch:
             self.env.errors.append(f"packing: {text}")
 
     def expect_sent(self, problems):
-        """Coverage the packer must reach with this traffic, for each side."""
+        """Coverage the packer must reach with this traffic."""
         for side in ("a", "b"):
             cover = self.tx[side]
             for name in PLACED_CLASSES + ("grant",):
@@ -151,6 +151,7 @@ class PackWatch:
             for name in ("read", "cpl", "mgt"):
                 if not cover.cont_with.get(name):
                     problems.append(f"{side}: no {name} after a continuation")
+
         def heads(name):
             return {unit for side in ("a", "b") for unit in self.tx[side].op_heads.get(name, ())}
         # a two-unit header is never split, so unit 29 is the last a WR_L can start at
@@ -255,10 +256,16 @@ class AtomicTraffic:
             env.mem[peer].mem.write(row, data)
             env.model.memory[peer].write(row, data)
 
+    def _known_rows(self):
+        # a row that a reset left undetermined has no expected original value until it is read back
+        unknown = self.env.unknown_rows[PEER[self.side]]
+        return [row for row in self.free_rows if row >> 8 not in unknown]
+
     def _issue(self):
         rng = self.rng
         env = self.env
-        row = self.free_rows.pop(rng.randrange(len(self.free_rows)))
+        row = rng.choice(self._known_rows())
+        self.free_rows.remove(row)
         axid = self.free_ids.pop(0)
         atop, size = rng.choice(self.kinds)
         operand = (1 << size) // 2 if atop == ATOP_COMPARE else 1 << size
@@ -274,10 +281,12 @@ class AtomicTraffic:
         env.req[self.side].write(env.remote(self.side, addr), [beat], awid=axid, size=size, atop=atop,
                                  info=Release(done))
 
-    async def run(self, count, gap=24):
+    async def run(self, count, gap=24, gate=None):
         issued = 0
         while issued < count:
-            if self.free_rows and self.free_ids and env_room(self.env, self.side):
+            if gate is not None and gate[self.side]:
+                await self.env.cycles(4, self.side)
+            elif self._known_rows() and self.free_ids and env_room(self.env, self.side):
                 self._issue()
                 issued += 1
                 await self.env.cycles(self.rng.randrange(1, gap), self.side)
@@ -290,20 +299,29 @@ def env_room(env, side):
     return requester.aw.count() < 4 and requester.w.count() < 64
 
 
-async def mixed_traffic(env, count, atomics, backpressure=0.0, outstanding=12, atomic_gap=24):
+def gated(traffic, gate):
+    """New bursts wait while the gate of their side is closed."""
+    room = traffic._room
+    traffic._room = lambda: not gate[traffic.side] and room()
+    return traffic
+
+
+async def mixed_traffic(env, count, atomics, backpressure=0.0, outstanding=12, atomic_gap=24, gate=None):
     """Random bursts, full-row streams and atomics from both sides at once."""
+    gate = gate if gate is not None else {"a": False, "b": False}
     tasks = []
     for side in ("a", "b"):
         rng = random.Random(env.rng.getrandbits(32))
         if backpressure:
             env.req[side].backpressure(rng, valid_gap=backpressure / 2, ready_gap=backpressure)
             env.memory_backpressure(side, random.Random(rng.getrandbits(32)), backpressure)
-        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(
-            count, outstanding=outstanding)))
-        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32)), full_rows=True,
-                                               regions=[("rw", 1)]).run(count, outstanding=outstanding)))
+        bursts = gated(Traffic(env, side, random.Random(rng.getrandbits(32))), gate)
+        tasks.append(cocotb.start_soon(bursts.run(count, outstanding=outstanding)))
+        rows = gated(Traffic(env, side, random.Random(rng.getrandbits(32)), full_rows=True, regions=[("rw", 1)]),
+                     gate)
+        tasks.append(cocotb.start_soon(rows.run(count, outstanding=outstanding)))
         tasks.append(cocotb.start_soon(AtomicTraffic(env, side, random.Random(rng.getrandbits(32))).run(
-            atomics, gap=atomic_gap)))
+            atomics, gap=atomic_gap, gate=gate)))
     for task in tasks:
         await task
 
@@ -710,19 +728,31 @@ async def backpressure_mix(dut):
 
 # LINK RESET UNDER MIXED TRAFFIC
 
+def fuzzy_outstanding(env):
+    return any(txn.fuzzy for side in ("a", "b") for queues in (env.b_expect[side], env.r_expect[side])
+               for queue in queues.values() for txn in queue)
+
+
 @cocotb.test()
 async def link_reset_mixed(dut):
     env = await setup(dut, watchdog=300000, link_hold=300)
     await env.bring_up()
     await start_tsync(env)
     watch = PackWatch(env)
-    traffic = cocotb.start_soon(mixed_traffic(env, 120, atomics=30))
-    await env.cycles(2500)
+    # A stops issuing from the link reset until the model knows its link is back, because a request
+    # taken in between may go either way and the scoreboard cannot time it; B keeps issuing throughout
+    gate = {"a": False, "b": False}
+    traffic = cocotb.start_soon(mixed_traffic(env, 300, atomics=80, gate=gate))
+    await env.cycles(800)
+    while min(env.outstanding.values()) < 6:
+        await env.cycles(1)
+    in_flight = dict(env.outstanding)
+    marks = {side: len(env.completed[side]) for side in ("a", "b")}
+    gate["a"] = True
     env.mark_outstanding_fuzzy("a")
     env.mark_outstanding_fuzzy("b")
     await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
     env.link_state["a"] = LINK_DOWN
-    env.link_state["b"] = LINK_DOWN
     resets = len(env.link_resets["b"])
     for _ in range(200):
         if len(env.link_resets["b"]) > resets:
@@ -731,10 +761,26 @@ async def link_reset_mixed(dut):
     for side in ("a", "b"):
         await env.wait_active(side)
         env.link_state[side] = LINK_ACTIVE
-    await traffic
-    await env.drain(limit=60000)
     env.fuzzy["a"] = False
     env.fuzzy["b"] = False
+    gate["a"] = False
+
+    # rows the reset left undetermined are read back once nothing from around it is outstanding
+    for _ in range(4000):
+        if not fuzzy_outstanding(env):
+            break
+        await env.cycles(16)
+    else:
+        env.error("requests from around the link reset still outstanding after 64,000 cycles")
+    env.resync_unknown()
+    await traffic
+    await env.drain(limit=60000)
+    flushed = {side: sum(1 for t in env.completed[side][marks[side]:] if t.fuzzy and t.status == ST_SLVERR)
+               for side in ("a", "b")}
+    env.log.info(f"requests outstanding at the link reset {in_flight}, completed with SLVERR around it {flushed}")
+    for side in ("a", "b"):
+        if not flushed[side]:
+            env.error(f"{side}: no request in flight completed with SLVERR across the link reset")
     env.resync_unknown()
     await cocotb.start_soon(mixed_traffic(env, 60, atomics=15))
     await env.drain()
