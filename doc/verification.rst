@@ -268,9 +268,8 @@ Tests run at ``LAYOUT=1`` unless marked full size.
    * - ``packing_mix`` (both sizes, ``test_packing.py``)
      - random bursts, full-row streams, atomics and time-sync exchanges both
        ways, watched from the bootstrap on. Each side must send headers of
-       every class and its
-       ``GRANT``, a continuation after a credit unit, and reads, ``CPL`` and
-       ``MGT`` after a continuation. ``WR_L`` headers must be seen at unit
+       every class and its ``GRANT``, a continuation after a credit unit,
+       and reads, ``CPL`` and ``MGT`` after a continuation. ``WR_L`` headers must be seen at unit
        29, ``WR_S`` and ``CPL_D`` headers at unit 30, a row message over
        three flits, a flit with five classes and every pair of classes in
        one flit
@@ -341,8 +340,8 @@ the start of a flit and the classes a flit holds. The model keeps the
 units still owed at the start of each flit by sequence number, so a
 replayed flit is laid out as it was first sent. Its own tests in
 ``dv/model/test_gsl_packmodel.py`` check that moving messages never changes
-the decoded stream. Apart from the two completion tests, every packing test
-also checks that the flits of a row message start two cycles apart and that
+the decoded stream. Every packing test except the completion tests and
+``unpack_switch_mix`` also checks that the flits of a row message start two cycles apart and that
 a replayed flit equals its first transmission outside the credit unit.
 
 We count eight classes in a flit for coverage: the credit unit, a
