@@ -408,7 +408,8 @@ module gsl_xfr_tx #(
       .pb_row_pos        (pb_row_pos),
       .img_we            (rec_valid),
       .img_widx          (rec_idx),
-      .img_ridx          (pipe_idx[MERGE_STAGE]),
+      .img_re            (pipe_valid[MERGE_STAGE-1]),
+      .img_ridx          (pipe_idx[MERGE_STAGE-1]),
       .img_rdata         (img_rdata)
   );
 
@@ -476,7 +477,6 @@ module gsl_xfr_tx #(
       .at_wrow_strb     (at_wrow_strb),
       .ex_rrow_valid    (ex_rrow_valid),
       .ex_rrow_data     (ex_rrow_data),
-      .merge_valid      (pipe_valid[MERGE_STAGE]),
       .merge_img        (img_merged),
       .merge_cu         (pipe_cu[MERGE_STAGE]),
       .merge_new_en     (pipe_new_en[MERGE_STAGE]),

@@ -46,7 +46,8 @@ module gsl_xfr_tx_place (
     input  wire [             4:0] pb_row_pos,
     input  wire                    img_we,
     input  wire [             1:0] img_widx,
-    // MERGE
+    // READ, CYCLE BEFORE THE MERGE
+    input  wire                    img_re,
     input  wire [             1:0] img_ridx,
     output wire [`GSL_UNITS_W-1:0] img_rdata
 );
@@ -171,30 +172,26 @@ module gsl_xfr_tx_place (
   wire [`GSL_UNITS_W-1:0] placed = lane0 | lane1 | lane2 | lane3;
 
   // IMAGES
+  // Four flits are in the record pipeline at once, so the images sit in a
+  // four-entry register file and are read one cycle before the merge.
   reg [`GSL_UNITS_W-1:0] stage_reg;
-  reg [`GSL_UNITS_W-1:0] img0_reg;
-  reg [`GSL_UNITS_W-1:0] img1_reg;
-  reg [`GSL_UNITS_W-1:0] img2_reg;
-  reg [`GSL_UNITS_W-1:0] img3_reg;
   wire [`GSL_UNITS_W-1:0] img_next = stage_reg | placed;
 
   always @(posedge clk) begin
     stage_reg <= placed;
-    if (img_we && (img_widx == 2'd0)) begin
-      img0_reg <= img_next;
-    end
-    if (img_we && (img_widx == 2'd1)) begin
-      img1_reg <= img_next;
-    end
-    if (img_we && (img_widx == 2'd2)) begin
-      img2_reg <= img_next;
-    end
-    if (img_we && (img_widx == 2'd3)) begin
-      img3_reg <= img_next;
-    end
   end
 
-  assign img_rdata = img_ridx[1] ? (img_ridx[0] ? img3_reg : img2_reg) :
-      (img_ridx[0] ? img1_reg : img0_reg);
+  gsl_ram_1r1w #(
+      .WIDTH(`GSL_UNITS_W),
+      .DEPTH(4)
+  ) u_images (
+      .clk  (clk),
+      .we   (img_we),
+      .waddr(img_widx),
+      .wdata(img_next),
+      .re   (img_re),
+      .raddr(img_ridx),
+      .rdata(img_rdata)
+  );
 
 endmodule

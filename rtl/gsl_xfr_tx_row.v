@@ -14,7 +14,6 @@ module gsl_xfr_tx_row (
     input  wire                       ex_rrow_valid,
     input  wire [     `GSL_ROW_W-1:0] ex_rrow_data,
     // MERGE
-    input  wire                       merge_valid,
     input  wire [   `GSL_UNITS_W-1:0] merge_img,
     input  wire                       merge_cu,
     input  wire                       merge_new_en,
@@ -140,8 +139,9 @@ module gsl_xfr_tx_row (
     end
   end
 
+  // Units are taken only with a valid flit, so they are not cleared between flits.
   always @(posedge clk) begin
-    merge_units <= merge_valid ? merged : {`GSL_UNITS_W{1'b0}};
+    merge_units <= merged;
   end
 
 endmodule
