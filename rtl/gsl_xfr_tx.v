@@ -160,6 +160,9 @@ module gsl_xfr_tx #(
   wire unused_rows = &{1'b0, rd_res_row_be, rd_res_row, mgt_res_row_be, mgt_res_row, cm_res_row_be,
       cm_res_row};
 
+  // byte enables share the row shifter, and each row register has a fixed role
+  wire unused_be = &{1'b0, rec_new_be, rec_cont_be_n, rec_cont_row_lo, rec_new_reg, rec_cont_reg};
+
   wire mgt_tsync_rsp = (mgt_res_hdr[`GSL_HDR_OP] == `GSL_OP_MGT) &&
       (mgt_res_hdr[`GSL_MH_TYPE] == `GSL_MT_TSYNC_RSP);
 
@@ -281,28 +284,24 @@ module gsl_xfr_tx #(
   localparam FETCH_STAGE = 5;
   localparam MERGE_STAGE = 8;
 
-  reg                      pipe_valid      [0:STAGES-1];
-  reg     [           1:0] pipe_idx        [0:STAGES-1];
-  reg     [`GSL_SEQ_W-1:0] pipe_seq        [0:STAGES-1];
-  reg                      pipe_cu         [0:STAGES-1];
-  reg                      pipe_new_en     [0:STAGES-1];
-  reg                      pipe_new_reg    [0:STAGES-1];
-  reg                      pipe_new_be     [0:STAGES-1];
-  reg     [           5:0] pipe_new_be_lo  [0:STAGES-1];
-  reg     [           5:0] pipe_new_row_lo [0:STAGES-1];
-  reg                      pipe_fetch_wr   [0:STAGES-1];
-  reg     [           7:0] pipe_fetch_idx  [0:STAGES-1];
-  reg                      pipe_cont_en    [0:STAGES-1];
-  reg                      pipe_cont_reg   [0:STAGES-1];
-  reg     [           1:0] pipe_cont_m     [0:STAGES-1];
-  reg     [           2:0] pipe_cont_be_n  [0:STAGES-1];
-  reg     [           4:0] pipe_cont_row_lo[0:STAGES-1];
-  reg     [           5:0] pipe_cont_end   [0:STAGES-1];
-  reg                      pipe_stamp_en   [0:STAGES-1];
-  reg                      pipe_stamp_rsp  [0:STAGES-1];
-  reg     [           4:0] pipe_stamp_slot [0:STAGES-1];
+  reg                      pipe_valid     [0:STAGES-1];
+  reg     [           1:0] pipe_idx       [0:STAGES-1];
+  reg     [`GSL_SEQ_W-1:0] pipe_seq       [0:STAGES-1];
+  reg                      pipe_cu        [0:STAGES-1];
+  reg                      pipe_new_en    [0:STAGES-1];
+  reg     [           5:0] pipe_new_be_lo [0:STAGES-1];
+  reg     [           5:0] pipe_new_row_lo[0:STAGES-1];
+  reg                      pipe_fetch_wr  [0:STAGES-1];
+  reg     [           7:0] pipe_fetch_idx [0:STAGES-1];
+  reg                      pipe_cont_en   [0:STAGES-1];
+  reg     [           1:0] pipe_cont_m    [0:STAGES-1];
+  reg     [           5:0] pipe_cont_end  [0:STAGES-1];
+  reg                      pipe_stamp_en  [0:STAGES-1];
+  reg                      pipe_stamp_rsp [0:STAGES-1];
+  reg     [           4:0] pipe_stamp_slot[0:STAGES-1];
 
   integer                  n;
+  integer                  k;
   always @(posedge clk) begin
     if (rst | link_rst) begin
       for (n = 1; n < STAGES; n = n + 1) begin
@@ -316,50 +315,40 @@ module gsl_xfr_tx #(
   end
 
   always @(posedge clk) begin
-    for (n = 1; n < STAGES; n = n + 1) begin
-      pipe_idx[n]         <= pipe_idx[n-1];
-      pipe_seq[n]         <= pipe_seq[n-1];
-      pipe_cu[n]          <= pipe_cu[n-1];
-      pipe_new_en[n]      <= pipe_new_en[n-1];
-      pipe_new_reg[n]     <= pipe_new_reg[n-1];
-      pipe_new_be[n]      <= pipe_new_be[n-1];
-      pipe_new_be_lo[n]   <= pipe_new_be_lo[n-1];
-      pipe_new_row_lo[n]  <= pipe_new_row_lo[n-1];
-      pipe_fetch_wr[n]    <= pipe_fetch_wr[n-1];
-      pipe_fetch_idx[n]   <= pipe_fetch_idx[n-1];
-      pipe_cont_en[n]     <= pipe_cont_en[n-1];
-      pipe_cont_reg[n]    <= pipe_cont_reg[n-1];
-      pipe_cont_m[n]      <= pipe_cont_m[n-1];
-      pipe_cont_be_n[n]   <= pipe_cont_be_n[n-1];
-      pipe_cont_row_lo[n] <= pipe_cont_row_lo[n-1];
-      pipe_cont_end[n]    <= pipe_cont_end[n-1];
-      pipe_stamp_en[n]    <= pipe_stamp_en[n-1];
-      pipe_stamp_rsp[n]   <= pipe_stamp_rsp[n-1];
-      pipe_stamp_slot[n]  <= pipe_stamp_slot[n-1];
+    for (k = 1; k < STAGES; k = k + 1) begin
+      pipe_idx[k]        <= pipe_idx[k-1];
+      pipe_seq[k]        <= pipe_seq[k-1];
+      pipe_cu[k]         <= pipe_cu[k-1];
+      pipe_new_en[k]     <= pipe_new_en[k-1];
+      pipe_new_be_lo[k]  <= pipe_new_be_lo[k-1];
+      pipe_new_row_lo[k] <= pipe_new_row_lo[k-1];
+      pipe_fetch_wr[k]   <= pipe_fetch_wr[k-1];
+      pipe_fetch_idx[k]  <= pipe_fetch_idx[k-1];
+      pipe_cont_en[k]    <= pipe_cont_en[k-1];
+      pipe_cont_m[k]     <= pipe_cont_m[k-1];
+      pipe_cont_end[k]   <= pipe_cont_end[k-1];
+      pipe_stamp_en[k]   <= pipe_stamp_en[k-1];
+      pipe_stamp_rsp[k]  <= pipe_stamp_rsp[k-1];
+      pipe_stamp_slot[k] <= pipe_stamp_slot[k-1];
     end
   end
 
   always @* begin
-    pipe_valid[0]       = rec_valid;
-    pipe_idx[0]         = rec_idx;
-    pipe_seq[0]         = rec_seq;
-    pipe_cu[0]          = rec_cu;
-    pipe_new_en[0]      = rec_new_en;
-    pipe_new_reg[0]     = rec_new_reg;
-    pipe_new_be[0]      = rec_new_be;
-    pipe_new_be_lo[0]   = rec_new_be_lo;
-    pipe_new_row_lo[0]  = rec_new_row_lo;
-    pipe_fetch_wr[0]    = rec_fetch_wr;
-    pipe_fetch_idx[0]   = rec_fetch_idx;
-    pipe_cont_en[0]     = rec_cont_en;
-    pipe_cont_reg[0]    = rec_cont_reg;
-    pipe_cont_m[0]      = rec_cont_m;
-    pipe_cont_be_n[0]   = rec_cont_be_n;
-    pipe_cont_row_lo[0] = rec_cont_row_lo;
-    pipe_cont_end[0]    = rec_cont_end;
-    pipe_stamp_en[0]    = rec_stamp_en;
-    pipe_stamp_rsp[0]   = rec_stamp_rsp;
-    pipe_stamp_slot[0]  = rec_stamp_slot;
+    pipe_valid[0]      = rec_valid;
+    pipe_idx[0]        = rec_idx;
+    pipe_seq[0]        = rec_seq;
+    pipe_cu[0]         = rec_cu;
+    pipe_new_en[0]     = rec_new_en;
+    pipe_new_be_lo[0]  = rec_new_be_lo;
+    pipe_new_row_lo[0] = rec_new_row_lo;
+    pipe_fetch_wr[0]   = rec_fetch_wr;
+    pipe_fetch_idx[0]  = rec_fetch_idx;
+    pipe_cont_en[0]    = rec_cont_en;
+    pipe_cont_m[0]     = rec_cont_m;
+    pipe_cont_end[0]   = rec_cont_end;
+    pipe_stamp_en[0]   = rec_stamp_en;
+    pipe_stamp_rsp[0]  = rec_stamp_rsp;
+    pipe_stamp_slot[0] = rec_stamp_slot;
   end
 
   // HEAD UNITS
@@ -466,31 +455,25 @@ module gsl_xfr_tx #(
   wire [`GSL_UNITS_W-1:0] merge_units;
 
   gsl_xfr_tx_row u_row (
-      .clk              (clk),
-      .rst              (rst),
-      .link_rst         (link_rst),
-      .fetch_push       (fetch),
-      .fetch_reg        (pipe_new_reg[FETCH_STAGE]),
-      .fetch_rot        (pipe_new_row_lo[FETCH_STAGE][4:0]),
-      .at_wrow_valid    (at_wrow_valid),
-      .at_wrow_data     (at_wrow_data),
-      .at_wrow_strb     (at_wrow_strb),
-      .ex_rrow_valid    (ex_rrow_valid),
-      .ex_rrow_data     (ex_rrow_data),
-      .merge_img        (img_merged),
-      .merge_cu         (pipe_cu[MERGE_STAGE]),
-      .merge_new_en     (pipe_new_en[MERGE_STAGE]),
-      .merge_new_reg    (pipe_new_reg[MERGE_STAGE]),
-      .merge_new_be     (pipe_new_be[MERGE_STAGE]),
-      .merge_new_be_lo  (pipe_new_be_lo[MERGE_STAGE]),
-      .merge_new_row_lo (pipe_new_row_lo[MERGE_STAGE]),
-      .merge_cont_en    (pipe_cont_en[MERGE_STAGE]),
-      .merge_cont_reg   (pipe_cont_reg[MERGE_STAGE]),
-      .merge_cont_m     (pipe_cont_m[MERGE_STAGE]),
-      .merge_cont_be_n  (pipe_cont_be_n[MERGE_STAGE]),
-      .merge_cont_row_lo(pipe_cont_row_lo[MERGE_STAGE]),
-      .merge_cont_end   (pipe_cont_end[MERGE_STAGE]),
-      .merge_units      (merge_units)
+      .clk            (clk),
+      .rst            (rst),
+      .link_rst       (link_rst),
+      .fetch_push     (fetch),
+      .fetch_rot      (pipe_new_row_lo[FETCH_STAGE]),
+      .at_wrow_valid  (at_wrow_valid),
+      .at_wrow_data   (at_wrow_data),
+      .at_wrow_strb   (at_wrow_strb),
+      .ex_rrow_valid  (ex_rrow_valid),
+      .ex_rrow_data   (ex_rrow_data),
+      .merge_valid    (pipe_valid[MERGE_STAGE]),
+      .merge_img      (img_merged),
+      .merge_cu       (pipe_cu[MERGE_STAGE]),
+      .merge_new_en   (pipe_new_en[MERGE_STAGE]),
+      .merge_new_be_lo(pipe_new_be_lo[MERGE_STAGE]),
+      .merge_cont_en  (pipe_cont_en[MERGE_STAGE]),
+      .merge_cont_m   (pipe_cont_m[MERGE_STAGE]),
+      .merge_cont_end (pipe_cont_end[MERGE_STAGE]),
+      .merge_units    (merge_units)
   );
 
   // HANDOVER
@@ -501,6 +484,7 @@ module gsl_xfr_tx #(
   reg     [`GSL_UNITS-1:0] out_ns_hot_reg;
   reg     [`GSL_UNITS-1:0] out_frac_hot_reg;
   integer                  u;
+  integer                  v;
 
   always @(posedge clk) begin
     if (rst | link_rst) begin
@@ -532,12 +516,12 @@ module gsl_xfr_tx #(
 
   always @* begin
     out_units = merge_units;
-    for (u = 0; u < `GSL_UNITS; u = u + 1) begin
-      if (out_ns_hot_reg[u]) begin
-        out_units[u*UW+:UW] = stamp_ns;
+    for (v = 0; v < `GSL_UNITS; v = v + 1) begin
+      if (out_ns_hot_reg[v]) begin
+        out_units[v*UW+:UW] = stamp_ns;
       end
-      if (out_frac_hot_reg[u]) begin
-        out_units[u*UW+32+:32] = stamp_frac;
+      if (out_frac_hot_reg[v]) begin
+        out_units[v*UW+32+:32] = stamp_frac;
       end
     end
   end
