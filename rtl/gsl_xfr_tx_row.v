@@ -39,11 +39,29 @@ module gsl_xfr_tx_row (
   endfunction
 
   // PENDING FETCHES
-  reg  [1:0] pend_count_reg;
-  reg  [5:0] pend0_reg;  // rotation, oldest
-  reg  [5:0] pend1_reg;
-  wire       arrive = (at_wrow_valid | ex_rrow_valid) & (pend_count_reg != 2'd0);
-  wire [5:0] pend_head = pend0_reg;
+  // The rotation is kept as one-hot steps of 1 and 6 units, since 36 = 6 x 6
+  // and two six-way AND-OR levels take fewer cells than a binary mux tree.
+  reg     [ 1:0] pend_count_reg;
+  reg     [11:0] pend0_reg;  // {step of 6, step of 1}, oldest
+  reg     [11:0] pend1_reg;
+  wire           arrive = (at_wrow_valid | ex_rrow_valid) & (pend_count_reg != 2'd0);
+  reg     [ 5:0] push_fine_hot;
+  reg     [ 5:0] push_coarse_hot;
+  integer        q;
+  integer        r;
+
+  always @* begin
+    push_fine_hot   = 6'd0;
+    push_coarse_hot = 6'd0;
+    for (q = 0; q < 6; q = q + 1) begin
+      for (r = 0; r < 6; r = r + 1) begin
+        if (fetch_rot == q[5:0] * 6'd6 + r[5:0]) begin
+          push_fine_hot[r]   = 1'b1;
+          push_coarse_hot[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst | link_rst) begin
@@ -59,9 +77,9 @@ module gsl_xfr_tx_row (
     end
     if (fetch_push) begin
       if (pend_count_reg == 2'd0 || (pend_count_reg == 2'd1 && arrive)) begin
-        pend0_reg <= fetch_rot;
+        pend0_reg <= {push_coarse_hot, push_fine_hot};
       end else begin
-        pend1_reg <= fetch_rot;
+        pend1_reg <= {push_coarse_hot, push_fine_hot};
       end
     end
   end
@@ -72,22 +90,32 @@ module gsl_xfr_tx_row (
   // flit position puts byte enables and row at their slots in one shifter.
   // Rows without byte enables never unmask the four ring units ahead of them.
   wire [`GSL_ROW_W-1:0] arrive_data = at_wrow_valid ? at_wrow_data : ex_rrow_data;
-  wire [        RW-1:0] ring_in = {at_wrow_strb, arrive_data};
-  wire [        RW-1:0] rot1 = pend_head[0] ? ring_up(ring_in, 1) : ring_in;
-  wire [        RW-1:0] rot2 = pend_head[1] ? ring_up(rot1, 2) : rot1;
-  wire [        RW-1:0] rot4 = pend_head[2] ? ring_up(rot2, 4) : rot2;
-  wire [        RW-1:0] rot8 = pend_head[3] ? ring_up(rot4, 8) : rot4;
-  wire [        RW-1:0] rot16 = pend_head[4] ? ring_up(rot8, 16) : rot8;
-  wire [        RW-1:0] rotated = pend_head[5] ? ring_up(rot16, 32) : rot16;
+  wire [RW-1:0] ring_in = {at_wrow_strb, arrive_data};
+  wire [5:0] fine_hot = pend0_reg[5:0];
+  wire [5:0] coarse_hot = pend0_reg[11:6];
+  reg [RW-1:0] fine;
+  reg [RW-1:0] rotated;
+  integer j;
+
+  always @* begin
+    fine = {RW{1'b0}};
+    rotated = {RW{1'b0}};
+    for (j = 0; j < 6; j = j + 1) begin
+      fine = fine | ({RW{fine_hot[j]}} & ring_up(ring_in, j));
+    end
+    for (j = 0; j < 6; j = j + 1) begin
+      rotated = rotated | ({RW{coarse_hot[j]}} & ring_up(fine, 6 * j));
+    end
+  end
 
   // ROW STORE
   // The newest row waits in the new register for the first flit of its
   // message and moves to the continuation register when that flit is merged.
   // The next row arrives no earlier than that merge, since it is fetched at
   // least two cycles later.
-  reg  [        RW-1:0] new_ring_reg;
-  reg  [        RW-1:0] cont_ring_reg;
-  reg                   third_reg;  // next continuation is the third flit
+  reg [RW-1:0] new_ring_reg;
+  reg [RW-1:0] cont_ring_reg;
+  reg          third_reg;  // next continuation is the third flit
 
   always @(posedge clk) begin
     if (arrive) begin
@@ -112,17 +140,18 @@ module gsl_xfr_tx_row (
   // The first flit ends at ring unit 30 and a full second flit takes 31 more,
   // so the ring is rotated up by m+4 for the second flit and by m+8 for the
   // third, with m the unit offset kept by the calendar.
-  reg [RW-1:0] cont_m_ring;
-
-  always @* begin
-    case (merge_cont_m)
-      2'd1: cont_m_ring = ring_up(cont_ring_reg, 5);
-      2'd2: cont_m_ring = ring_up(cont_ring_reg, 6);
-      default: cont_m_ring = ring_up(cont_ring_reg, 7);
-    endcase
-  end
-
-  wire [RW-1:0] cont_data = third_reg ? ring_up(cont_m_ring, 4) : cont_m_ring;
+  wire [3:0] cont_hot = {
+    third_reg & (merge_cont_m == 2'd3),
+    third_reg & (merge_cont_m != 2'd3),
+    ~third_reg & (merge_cont_m != 2'd1),
+    ~third_reg & (merge_cont_m == 2'd1)
+  };
+  wire [RW-1:0] cont_by5 = ring_up(cont_ring_reg, 5);
+  wire [RW-1:0] cont_by6 = ring_up(cont_ring_reg, 6);
+  wire [RW-1:0] cont_by10 = ring_up(cont_ring_reg, 10);
+  wire [RW-1:0] cont_by11 = ring_up(cont_ring_reg, 11);
+  wire [RW-1:0] cont_data = ({RW{cont_hot[0]}} & cont_by5) | ({RW{cont_hot[1]}} & cont_by6) |
+      ({RW{cont_hot[2]}} & cont_by10) | ({RW{cont_hot[3]}} & cont_by11);
   wire [RW-1:0] new_ring = new_ring_reg;
 
   // MERGE
