@@ -136,6 +136,24 @@ rows of ``gsl_axi_tx``) or ``xt_rrow_req`` (response rows of
 once it has returned it. ``at_wrow_strb`` gives the 256 byte strobes, from
 which the byte-enable units are built.
 
+Flit build. The placer writes the head units of each flit into a flit image
+one cycle after the grant. Four images are in flight, because a flit's head
+units wait eight cycles for its rows and a flit can start every two cycles.
+They are kept in a four-entry ``gsl_ram_1r1w`` and read one cycle before
+the merge.
+The row merge treats a row and its four byte-enable units as a ring of 36
+units, byte enables last. On arrival the ring is rotated up by the flit
+position of row unit 0, so the byte enables land just ahead of the row and
+the first flit takes ring units from its byte-enable position to unit 30.
+The rotation is done in two one-hot steps (1 and 6 units), because AND-OR
+terms map to fewer cells than a binary mux tree. A second or third flit
+takes the rest of the ring rotated up by m+4 or m+8 units, with m the unit
+offset the calendar keeps. The newest row waits in one register for its
+first flit and moves to the continuation register when that flit is merged.
+This relies on the next row arriving no earlier than that merge, which
+holds because the next fetch is at least two cycles later and a row returns
+one or two cycles after its fetch.
+
 Credits. ``xt_take_*`` counts the credits taken by the messages granted in
 the cycle. ``cr_*`` are registered and already reflect the takes of the
 previous cycle. A message is offered to the arbiter only when the counts cover
