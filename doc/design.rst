@@ -550,8 +550,10 @@ The table gives the cells of each unit at the layout size in the memory
 build, measured with ``make synth LAYOUT=1`` before and after the changes
 below. The RAM mapping was already in place for both. Units whose RTL did
 not change differ by a few hundred cells between the two runs. Both runs of
-``gsl_xfr_tx`` predate the two registers of its row-fetch requests. Macros
-count as one cell each.
+``gsl_xfr_tx`` predate the two registers of its row-fetch requests, and its
+packer changes below were measured later with a synthesis of the unit alone
+by the same script as ``make synth`` (``syn/synth.tcl``). Macros count as
+one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -589,6 +591,12 @@ count as one cell each.
    * - ``gsl_xfr_tx``
      - 137,446
      - 137,446
+   * - ``gsl_xfr_tx``, unit alone, memory build
+     - 137,293
+     - 77,161
+   * - ``gsl_xfr_tx``, unit alone, coherent build
+     - 145,793
+     - 86,999
 
 Changes:
 
@@ -599,18 +607,29 @@ Changes:
   ``gsl_link_tx`` and ``gsl_link_rx``. The CRC is still ready for beat 1.
 * Arrays above 4,096 bits are macros, so the DAT ingress rows, the read
   buffer, the replay buffer and the staging rows no longer count as flops.
+* The packer keeps its four flit images in a register file (31
+  ``fakeregfile_64x64`` macros) instead of flops.
+* The row merge rotates a row together with its byte-enable units in one
+  36-unit ring, so the byte enables no longer need a placer of their own.
+  The ring shifter and the continuation rotation use one-hot AND-OR selects
+  instead of mux trees.
+* The new row and the continued row sit in registers with fixed roles,
+  which removes the selects between them. The handover register is no
+  longer cleared between flits, since units are taken only with a valid
+  flit.
+* For the unit alone in the memory build, ABC reports a worst logic delay
+  of 1,506 ps at the layout size and 1,441 ps at full size (1,447 ps and
+  1,546 ps before). At full size the unit is 77,341 cells.
 
 Three units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
 from a synthesis of each unit with its hierarchy kept.
 
-* ``gsl_xfr_tx`` (about 124,000 cells with hierarchy kept): the placer
-  ``gsl_xfr_tx_place`` (55,000) and the row merge ``gsl_xfr_tx_row``
-  (60,000) are laid out on their own, and the calendar ``gsl_xfr_cal`` with
-  the record pipeline (8,400) forms the third block. The placer holds four
-  31-unit flit images because a flit's head units wait eight cycles for its
-  rows, and a flit can start every two cycles. The row merge rotates every
-  fetched row into flit position across 32 units and keeps two rows.
+* ``gsl_xfr_tx`` (about 89,000 cells with hierarchy kept, 77,000 when
+  flattened): the row merge ``gsl_xfr_tx_row`` (51,000) and the placer
+  ``gsl_xfr_tx_place`` (28,000, with its image file) are laid out on their
+  own, and the calendar ``gsl_xfr_cal`` with the record pipeline and the
+  handover (9,300) forms the third block.
 * ``gsl_xfr_rx`` (about 185,000): the message stage ``gsl_xfr_rx_msg``
   (105,000) is above the limit on its own and has to be reduced by its
   owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their
