@@ -141,7 +141,8 @@ one cycle after the grant. Four images are in flight, because a flit's head
 units wait eight cycles for its rows and a flit can start every two cycles.
 They are kept in a four-entry ``gsl_ram_1r1w`` and read one cycle before
 the merge.
-The row merge treats a row and its four byte-enable units as a ring of 36
+
+Row merge. The row merge treats a row and its four byte-enable units as a ring of 36
 units, byte enables last. On arrival the ring is rotated up by the flit
 position of row unit 0, so the byte enables land just ahead of the row and
 the first flit takes ring units from its byte-enable position to unit 30.
