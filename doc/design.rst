@@ -620,7 +620,9 @@ Changes:
   flit.
 * For the unit alone in the memory build, ABC reports a worst logic delay
   of 1,506 ps at the layout size and 1,441 ps at full size (1,447 ps and
-  1,546 ps before). At full size the unit is 77,341 cells.
+  1,546 ps before). At full size the unit is 77,341 cells. In the coherent
+  build the delay is 1,409 ps at the layout size (1,646 ps before) and
+  1,400 ps at full size, where the unit is 86,798 cells.
 
 Three units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
