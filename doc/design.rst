@@ -136,6 +136,25 @@ rows of ``gsl_axi_tx``) or ``xt_rrow_req`` (response rows of
 once it has returned it. ``at_wrow_strb`` gives the 256 byte strobes, from
 which the byte-enable units are built.
 
+Flit build. The placer writes the head units of each flit into a flit image
+one cycle after the grant. Four images are in flight, because a flit's head
+units wait eight cycles for its rows and a flit can start every two cycles.
+They are kept in a four-entry ``gsl_ram_1r1w`` and read one cycle before
+the merge.
+
+Row merge. The row merge treats a row and its four byte-enable units as a ring of 36
+units, byte enables last. On arrival the ring is rotated up by the flit
+position of row unit 0, so the byte enables land just ahead of the row and
+the first flit takes ring units from its byte-enable position to unit 30.
+The rotation is done in two one-hot steps (1 and 6 units), because AND-OR
+terms map to fewer cells than a binary mux tree. A second or third flit
+takes the rest of the ring rotated up by m+4 or m+8 units, with m the unit
+offset the calendar keeps. The newest row waits in one register for its
+first flit and moves to the continuation register when that flit is merged.
+This relies on the next row arriving no earlier than that merge, which
+holds because the next fetch is at least two cycles later and a row returns
+one or two cycles after its fetch.
+
 Credits. ``xt_take_*`` counts the credits taken by the messages granted in
 the cycle. ``cr_*`` are registered and already reflect the takes of the
 previous cycle. A message is offered to the arbiter only when the counts cover
@@ -582,8 +601,10 @@ The table gives the cells of each unit at the layout size in the memory
 build, measured with ``make synth LAYOUT=1`` before and after the changes
 below. The RAM mapping was already in place for both. Units whose RTL did
 not change differ by a few hundred cells between the two runs. Both runs of
-``gsl_xfr_tx`` predate the two registers of its row-fetch requests. Macros
-count as one cell each.
+``gsl_xfr_tx`` predate the two registers of its row-fetch requests, and its
+packer changes below were measured later with a synthesis of the unit alone
+by the same script as ``make synth`` (``syn/synth.tcl``). Macros count as
+one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -621,6 +642,12 @@ count as one cell each.
    * - ``gsl_xfr_tx``
      - 137,446
      - 137,446
+   * - ``gsl_xfr_tx``, unit alone, memory build
+     - 137,293
+     - 77,161
+   * - ``gsl_xfr_tx``, unit alone, coherent build
+     - 145,793
+     - 86,999
 
 Changes:
 
@@ -638,18 +665,31 @@ Changes:
   way, the change takes ``gsl_xfr_rx`` from 197,739 to 168,058 cells,
   because the banks of its REQ and RSP ingress queues become sixteen
   ``fakeregfile_64x64``, and leaves ``gsl_rx_exec`` at 114,864.
+* The packer keeps its four flit images in a register file (31
+  ``fakeregfile_64x64`` macros) instead of flops.
+* The row merge rotates a row together with its byte-enable units in one
+  36-unit ring, so the byte enables no longer need a placer of their own.
+  The ring shifter and the continuation rotation use one-hot AND-OR selects
+  instead of mux trees.
+* The new row and the continued row sit in registers with fixed roles,
+  which removes the selects between them. The handover register is no
+  longer cleared between flits, since units are taken only with a valid
+  flit.
+* For the unit alone in the memory build, ABC reports a worst logic delay
+  of 1,506 ps at the layout size and 1,441 ps at full size (1,447 ps and
+  1,546 ps before). At full size the unit is 77,341 cells. In the coherent
+  build the delay is 1,409 ps at the layout size (1,646 ps before) and
+  1,400 ps at full size, where the unit is 86,798 cells.
 
 Two units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
 from a synthesis of each unit with its hierarchy kept.
 
-* ``gsl_xfr_tx`` (about 124,000 cells with hierarchy kept): the placer
-  ``gsl_xfr_tx_place`` (55,000) and the row merge ``gsl_xfr_tx_row``
-  (60,000) are laid out on their own, and the calendar ``gsl_xfr_cal`` with
-  the record pipeline (8,400) forms the third block. The placer holds four
-  31-unit flit images because a flit's head units wait eight cycles for its
-  rows, and a flit can start every two cycles. The row merge rotates every
-  fetched row into flit position across 32 units and keeps two rows.
+* ``gsl_xfr_tx`` (about 89,000 cells with hierarchy kept, 77,000 when
+  flattened): the row merge ``gsl_xfr_tx_row`` (51,000) and the placer
+  ``gsl_xfr_tx_place`` (28,000, with its image file) are laid out on their
+  own, and the calendar ``gsl_xfr_cal`` with the record pipeline and the
+  handover (9,300) forms the third block.
 * ``gsl_xfr_rx`` (about 185,000): the message stage ``gsl_xfr_rx_msg``
   (105,000) is above the limit on its own and has to be reduced by its
   owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their

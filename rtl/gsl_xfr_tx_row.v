@@ -6,8 +6,7 @@ module gsl_xfr_tx_row (
     input  wire                       link_rst,
     // FETCH
     input  wire                       fetch_push,
-    input  wire                       fetch_reg,
-    input  wire [                4:0] fetch_rot,
+    input  wire [                5:0] fetch_rot,
     input  wire                       at_wrow_valid,
     input  wire [     `GSL_ROW_W-1:0] at_wrow_data,
     input  wire [`GSL_ROW_STRB_W-1:0] at_wrow_strb,
@@ -18,28 +17,51 @@ module gsl_xfr_tx_row (
     input  wire [   `GSL_UNITS_W-1:0] merge_img,
     input  wire                       merge_cu,
     input  wire                       merge_new_en,
-    input  wire                       merge_new_reg,
-    input  wire                       merge_new_be,
     input  wire [                5:0] merge_new_be_lo,
-    input  wire [                5:0] merge_new_row_lo,
     input  wire                       merge_cont_en,
-    input  wire                       merge_cont_reg,
     input  wire [                1:0] merge_cont_m,
-    input  wire [                2:0] merge_cont_be_n,
-    input  wire [                4:0] merge_cont_row_lo,
     input  wire [                5:0] merge_cont_end,
     output reg  [   `GSL_UNITS_W-1:0] merge_units
 );
 
   localparam UW = `GSL_UNIT_W;
   localparam NU = `GSL_UNITS;
+  localparam RU = `GSL_ROW_UNITS + `GSL_BE_UNITS;  // ring of row and byte-enable units
+  localparam RW = RU * UW;
+
+  // Rotates a ring of RU units up by k units: unit j moves to unit j+k, modulo RU.
+  function [RW-1:0] ring_up;
+    input [RW-1:0] ring;
+    input integer k;
+    begin
+      ring_up = (ring << (k * UW)) | (ring >> (RW - k * UW));
+    end
+  endfunction
 
   // PENDING FETCHES
-  reg  [1:0] pend_count_reg;
-  reg  [5:0] pend0_reg;  // {row register, rotation}, oldest
-  reg  [5:0] pend1_reg;
-  wire       arrive = (at_wrow_valid | ex_rrow_valid) & (pend_count_reg != 2'd0);
-  wire [5:0] pend_head = pend0_reg;
+  // The rotation is kept as one-hot steps of 1 and 6 units, since 36 = 6 x 6
+  // and two six-way AND-OR levels take fewer cells than a binary mux tree.
+  reg     [ 1:0] pend_count_reg;
+  reg     [11:0] pend0_reg;  // {step of 6, step of 1}, oldest
+  reg     [11:0] pend1_reg;
+  wire           arrive = (at_wrow_valid | ex_rrow_valid) & (pend_count_reg != 2'd0);
+  reg     [ 5:0] push_fine_hot;
+  reg     [ 5:0] push_coarse_hot;
+  integer        q;
+  integer        r;
+
+  always @* begin
+    push_fine_hot   = 6'd0;
+    push_coarse_hot = 6'd0;
+    for (q = 0; q < 6; q = q + 1) begin
+      for (r = 0; r < 6; r = r + 1) begin
+        if (fetch_rot == q[5:0] * 6'd6 + r[5:0]) begin
+          push_fine_hot[r]   = 1'b1;
+          push_coarse_hot[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst | link_rst) begin
@@ -55,93 +77,104 @@ module gsl_xfr_tx_row (
     end
     if (fetch_push) begin
       if (pend_count_reg == 2'd0 || (pend_count_reg == 2'd1 && arrive)) begin
-        pend0_reg <= {fetch_reg, fetch_rot};
+        pend0_reg <= {push_coarse_hot, push_fine_hot};
       end else begin
-        pend1_reg <= {fetch_reg, fetch_rot};
+        pend1_reg <= {push_coarse_hot, push_fine_hot};
       end
     end
   end
 
   // ROTATION
-  // Row unit j is stored at unit j+rot, so the units that go into the first
-  // flit of the message already sit at their slots.
+  // The byte-enable units follow the row in a ring of 36 units, so they come
+  // to rest just ahead of row unit 0. Rotating the ring by the row's first
+  // flit position puts byte enables and row at their slots in one shifter.
+  // Rows without byte enables never unmask the four ring units ahead of them.
   wire [`GSL_ROW_W-1:0] arrive_data = at_wrow_valid ? at_wrow_data : ex_rrow_data;
-  wire [`GSL_ROW_STRB_W-1:0] arrive_strb = at_wrow_valid ? at_wrow_strb : {`GSL_ROW_STRB_W{1'b1}};
-  wire [`GSL_ROW_W-1:0] rot1 = pend_head[0] ?
-      {arrive_data[`GSL_ROW_W-1-UW:0], arrive_data[`GSL_ROW_W-1-:UW]} : arrive_data;
-  wire [`GSL_ROW_W-1:0] rot2 = pend_head[1] ?
-      {rot1[`GSL_ROW_W-1-2*UW:0], rot1[`GSL_ROW_W-1-:2*UW]} : rot1;
-  wire [`GSL_ROW_W-1:0] rot4 = pend_head[2] ?
-      {rot2[`GSL_ROW_W-1-4*UW:0], rot2[`GSL_ROW_W-1-:4*UW]} : rot2;
-  wire [`GSL_ROW_W-1:0] rot8 = pend_head[3] ?
-      {rot4[`GSL_ROW_W-1-8*UW:0], rot4[`GSL_ROW_W-1-:8*UW]} : rot4;
-  wire [`GSL_ROW_W-1:0] rotated = pend_head[4] ?
-      {rot8[`GSL_ROW_W-1-16*UW:0], rot8[`GSL_ROW_W-1-:16*UW]} : rot8;
+  wire [RW-1:0] ring_in = {at_wrow_strb, arrive_data};
+  wire [5:0] fine_hot = pend0_reg[5:0];
+  wire [5:0] coarse_hot = pend0_reg[11:6];
+  reg [RW-1:0] fine;
+  reg [RW-1:0] rotated;
+  integer j;
+
+  always @* begin
+    fine = {RW{1'b0}};
+    rotated = {RW{1'b0}};
+    for (j = 0; j < 6; j = j + 1) begin
+      fine = fine | ({RW{fine_hot[j]}} & ring_up(ring_in, j));
+    end
+    for (j = 0; j < 6; j = j + 1) begin
+      rotated = rotated | ({RW{coarse_hot[j]}} & ring_up(fine, 6 * j));
+    end
+  end
 
   // ROW STORE
-  // Two registers are enough because a row overwrites the one fetched two row
-  // messages earlier, which ends no later than the first flit of the message
-  // in between and so is merged for the last time before this row returns.
-  reg [`GSL_ROW_W-1:0] row0_reg;
-  reg [`GSL_ROW_W-1:0] row1_reg;
-  reg [`GSL_ROW_STRB_W-1:0] be0_reg;
-  reg [`GSL_ROW_STRB_W-1:0] be1_reg;
+  // The newest row waits in the new register for the first flit of its
+  // message and moves to the continuation register when that flit is merged.
+  // The next row arrives no earlier than that merge, since it is fetched at
+  // least two cycles later.
+  reg [RW-1:0] new_ring_reg;
+  reg [RW-1:0] cont_ring_reg;
+  reg          third_reg;  // next continuation is the third flit
 
   always @(posedge clk) begin
-    if (arrive && !pend_head[5]) begin
-      row0_reg <= rotated;
-      be0_reg  <= arrive_strb;
+    if (arrive) begin
+      new_ring_reg <= rotated;
     end
-    if (arrive && pend_head[5]) begin
-      row1_reg <= rotated;
-      be1_reg  <= arrive_strb;
+    if (merge_valid && merge_new_en) begin
+      cont_ring_reg <= new_ring_reg;
     end
   end
+
+  always @(posedge clk) begin
+    if (rst | link_rst) begin
+      third_reg <= 1'b0;
+    end else if (merge_valid && merge_new_en) begin
+      third_reg <= 1'b0;
+    end else if (merge_valid && merge_cont_en) begin
+      third_reg <= 1'b1;
+    end
+  end
+
+  // CONTINUATION
+  // The first flit ends at ring unit 30 and a full second flit takes 31 more,
+  // so the ring is rotated up by m+4 for the second flit and by m+8 for the
+  // third, with m the unit offset kept by the calendar.
+  wire [3:0] cont_hot = {
+    third_reg & (merge_cont_m == 2'd3),
+    third_reg & (merge_cont_m != 2'd3),
+    ~third_reg & (merge_cont_m != 2'd1),
+    ~third_reg & (merge_cont_m == 2'd1)
+  };
+  wire [RW-1:0] cont_by5 = ring_up(cont_ring_reg, 5);
+  wire [RW-1:0] cont_by6 = ring_up(cont_ring_reg, 6);
+  wire [RW-1:0] cont_by10 = ring_up(cont_ring_reg, 10);
+  wire [RW-1:0] cont_by11 = ring_up(cont_ring_reg, 11);
+  wire [RW-1:0] cont_data = ({RW{cont_hot[0]}} & cont_by5) | ({RW{cont_hot[1]}} & cont_by6) |
+      ({RW{cont_hot[2]}} & cont_by10) | ({RW{cont_hot[3]}} & cont_by11);
+  wire [RW-1:0] new_ring = new_ring_reg;
 
   // MERGE
-  wire [     `GSL_ROW_W-1:0] new_row = merge_new_reg ? row1_reg : row0_reg;
-  wire [`GSL_ROW_STRB_W-1:0] new_be = merge_new_reg ? be1_reg : be0_reg;
-  wire [     `GSL_ROW_W-1:0] cont_raw = merge_cont_reg ? row1_reg : row0_reg;
-  wire [`GSL_ROW_STRB_W-1:0] cont_be = merge_cont_reg ? be1_reg : be0_reg;
-
-  // a continued row has moved 1 to 3 units against the flit slots
-  reg  [     `GSL_ROW_W-1:0] cont_row;
-  always @* begin
-    case (merge_cont_m)
-      2'd1: cont_row = {cont_raw[`GSL_ROW_W-1-UW:0], cont_raw[`GSL_ROW_W-1-:UW]};
-      2'd2: cont_row = {cont_raw[`GSL_ROW_W-1-2*UW:0], cont_raw[`GSL_ROW_W-1-:2*UW]};
-      default: cont_row = {cont_raw[`GSL_ROW_W-1-3*UW:0], cont_raw[`GSL_ROW_W-1-:3*UW]};
-    endcase
-  end
-
-  wire [5:0] cont_be_lo = {5'd0, merge_cu};
   reg [`GSL_UNITS_W-1:0] merged;
   integer i;
-  integer b;
+
   always @* begin
     merged = merge_img;
     for (i = 0; i < NU; i = i + 1) begin
-      if (merge_new_en && (i[5:0] >= merge_new_row_lo)) begin
-        merged[i*UW+:UW] = merged[i*UW+:UW] | new_row[i*UW+:UW];
+      if (merge_new_en && (i[5:0] >= merge_new_be_lo)) begin
+        merged[i*UW+:UW] = merged[i*UW+:UW] | new_ring[i*UW+:UW];
       end
-      if (merge_cont_en && (i[4:0] >= merge_cont_row_lo) && (i[5:0] < merge_cont_end)) begin
-        merged[i*UW+:UW] = merged[i*UW+:UW] | cont_row[i*UW+:UW];
-      end
-      for (b = 0; b < `GSL_BE_UNITS; b = b + 1) begin
-        if (merge_new_en && merge_new_be && (i[5:0] == merge_new_be_lo + b[5:0])) begin
-          merged[i*UW+:UW] = merged[i*UW+:UW] | new_be[b*UW+:UW];
-        end
-        if (merge_cont_en && (i < `GSL_BE_UNITS + 1) &&
-            (i[5:0] + 6'd4 == cont_be_lo + {3'd0, merge_cont_be_n} + b[5:0]) &&
-            (i[5:0] >= cont_be_lo)) begin
-          merged[i*UW+:UW] = merged[i*UW+:UW] | cont_be[b*UW+:UW];
-        end
+      if (merge_cont_en && (i[5:0] >= {5'd0, merge_cu}) && (i[5:0] < merge_cont_end)) begin
+        merged[i*UW+:UW] = merged[i*UW+:UW] | cont_data[i*UW+:UW];
       end
     end
   end
 
+  // Units are taken only with a valid flit, so they are not cleared between flits.
   always @(posedge clk) begin
-    merge_units <= merge_valid ? merged : {`GSL_UNITS_W{1'b0}};
+    merge_units <= merged;
   end
+
+  wire unused_ring = &{1'b0, new_ring[RW-1:NU*UW], cont_data[RW-1:NU*UW]};
 
 endmodule
