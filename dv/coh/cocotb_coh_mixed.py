@@ -1,0 +1,302 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from cocotb_coh import atomics, check_drops, check_registers, coherence_traffic, coherent_load, row_line, setup, \
+    wait_for
+from gsl_cohagent import R_COH_CNT, R_COH_SNP_CREDIT, R_COH_STATUS, SNP_INGRESS, SNP_POOL, TRACKER
+from gsl_env import CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, R_CNT, R_CTRL, R_STATUS
+from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
+from gsl_traffic import Traffic
+
+LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
+
+# snoops that wait on the port beyond the SNP credits
+SNP_STAGE = 2
+
+
+async def coh_fields(env, side):
+    status = await env.csr_read(side, R_COH_STATUS)
+    credit = await env.csr_read(side, R_COH_SNP_CREDIT)
+    return {"tracker": status & 0x7F, "pool": status >> 8 & 0xF, "snp_ingress": status >> 16 & 0x7F,
+            "snp_credit": credit & 0x1FF, "go_undelivered": credit >> 16 & 0x1FF}
+
+
+def check_bounds(env, side, fields, when):
+    limits = {"tracker": TRACKER[env.layout], "pool": SNP_POOL[env.layout],
+              "snp_ingress": SNP_INGRESS[env.layout], "snp_credit": SNP_INGRESS[env.layout]}
+    for name, limit in limits.items():
+        if fields[name] > limit:
+            env.error(f"{side}: {name} {fields[name]} above {limit} {when}")
+
+
+async def stall_ports(env, side, rng, stop):
+    """Hold one coh_*_rx channel at a time for a while, so credits run out and a GO or SRSP at the head
+    of RSP ingress holds back completions."""
+    agent = env.agent[side]
+    while not stop["now"]:
+        channel = rng.choice(("go", "srsp", "snp"))
+        agent.hold[channel] = True
+        await env.cycles(rng.randrange(40, 300), side)
+        agent.hold[channel] = False
+        await env.cycles(rng.randrange(20, 200), side)
+
+
+async def sample_registers(env, stop):
+    while not stop["now"]:
+        for side in ("a", "b"):
+            check_bounds(env, side, await coh_fields(env, side), f"at cycle {env.now(side)}")
+        await env.cycles(97)
+
+
+def dropped_since(env, side, cycle):
+    return sum(1 for m in env.coh.accepted[side] if m.dropped and m.cycle > cycle)
+
+
+# MIXED TRAFFIC WITH BACKPRESSURE
+
+@cocotb.test()
+async def coh_mixed_backpressure(dut):
+    env = await setup(dut, watchdog=400000)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    lines = [row_line(0xA000 + 0x40 * k) for k in range(5)]
+    stop = {"now": False}
+    tasks = []
+    helpers = [cocotb.start_soon(sample_registers(env, stop))]
+    for side in ("a", "b"):
+        side_rng = random.Random(rng.getrandbits(32))
+        env.agent[side].backpressure(valid_gap=0.3, ready_gap=0.5)
+        env.req[side].backpressure(side_rng, valid_gap=0.3, ready_gap=0.4)
+        env.memory_backpressure(side, side_rng, 0.4)
+        tasks.append(cocotb.start_soon(coherence_traffic(env, side, random.Random(side_rng.getrandbits(32)),
+                                                         250, lines, gap=(0, 8))))
+        tasks.append(cocotb.start_soon(Traffic(env, side, random.Random(side_rng.getrandbits(32)),
+                                               coherent=0.2).run(150)))
+        tasks.append(cocotb.start_soon(atomics(env, side, random.Random(side_rng.getrandbits(32)), 8)))
+        helpers.append(cocotb.start_soon(stall_ports(env, side, random.Random(side_rng.getrandbits(32)), stop)))
+    for task in tasks:
+        await task
+    stop["now"] = True
+    for task in helpers:
+        await task
+    for side in ("a", "b"):
+        env.agent[side].backpressure(valid_gap=0.0, ready_gap=0.0)
+        for channel in env.agent[side].hold:
+            env.agent[side].hold[channel] = False
+    await env.drain()
+    await env.coh_drain()
+    await env.cycles(200)
+    await check_registers(env)
+    for side in ("a", "b"):
+        dropped = await env.csr_read(side, R_COH_CNT["COH_DROP"])
+        if dropped:
+            env.error(f"{side}: CNT_COH_DROP {dropped} with the link ACTIVE throughout")
+    await env.finish()
+    delivered = dict(env.coh.counts)
+    env.log.info(f"coherence counts {delivered}")
+    if min(delivered.get(f"delivered_{c}", 0) for c in ("go", "snp", "srsp")) == 0:
+        raise AssertionError("a coherence channel carried nothing")
+
+
+# RST OF THE ROOT ALONE WITH MESSAGES HELD
+
+@cocotb.test()
+async def rst_root_held(dut):
+    env = await setup(dut, watchdog=400000)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    lines = [row_line(0xB000 + 0x40 * k) for k in range(4)]
+
+    # load both ways, b holding GOs and a holding snoops
+    stop = {"now": False}
+    loads = [cocotb.start_soon(coherent_load(env, side, random.Random(rng.getrandbits(32)), lines, stop))
+             for side in ("a", "b")]
+    traffic = [cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(40))
+               for side in ("a", "b")]
+    env.agent["b"].hold["go"] = True
+    env.agent["a"].hold["snp"] = True
+    await env.cycles(500)
+    stop["now"] = True
+    for task in loads:
+        await task
+    await traffic[0]
+    before = {side: await coh_fields(env, side) for side in ("a", "b")}
+    env.log.info(f"held before rst: {before}")
+    if before["a"]["snp_ingress"] == 0 or before["b"]["go_undelivered"] == 0:
+        env.error("no coherence message was held at the rst")
+
+    # rst of a, with its agent and requester
+    env.mark_outstanding_fuzzy("b")
+    env.void_requester("a")
+    traffic[0].cancel()
+    port = env.ports["a"]
+    await RisingEdge(port.clk)
+    env.agent["a"].withdraw()
+    for channel in env.agent["a"].queues:
+        env.agent["a"].queues[channel].clear()
+    port.rst.value = 1
+    env.link_state["a"] = LINK_DOWN
+    await env.cycles(6, "a")
+    await RisingEdge(port.clk)
+    port.rst.value = 0
+    rst_end = env.rst_last["a"]
+    env.agent["a"].hold["snp"] = False
+
+    # a is DOWN, every message it takes is dropped and counted
+    for k in range(3):
+        env.agent["a"].send(("go", "snp", "srsp")[k], lines[k])
+    await wait_for(env, lambda: env.agent["a"].pending() == 0, 400, "a to take messages on a DOWN link", "a")
+    await env.cycles(4, "a")
+    after = await coh_fields(env, "a")
+    if after != {"tracker": 0, "pool": 0, "snp_ingress": 0, "snp_credit": 0, "go_undelivered": 0}:
+        env.error(f"a: coherence registers after rst {after}, expected all zero")
+    dropped = await env.csr_read("a", R_COH_CNT["COH_DROP"])
+    if dropped != 3 or dropped_since(env, "a", rst_end) != 3:
+        env.error(f"a: CNT_COH_DROP {dropped} after rst and three messages on a DOWN link")
+    for name in ("GO_TX", "SNP_HELD"):
+        if await env.csr_read("a", R_COH_CNT[name]):
+            env.error(f"a: CNT_{name} nonzero after rst")
+
+    # b keeps its GO stage until its own link reset, then must deliver none of it
+    resets = await env.csr_read("b", R_CNT["LINK_RESET"])
+    await env.program_windows("a")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+    await wait_for(env, lambda: len(env.link_resets["b"]) > 0 and env.link_resets["b"][-1] > rst_end, 20000,
+                   "b to take a link reset", "b")
+    env.link_state["b"] = LINK_DOWN
+    await env.cycles(4, "b")
+    if await env.csr_read("b", R_CNT["LINK_RESET"]) != resets + 1:
+        env.error("b: CNT_LINK_RESET did not count the peer reset")
+    fields = await coh_fields(env, "b")
+    state = await env.link_state_of("b")
+    if state != LINK_ACTIVE:
+        for name in ("tracker", "pool", "snp_ingress", "snp_credit", "go_undelivered"):
+            if fields[name]:
+                env.error(f"b: {name} {fields[name]} after its link reset, expected 0")
+    env.agent["b"].hold["go"] = False
+    await traffic[1]
+
+    # both back, new messages once each
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    await env.drain(limit=40000)
+    env.fuzzy["b"] = False
+    env.resync_unknown()
+    for side in ("a", "b"):
+        for k in range(24):
+            env.agent[side].send(("go", "snp", "srsp")[k % 3], lines[k % 4])
+    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(20))
+             for side in ("a", "b")]
+    for task in tasks:
+        await task
+    await env.coh_drain()
+    await check_drops(env, "b")
+    await env.cycles(200)
+    await check_registers(env)
+    await env.finish()
+    env.log.info(f"messages lost at the reset: {len(env.coh.lost)}")
+
+
+# RESET-PREPARE WITH MESSAGES HELD
+
+@cocotb.test()
+async def rstprep_coh_held(dut):
+    env = await setup(dut, watchdog=400000)
+    await env.bring_up()
+    pool = SNP_POOL[env.layout]
+    ingress = SNP_INGRESS[env.layout]
+
+    # a's snoops fill b's SNP ingress, the stage and a's pool
+    env.agent["b"].hold["snp"] = True
+    snoops = ingress + SNP_STAGE + pool
+    for index in range(snoops):
+        env.agent["a"].send("snp", row_line(0xC000 + 0x100 * index))
+    await wait_for(env, lambda: env.agent["a"].pending() == 0, 2000, "the snoops to be taken", "a")
+    await env.cycles(300)
+    fields = {side: await coh_fields(env, side) for side in ("a", "b")}
+    env.log.info(f"held before reset-prepare: {fields}")
+    if fields["a"]["pool"] != pool or fields["a"]["snp_credit"] != 0 or fields["b"]["snp_ingress"] != ingress:
+        env.error(f"snoops held {fields}, expected a pool of {pool} with no SNP credit and {ingress} in b's "
+                  f"SNP ingress")
+
+    # b holds GOs too, so completions to b wait behind them and the handshake stays open
+    env.agent["b"].hold["go"] = True
+    for index in range(8):
+        env.agent["a"].send("go", row_line(0xD000 + 0x100 * index))
+        env.req["b"].read(env.remote("b", 0x1000 + 0x100 * index), length=1, arid=index)
+    await env.cycles(200)
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+    env.link_state["a"] = LINK_RSTPREP
+    prepared = env.now("b")
+    entered = False
+    for _ in range(200):
+        if await env.link_state_of("b") == LINK_RSTPREP:
+            entered = True
+            break
+        await env.cycles(4)
+    if not entered:
+        env.error("b: never entered RSTPREP")
+    env.link_state["b"] = LINK_RSTPREP
+
+    # messages are still sent in RSTPREP
+    for index in range(4):
+        env.agent["b"].send(("go", "srsp")[index % 2], row_line(0xE000 + 0x100 * index))
+    await env.cycles(400)
+    for side in ("a", "b"):
+        state = await env.link_state_of(side)
+        if state != LINK_RSTPREP:
+            env.error(f"{side}: link state {state} with completions held behind GOs, expected RSTPREP")
+    sent = [m for m in env.coh.accepted["b"] if m.cycle > prepared]
+    if len(sent) != 4 or not all(m.delivered is not None for m in sent):
+        env.error("b: a GO or SRSP accepted in RSTPREP was not delivered")
+    drop_before = {side: await env.csr_read(side, R_COH_CNT["COH_DROP"]) for side in ("a", "b")}
+    fields = {side: await coh_fields(env, side) for side in ("a", "b")}
+    env.log.info(f"held in RSTPREP: {fields}")
+
+    # GOs released, snoops still held through the link reset
+    resets = {side: len(env.link_resets[side]) for side in ("a", "b")}
+    env.agent["b"].hold["go"] = False
+    for side in ("a", "b"):
+        await wait_for(env, lambda s=side: len(env.link_resets[s]) > resets[s], 20000,
+                       f"{side} to take the link reset", side)
+        env.link_state[side] = LINK_DOWN
+    await env.cycles(8)
+    for side in ("a", "b"):
+        dropped = await env.csr_read(side, R_COH_CNT["COH_DROP"]) - drop_before[side]
+        held = fields[side]["pool"] + fields[side]["tracker"]
+        if side == "b":
+            held += fields[side]["snp_ingress"]
+        # snoops in b's output stage have left SNP ingress, and the specification lists only ingress
+        low = held
+        high = held + (SNP_STAGE if side == "b" else 0)
+        env.log.info(f"{side}: CNT_COH_DROP rose by {dropped} at the link reset, held {held}")
+        if not low <= dropped <= high:
+            env.error(f"{side}: CNT_COH_DROP rose by {dropped} at the link reset, expected {low} to {high}")
+        after = await coh_fields(env, side)
+        for name in ("tracker", "pool", "snp_ingress", "go_undelivered"):
+            if after[name]:
+                env.error(f"{side}: {name} {after[name]} after the link reset, expected 0")
+
+    # nothing from before is delivered, and the link comes back
+    env.agent["b"].hold["snp"] = False
+    for side in ("a", "b"):
+        await env.wait_active(side, limit=40000)
+        env.link_state[side] = LINK_ACTIVE
+    await env.drain(limit=40000)
+    env.fuzzy["a"] = False
+    env.fuzzy["b"] = False
+    env.resync_unknown()
+    for side in ("a", "b"):
+        for k in range(24):
+            env.agent[side].send(("go", "snp", "srsp")[k % 3], row_line(0xF000 + 0x40 * (k % 4)))
+    await env.coh_drain()
+    await env.cycles(200)
+    await check_registers(env)
+    await env.finish()
+    env.log.info(f"messages lost at the reset: {len(env.coh.lost)}")
