@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 from cocotb_coh import atomics, check_drops, check_registers, coherence_traffic, coherent_load, row_line, setup, \
     wait_for
 from gsl_cohagent import R_COH_CNT, R_COH_SNP_CREDIT, R_COH_STATUS, SNP_INGRESS, SNP_POOL, TRACKER
-from gsl_env import CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, R_CNT, R_CTRL, R_STATUS
+from gsl_env import AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, R_AGENT, R_CNT, R_CTRL
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
 
@@ -53,6 +53,22 @@ async def sample_registers(env, stop):
 
 def dropped_since(env, side, cycle):
     return sum(1 for m in env.coh.accepted[side] if m.dropped and m.cycle > cycle)
+
+
+def check_peer_drop(env, rst_end, count):
+    """b's drops at the peer reset: its own messages never packed, and a's messages packed and still
+    waiting at b. Nothing is on the wire, because a stopped sending at its rst."""
+    reset = env.link_resets["b"][-1]
+    own = sum(1 for m in env.coh.accepted["b"] if m.packed is None)
+    waiting = [m for m in env.coh.accepted["a"] if m.packed is not None and m.delivered is None
+               and m.cycle < rst_end]
+    want = own + len(waiting)
+    # snoops in the output stage have left SNP ingress, and the specification lists only ingress
+    low = want - min(SNP_STAGE, sum(1 for m in waiting if m.channel == "snp"))
+    env.log.info(f"b: CNT_COH_DROP {count} at its link reset (cycle {reset}), {own} of its own never packed, "
+                 f"{len(waiting)} of a's waiting")
+    if not low <= count <= want:
+        env.error(f"b: CNT_COH_DROP {count} after the peer reset, expected {low} to {want}")
 
 
 # MIXED TRAFFIC WITH BACKPRESSURE
@@ -122,6 +138,7 @@ async def rst_root_held(dut):
     stop["now"] = True
     for task in loads:
         await task
+    env.agent["b"].stopped = True
     await traffic[0]
     before = {side: await coh_fields(env, side) for side in ("a", "b")}
     env.log.info(f"held before rst: {before}")
@@ -163,6 +180,7 @@ async def rst_root_held(dut):
     # b keeps its GO stage until its own link reset, then must deliver none of it
     resets = await env.csr_read("b", R_CNT["LINK_RESET"])
     await env.program_windows("a")
+    await env.csr_write("a", R_AGENT, AGENT["a"] | AGENT["b"] << 16)
     await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
     await wait_for(env, lambda: len(env.link_resets["b"]) > 0 and env.link_resets["b"][-1] > rst_end, 20000,
                    "b to take a link reset", "b")
@@ -172,11 +190,13 @@ async def rst_root_held(dut):
         env.error("b: CNT_LINK_RESET did not count the peer reset")
     fields = await coh_fields(env, "b")
     state = await env.link_state_of("b")
+    check_peer_drop(env, rst_end, await env.csr_read("b", R_COH_CNT["COH_DROP"]))
     if state != LINK_ACTIVE:
         for name in ("tracker", "pool", "snp_ingress", "snp_credit", "go_undelivered"):
             if fields[name]:
                 env.error(f"b: {name} {fields[name]} after its link reset, expected 0")
     env.agent["b"].hold["go"] = False
+    env.agent["b"].stopped = False
     await traffic[1]
 
     # both back, new messages once each

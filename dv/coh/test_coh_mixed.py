@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -28,8 +30,9 @@ def run(testcase, seed, layout=1):
     )
 
 
-def test_coh_mixed_backpressure():
-    run("coh_mixed_backpressure", seed=47)
+@pytest.mark.parametrize("seed", [47, 48])
+def test_coh_mixed_backpressure(seed):
+    run("coh_mixed_backpressure", seed=seed)
 
 
 def test_rst_root_held():
