@@ -406,7 +406,7 @@ gives while atomics are not executed, or with the model's result.
        against the model's bounds, traffic after the link is back
    * - ``ce7_snoops_req_credits``, ``ce8_snoop_overtakes_go``
      - the two counterexamples of the GO-ordering model
-   * - ``coh_mixed_backpressure`` (``test_coh_mixed.py``)
+   * - ``coh_mixed_backpressure`` (``test_coh_mixed.py``, two seeds)
      - reads, writes, coherent requests and atomics both ways beside GOs,
        snoops and snoop responses to five lines, with random backpressure on
        ``s_axi``, ``m_axi`` and every coherence channel and each ``coh_*_rx``
@@ -417,17 +417,20 @@ gives while atomics are not executed, or with the model's result.
      - ``rst`` of the root alone with GOs held at the endpoint's
        ``coh_go_rx`` and snoops held at the root's ``coh_snp_rx``. After
        ``rst`` the root's coherence registers and counters read zero and
-       three messages on the ``DOWN`` link give ``CNT_COH_DROP`` of 3. The
-       endpoint's peer reset empties its tracker, pool and ingress counts,
-       nothing from before it is delivered, its ``CNT_COH_DROP`` is within
-       the model's bounds and traffic resumes
+       three messages on the ``DOWN`` link give ``CNT_COH_DROP`` of 3. At
+       the endpoint's peer reset ``CNT_COH_DROP`` counts its own messages
+       never packed and the root's messages waiting there (less up to two
+       snoops in the output stage), the tracker, pool and ingress counts
+       read zero, ``coh_go_rx_valid`` falls with GOs still held and nothing
+       from before is delivered. Traffic then resumes
    * - ``rstprep_coh_held`` (``test_coh_mixed.py``)
      - reset-prepare with the root's snoop pool full and the endpoint's SNP
        ingress full. GOs held at the endpoint keep completions and the
        handshake waiting, messages offered in ``RSTPREP`` are delivered, and
        at the closing link reset ``CNT_COH_DROP`` rises by the snoops held
        on each side (the endpoint's output stage of two may be counted or
-       not). Nothing held is delivered afterwards
+       not). Nothing held is delivered afterwards. In both reset cases every
+       coherence ready and valid output is low in each link reset cycle
 
 Measured with ``pytest dv/coh``:
 

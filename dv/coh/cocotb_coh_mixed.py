@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from cocotb_coh import atomics, check_drops, check_registers, coherence_traffic, coherent_load, row_line, setup, \
     wait_for
-from gsl_cohagent import R_COH_CNT, R_COH_SNP_CREDIT, R_COH_STATUS, SNP_INGRESS, SNP_POOL, TRACKER
+from gsl_cohagent import ANY_CONTROL, R_COH_CNT, R_COH_SNP_CREDIT, R_COH_STATUS, SNP_INGRESS, SNP_POOL, TRACKER
 from gsl_env import AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, R_AGENT, R_CNT, R_CTRL
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
@@ -49,6 +49,22 @@ async def sample_registers(env, stop):
         for side in ("a", "b"):
             check_bounds(env, side, await coh_fields(env, side), f"at cycle {env.now(side)}")
         await env.cycles(97)
+
+
+def watch_link_resets(env):
+    """Every coherence ready and valid output is low in the cycle of a link reset."""
+    def check(side, cycle):
+        if int(env.ports[side].mon.value) >> 16 & 1:
+            return
+        env.checks["coh_link_reset_cycle"] += 1
+        if int(env.agent[side].mon.value) & ANY_CONTROL:
+            env.error(f"{side}: a coherence ready or valid output is high in the link reset cycle {cycle}")
+    env.link_reset_hooks.append(check)
+
+
+def check_go_stage_empty(env, side):
+    if int(env.ports[side].sig("coh_go_rx_valid").value):
+        env.error(f"{side}: coh_go_rx_valid high after the link reset with the GO stage dropped")
 
 
 def dropped_since(env, side, cycle):
@@ -122,6 +138,7 @@ async def coh_mixed_backpressure(dut):
 @cocotb.test()
 async def rst_root_held(dut):
     env = await setup(dut, watchdog=400000)
+    watch_link_resets(env)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     lines = [row_line(0xB000 + 0x40 * k) for k in range(4)]
@@ -188,6 +205,7 @@ async def rst_root_held(dut):
     await env.cycles(4, "b")
     if await env.csr_read("b", R_CNT["LINK_RESET"]) != resets + 1:
         env.error("b: CNT_LINK_RESET did not count the peer reset")
+    check_go_stage_empty(env, "b")
     fields = await coh_fields(env, "b")
     state = await env.link_state_of("b")
     check_peer_drop(env, rst_end, await env.csr_read("b", R_COH_CNT["COH_DROP"]))
@@ -226,6 +244,7 @@ async def rst_root_held(dut):
 @cocotb.test()
 async def rstprep_coh_held(dut):
     env = await setup(dut, watchdog=400000)
+    watch_link_resets(env)
     await env.bring_up()
     pool = SNP_POOL[env.layout]
     ingress = SNP_INGRESS[env.layout]
