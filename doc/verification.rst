@@ -363,6 +363,12 @@ Credit conservation covers the SNP channel.
 Atomics in these tests are accepted with SLVERR, which the specification
 gives while atomics are not executed, or with the model's result.
 
+The cases in ``test_coh_mixed.py`` use ``GslCohModelOwnReset``, in which the
+receiver's GO count restarts at its own link reset and not at the peer's.
+After ``rst`` of one side the peer keeps delivering what it holds until its
+own link reset follows. Their reset cases also check that every coherence
+ready and valid output is low in each link reset cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -429,8 +435,15 @@ gives while atomics are not executed, or with the model's result.
        handshake waiting, messages offered in ``RSTPREP`` are delivered, and
        at the closing link reset ``CNT_COH_DROP`` rises by the snoops held
        on each side (the endpoint's output stage of two may be counted or
-       not). Nothing held is delivered afterwards. In both reset cases every
-       coherence ready and valid output is low in each link reset cycle
+       not). Nothing held is delivered afterwards
+   * - ``rst_endpoint_inflight`` (``test_coh_mixed.py``)
+     - ``rst`` of the endpoint alone in mixed traffic both ways with
+       backpressure and 2% corrupted flits, so replays and coherence
+       messages are in flight, then ``CTRL.LINK_RESET`` written at the
+       endpoint under traffic. The root keeps delivering what it holds until
+       its own link reset, nothing is delivered twice or from before a reset
+       of the receiver, ``CNT_COH_DROP`` is within the model's bounds and
+       traffic resumes
 
 Measured with ``pytest dv/coh``:
 

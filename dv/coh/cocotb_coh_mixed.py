@@ -4,10 +4,11 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from cocotb_coh import atomics, check_drops, check_registers, coherence_traffic, coherent_load, row_line, setup, \
-    wait_for
+from cocotb_coh import atomics, check_drops, check_registers, coherence_traffic, coherent_load, row_line, wait_for
+from cocotb_coh import setup as setup_pair
 from gsl_cohagent import ANY_CONTROL, R_COH_CNT, R_COH_SNP_CREDIT, R_COH_STATUS, SNP_INGRESS, SNP_POOL, TRACKER
-from gsl_env import AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, R_AGENT, R_CNT, R_CTRL
+from gsl_cohmodel import GslCohModelOwnReset
+from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, R_AGENT, R_CNT, R_CTRL
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
 
@@ -15,6 +16,12 @@ LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 
 # snoops that wait on the port beyond the SNP credits
 SNP_STAGE = 2
+
+
+async def setup(dut, **kwargs):
+    env = await setup_pair(dut, **kwargs)
+    env.coh = GslCohModelOwnReset(dict(AGENT), TRACKER[env.layout])
+    return env
 
 
 async def coh_fields(env, side):
@@ -339,3 +346,122 @@ async def rstprep_coh_held(dut):
     await check_registers(env)
     await env.finish()
     env.log.info(f"messages lost at the reset: {len(env.coh.lost)}")
+
+
+async def back_active(env, resets):
+    """a reads ACTIVE until the peer's init flits reach it, so wait for its own link reset first."""
+    await wait_for(env, lambda: len(env.link_resets["a"]) > resets, 20000, "a to take the peer reset")
+    env.link_state["a"] = LINK_DOWN
+    for side in ("a", "b", "a"):
+        await env.wait_active(side, limit=40000)
+    for side in ("a", "b"):
+        env.link_state[side] = LINK_ACTIVE
+
+
+# RST OF THE ENDPOINT, THEN A LINK RESET, WITH MESSAGES IN FLIGHT
+
+@cocotb.test()
+async def rst_endpoint_inflight(dut):
+    env = await setup(dut, watchdog=600000)
+    watch_link_resets(env)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    lines = [row_line(0xB800 + 0x40 * k) for k in range(4)]
+    stops = {side: {"now": False} for side in ("a", "b")}
+    loads = {}
+    traffic = {}
+    for side in ("a", "b"):
+        side_rng = random.Random(rng.getrandbits(32))
+        env.agent[side].backpressure(valid_gap=0.2, ready_gap=0.3)
+        env.req[side].backpressure(side_rng, valid_gap=0.2, ready_gap=0.3)
+        env.memory_backpressure(side, side_rng, 0.3)
+        loads[side] = cocotb.start_soon(coherent_load(env, side, random.Random(side_rng.getrandbits(32)), lines,
+                                                      stops[side]))
+        traffic[side] = cocotb.start_soon(Traffic(env, side, random.Random(side_rng.getrandbits(32))).run(80))
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0.02)
+    await env.cycles(400)
+
+    # rst of b in mid-traffic, replays in flight
+    for side in ("a", "b"):
+        stops[side]["now"] = True
+        await loads[side]
+    traffic["b"].cancel()
+    # b's requester goes quiet first, so no AR or AW is left valid into the cycle after rst
+    await wait_for(env, env.req["b"].idle, 2000, "b's s_axi to go idle", "b")
+    # R and B are held too, because a beat may still be taken in the first cycle of rst
+    for sink in (env.req["b"].r, env.req["b"].b):
+        sink.clear_pause_generator()
+        sink.pause = True
+    await env.cycles(2, "b")
+    env.mark_outstanding_fuzzy("a")
+    env.void_requester("b")
+    port = env.ports["b"]
+    await RisingEdge(port.clk)
+    env.agent["b"].withdraw()
+    for channel in env.agent["b"].queues:
+        env.agent["b"].queues[channel].clear()
+    port.rst.value = 1
+    env.link_state["b"] = LINK_DOWN
+    await env.cycles(6, "b")
+    await RisingEdge(port.clk)
+    port.rst.value = 0
+    for sink in (env.req["b"].r, env.req["b"].b):
+        sink.pause = False
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0)
+    resets = len(env.link_resets["a"])
+    await env.program_windows("b")
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN)
+    await back_active(env, resets)
+
+    # traffic again, then a link reset written at b
+    side_rng = random.Random(rng.getrandbits(32))
+    for side in ("a", "b"):
+        # the model takes the link as ACTIVE only once STATUS says so, so the load stops across resets
+        stops[side]["now"] = False
+        loads[side] = cocotb.start_soon(coherent_load(env, side, random.Random(side_rng.getrandbits(32)), lines,
+                                                      stops[side]))
+    traffic["b"] = cocotb.start_soon(Traffic(env, "b", random.Random(side_rng.getrandbits(32))).run(40))
+    for side in ("a", "b"):
+        env.link.corrupt_random(side, 0.02)
+    await env.cycles(300)
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    resets = len(env.link_resets["a"])
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
+    env.link_state["b"] = LINK_DOWN
+    for side in ("a", "b"):
+        stops[side]["now"] = True
+        await loads[side]
+        env.link.corrupt_random(side, 0)
+    for side in ("a", "b"):
+        await traffic[side]
+    await back_active(env, resets)
+    await env.drain(limit=60000)
+    env.fuzzy["a"] = False
+    env.fuzzy["b"] = False
+    env.resync_unknown()
+    if len(env.link_resets["a"]) < 2:
+        env.error(f"a: {len(env.link_resets['a'])} link resets, expected one for the peer's rst and one for "
+                  f"its link reset")
+
+    # back to normal, new messages once each
+    for side in ("a", "b"):
+        env.agent[side].backpressure(valid_gap=0.0, ready_gap=0.0)
+        for k in range(24):
+            env.agent[side].send(("go", "snp", "srsp")[k % 3], lines[k % 4])
+    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32))).run(20))
+             for side in ("a", "b")]
+    for task in tasks:
+        await task
+    await env.coh_drain()
+    await check_drops(env, "a")
+    await env.cycles(200)
+    await check_registers(env)
+    try:
+        await env.finish()
+    finally:
+        for text in env.errors[:25]:
+            env.log.info(f"error: {text}")
+    env.log.info(f"messages lost at the resets: {len(env.coh.lost)}")

@@ -41,3 +41,7 @@ def test_rst_root_held():
 
 def test_rstprep_coh_held():
     run("rstprep_coh_held", seed=59)
+
+
+def test_rst_endpoint_inflight():
+    run("rst_endpoint_inflight", seed=61)

@@ -251,3 +251,14 @@ class GslCohModel:
             held += step
             peak = max(peak, held)
         return peak
+
+
+class GslCohModelOwnReset(GslCohModel):
+    """The receiver's GO count restarts at its own link reset. When one side is reset alone the peer
+    keeps delivering what it holds until its link reset follows, so the count must not restart earlier."""
+
+    def link_reset(self, side, time=0, cycle=None):
+        peer_count = self.delivered_gos[PEER[side]]
+        super().link_reset(side, time=time, cycle=cycle)
+        self.delivered_gos[PEER[side]] = peer_count
+        self.delivered_gos[side] = 0
