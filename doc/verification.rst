@@ -440,7 +440,10 @@ ready and valid output is low in each link reset cycle.
      - ``rst`` of the endpoint alone in mixed traffic both ways with
        backpressure and 2% corrupted flits, so replays and coherence
        messages are in flight, then ``CTRL.LINK_RESET`` written at the
-       endpoint under traffic. The root keeps delivering what it holds until
+       endpoint under requests and replays. The coherence load stops 100
+       cycles before that link reset, because ``CNT_GO_TX`` counts GOs granted
+       in the calendar that the link reset may lose before the wire, and the
+       model counts GOs on the wire. The root keeps delivering what it holds until
        its own link reset, nothing is delivered twice or from before a reset
        of the receiver, ``CNT_COH_DROP`` is within the model's bounds and
        traffic resumes

@@ -389,11 +389,12 @@ async def rst_endpoint_inflight(dut):
     traffic["b"].cancel()
     # b's requester goes quiet first, so no AR or AW is left valid into the cycle after rst
     await wait_for(env, env.req["b"].idle, 2000, "b's s_axi to go idle", "b")
-    # R and B are held too, because a beat may still be taken in the first cycle of rst
+    # R and B are held too, because a beat may still be taken in the first cycle of rst. The wait lets
+    # requests already taken reach pcs_tx, so the scoreboard still knows them when their flits leave.
     for sink in (env.req["b"].r, env.req["b"].b):
         sink.clear_pause_generator()
         sink.pause = True
-    await env.cycles(2, "b")
+    await env.cycles(64, "b")
     env.mark_outstanding_fuzzy("a")
     env.void_requester("b")
     port = env.ports["b"]
@@ -406,6 +407,7 @@ async def rst_endpoint_inflight(dut):
     await env.cycles(6, "b")
     await RisingEdge(port.clk)
     port.rst.value = 0
+    env.log.info(f"b: rst ends at cycle {env.rst_last['b']}")
     for sink in (env.req["b"].r, env.req["b"].b):
         sink.pause = False
     for side in ("a", "b"):
@@ -426,14 +428,21 @@ async def rst_endpoint_inflight(dut):
     for side in ("a", "b"):
         env.link.corrupt_random(side, 0.02)
     await env.cycles(300)
+
+    # CNT_GO_TX counts GOs granted in the calendar, which the link reset may then lose before the
+    # wire, so the coherence load stops first and only requests and replays are in flight
+    for side in ("a", "b"):
+        stops[side]["now"] = True
+        await loads[side]
+    await wait_for(env, lambda: all(env.agent[s].pending() == 0 for s in ("a", "b")), 2000,
+                   "the coherence load to stop")
+    await env.cycles(100)
     env.mark_outstanding_fuzzy("a")
     env.mark_outstanding_fuzzy("b")
     resets = len(env.link_resets["a"])
     await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
     env.link_state["b"] = LINK_DOWN
     for side in ("a", "b"):
-        stops[side]["now"] = True
-        await loads[side]
         env.link.corrupt_random(side, 0)
     for side in ("a", "b"):
         await traffic[side]
