@@ -431,8 +431,9 @@ ready and valid output is low in each link reset cycle.
        from before is delivered. Traffic then resumes
    * - ``rstprep_coh_held`` (``test_coh_mixed.py``)
      - reset-prepare with the root's snoop pool full and the endpoint's SNP
-       ingress full. GOs held at the endpoint keep completions and the
-       handshake waiting, messages offered in ``RSTPREP`` are delivered, and
+       ingress full. Eight GOs held at the endpoint (``COH_SNP_CREDIT``
+       shows 8) keep completions and the handshake waiting, messages offered
+       in ``RSTPREP`` are delivered, and
        at the closing link reset ``CNT_COH_DROP`` rises by the snoops held
        on each side (the endpoint's output stage of two may be counted or
        not). Nothing held is delivered afterwards

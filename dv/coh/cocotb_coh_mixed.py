@@ -304,6 +304,8 @@ async def rstprep_coh_held(dut):
     drop_before = {side: await env.csr_read(side, R_COH_CNT["COH_DROP"]) for side in ("a", "b")}
     fields = {side: await coh_fields(env, side) for side in ("a", "b")}
     env.log.info(f"held in RSTPREP: {fields}")
+    if fields["b"]["go_undelivered"] != 8:
+        env.error(f"b: COH_SNP_CREDIT shows {fields['b']['go_undelivered']} GOs not delivered, expected the 8 held")
 
     # GOs released, snoops still held through the link reset
     resets = {side: len(env.link_resets[side]) for side in ("a", "b")}
@@ -468,9 +470,5 @@ async def rst_endpoint_inflight(dut):
     await check_drops(env, "a")
     await env.cycles(200)
     await check_registers(env)
-    try:
-        await env.finish()
-    finally:
-        for text in env.errors[:25]:
-            env.log.info(f"error: {text}")
+    await env.finish()
     env.log.info(f"messages lost at the resets: {len(env.coh.lost)}")
