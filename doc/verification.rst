@@ -432,22 +432,22 @@ ready and valid output is low in each link reset cycle.
    * - ``rstprep_coh_held`` (``test_coh_mixed.py``)
      - reset-prepare with the root's snoop pool full and the endpoint's SNP
        ingress full. Eight GOs held at the endpoint (``COH_SNP_CREDIT``
-       shows 8) keep completions and the handshake waiting, messages offered
-       in ``RSTPREP`` are delivered, and
-       at the closing link reset ``CNT_COH_DROP`` rises by the snoops held
-       on each side (the endpoint's output stage of two may be counted or
-       not). Nothing held is delivered afterwards
+       shows 8) keep completions and the handshake waiting, and messages
+       offered in ``RSTPREP`` are delivered. At the closing link reset
+       ``CNT_COH_DROP`` rises by the snoops held on each side (the
+       endpoint's output stage of two may be counted or not), and nothing
+       held is delivered afterwards
    * - ``rst_endpoint_inflight`` (``test_coh_mixed.py``)
      - ``rst`` of the endpoint alone in mixed traffic both ways with
        backpressure and 2% corrupted flits, so replays and coherence
        messages are in flight, then ``CTRL.LINK_RESET`` written at the
-       endpoint under requests and replays. The coherence load stops 100
-       cycles before that link reset, because ``CNT_GO_TX`` counts GOs granted
-       in the calendar that the link reset may lose before the wire, and the
-       model counts GOs on the wire. The root keeps delivering what it holds until
-       its own link reset, nothing is delivered twice or from before a reset
-       of the receiver, ``CNT_COH_DROP`` is within the model's bounds and
-       traffic resumes
+       endpoint under requests and replays. The root keeps delivering what
+       it holds until its own link reset, nothing is delivered twice or from
+       before a reset of the receiver, ``CNT_COH_DROP`` is within the
+       model's bounds and traffic resumes. The coherence load stops 100
+       cycles before the written link reset, because ``CNT_GO_TX`` counts
+       GOs granted in the calendar, which that reset may lose before the
+       wire, while the model counts GOs on the wire
 
 Measured with ``pytest dv/coh``:
 
