@@ -1,4 +1,3 @@
-import os
 import random
 
 import cocotb
@@ -11,8 +10,6 @@ from gsl_cohmodel import GslCohModelOwnReset
 from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, R_AGENT, R_CNT, R_CTRL
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
-
-LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 
 # snoops that wait on the port beyond the SNP credits
 SNP_STAGE = 2
