@@ -456,6 +456,12 @@ Credit conservation covers the SNP channel.
 Atomics in these tests are accepted with SLVERR, which the specification
 gives while atomics are not executed, or with the model's result.
 
+The cases in ``test_coh_mixed.py`` use ``GslCohModelOwnReset``, in which the
+receiver's GO count restarts at its own link reset and not at the peer's.
+After ``rst`` of one side the peer keeps delivering what it holds until its
+own link reset follows. Their reset cases also check that every coherence
+ready and valid output is low in each link reset cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -499,6 +505,42 @@ gives while atomics are not executed, or with the model's result.
        against the model's bounds, traffic after the link is back
    * - ``ce7_snoops_req_credits``, ``ce8_snoop_overtakes_go``
      - the two counterexamples of the GO-ordering model
+   * - ``coh_mixed_backpressure`` (``test_coh_mixed.py``, two seeds)
+     - reads, writes, coherent requests and atomics both ways beside GOs,
+       snoops and snoop responses to five lines, with random backpressure on
+       ``s_axi``, ``m_axi`` and every coherence channel and each ``coh_*_rx``
+       held in turn for up to 300 cycles. ``COH_STATUS`` and
+       ``COH_SNP_CREDIT`` stay within the tracker, pool and ingress sizes
+       throughout, and ``CNT_COH_DROP`` stays zero
+   * - ``rst_root_held`` (``test_coh_mixed.py``)
+     - ``rst`` of the root alone with GOs held at the endpoint's
+       ``coh_go_rx`` and snoops held at the root's ``coh_snp_rx``. After
+       ``rst`` the root's coherence registers and counters read zero and
+       three messages on the ``DOWN`` link give ``CNT_COH_DROP`` of 3. At
+       the endpoint's peer reset ``CNT_COH_DROP`` counts its own messages
+       never packed and the root's messages waiting there (less up to two
+       snoops in the output stage), the tracker, pool and ingress counts
+       read zero, ``coh_go_rx_valid`` falls with GOs still held and nothing
+       from before is delivered. Traffic then resumes
+   * - ``rstprep_coh_held`` (``test_coh_mixed.py``)
+     - reset-prepare with the root's snoop pool full and the endpoint's SNP
+       ingress full. Eight GOs held at the endpoint (``COH_SNP_CREDIT``
+       shows 8) keep completions and the handshake waiting, and messages
+       offered in ``RSTPREP`` are delivered. At the closing link reset
+       ``CNT_COH_DROP`` rises by the snoops held on each side (the
+       endpoint's output stage of two may be counted or not), and nothing
+       held is delivered afterwards
+   * - ``rst_endpoint_inflight`` (``test_coh_mixed.py``)
+     - ``rst`` of the endpoint alone in mixed traffic both ways with
+       backpressure and 2% corrupted flits, so replays and coherence
+       messages are in flight, then ``CTRL.LINK_RESET`` written at the
+       endpoint under requests and replays. The root keeps delivering what
+       it holds until its own link reset, nothing is delivered twice or from
+       before a reset of the receiver, ``CNT_COH_DROP`` is within the
+       model's bounds and traffic resumes. The coherence load stops 100
+       cycles before the written link reset, because ``CNT_GO_TX`` counts
+       GOs granted in the calendar, which that reset may lose before the
+       wire, while the model counts GOs on the wire
 
 Measured with ``pytest dv/coh``:
 
