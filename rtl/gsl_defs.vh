@@ -194,6 +194,7 @@
 `define GSL_RQ_ADDR 95:42
 `define GSL_RQ_ROW 103:96
 `define GSL_RQ_OPERAND_OK 104
+`define GSL_RQ_KEPT 105  // bits above are always zero
 
 // RECEIVED COMPLETION ENTRY (RSP ingress to gsl_cpl)
 `define GSL_RS_W 112
@@ -202,6 +203,7 @@
 `define GSL_RS_SRC 22:13
 `define GSL_RS_STATUS 24:23
 `define GSL_RS_DATA 88:25
+`define GSL_RS_KEPT 89  // bits above are always zero
 
 // SRSP and GO in RSP ingress
 `define GSL_RS_CTXN 34:23

@@ -152,24 +152,36 @@ module gsl_xfr_rx #(
   );
 
   // MESSAGES
-  wire [             CW-1:0] req_count;
-  wire [                1:0] req_push_count;
-  wire [    2*`GSL_RQ_W-1:0] req_push_data;
-  wire                       row_full;
-  wire [                7:0] row_index;
-  wire                       row_push;
-  wire [     `GSL_ROW_W-1:0] row_data;
+  wire [CW-1:0] req_count;
+  wire [1:0] req_push_count;
+  wire [2*`GSL_RQ_W-1:0] req_push_data;
+  wire row_full;
+  wire [7:0] row_index;
+  wire row_push;
+  wire row_load;
+  wire [`GSL_ROW_W-1:0] row_data;
   wire [`GSL_ROW_STRB_W-1:0] row_strb;
-  wire [                2:0] rsp_push_count;
-  wire [    4*`GSL_RS_W-1:0] rsp_push_data;
-  wire                       mgt_push;
-  wire [    `GSL_UNIT_W-1:0] mgt_push_hdr;
-  wire [              191:0] mgt_push_pay;
-  wire                       mgt_push_replayed;
-  wire                       snp_push;
-  wire [      `GSL_CM_W-1:0] snp_entry;
-  wire                       msg_busy;
-  wire                       msg_err;
+  wire [2:0] rsp_push_count;
+  wire [4*`GSL_RS_W-1:0] rsp_push_data;
+  wire mgt_push;
+  wire [`GSL_UNIT_W-1:0] mgt_push_hdr;
+  wire [191:0] mgt_push_pay;
+  wire mgt_push_replayed;
+  wire snp_push;
+  wire [`GSL_CM_W-1:0] snp_entry;
+  wire msg_busy;
+  wire msg_err;
+
+  // row_load is checked by the bound assertions
+  wire unused_msg = ^{
+    row_load,
+    req_push_data[2*`GSL_RQ_W-1:`GSL_RQ_W+`GSL_RQ_KEPT],
+    req_push_data[`GSL_RQ_W-1:`GSL_RQ_KEPT],
+    rsp_push_data[4*`GSL_RS_W-1:3*`GSL_RS_W+`GSL_RS_KEPT],
+    rsp_push_data[3*`GSL_RS_W-1:2*`GSL_RS_W+`GSL_RS_KEPT],
+    rsp_push_data[2*`GSL_RS_W-1:`GSL_RS_W+`GSL_RS_KEPT],
+    rsp_push_data[`GSL_RS_W-1:`GSL_RS_KEPT]
+  };
 
   gsl_xfr_rx_msg #(
       .COHERENT (COHERENT),
@@ -201,6 +213,7 @@ module gsl_xfr_rx #(
       .row_full      (row_full),
       .row_index     (row_index),
       .row_push      (row_push),
+      .row_load      (row_load),
       .row_data      (row_data),
       .row_strb      (row_strb),
       .rsp_push_count(rsp_push_count),
@@ -223,12 +236,16 @@ module gsl_xfr_rx #(
   );
 
   // REQ INGRESS
-  wire [            1:0] req_head_valid;
-  wire [2*`GSL_RQ_W-1:0] req_head;
-  wire                   req_overflow;
+  // Queues store only the entry bits that can be set.
+  localparam RQ_PAD = `GSL_RQ_W - `GSL_RQ_KEPT;
+  localparam RS_PAD = `GSL_RS_W - `GSL_RS_KEPT;
+
+  wire [               1:0] req_head_valid;
+  wire [2*`GSL_RQ_KEPT-1:0] req_head;
+  wire                      req_overflow;
 
   gsl_xfr_rx_fifo #(
-      .WIDTH (`GSL_RQ_W),
+      .WIDTH (`GSL_RQ_KEPT),
       .DEPTH (ING_DEPTH),
       .PUSHES(2),
       .POPS  (2)
@@ -237,7 +254,7 @@ module gsl_xfr_rx #(
       .rst       (rst),
       .clr       (link_rst),
       .push_count({1'b0, req_push_count}),
-      .push_data (req_push_data),
+      .push_data ({req_push_data[`GSL_RQ_W+:`GSL_RQ_KEPT], req_push_data[0+:`GSL_RQ_KEPT]}),
       .pop_count (ex_req_pop),
       .head_valid(req_head_valid),
       .head_data (req_head),
@@ -246,9 +263,9 @@ module gsl_xfr_rx #(
   );
 
   assign xr_req0_valid = req_head_valid[0];
-  assign xr_req0 = req_head[`GSL_RQ_W-1:0];
+  assign xr_req0 = {{RQ_PAD{1'b0}}, req_head[0+:`GSL_RQ_KEPT]};
   assign xr_req1_valid = req_head_valid[1];
-  assign xr_req1 = req_head[2*`GSL_RQ_W-1:`GSL_RQ_W];
+  assign xr_req1 = {{RQ_PAD{1'b0}}, req_head[`GSL_RQ_KEPT+:`GSL_RQ_KEPT]};
   assign xr_free_req = ex_req_pop;
 
   // DAT INGRESS
@@ -291,31 +308,38 @@ module gsl_xfr_rx #(
   wire [CW-1:0] rsp_count;
   wire rsp_overflow;
   wire rsp_head_valid;
-  wire [3:0] rsp_head_op = xr_rsp[`GSL_RS_OP];
+  wire [`GSL_RS_KEPT-1:0] rsp_head;
+  wire [3:0] rsp_head_op = rsp_head[`GSL_RS_OP];
   wire          rsp_head_coh = (COHERENT != 0) &&
       ((rsp_head_op == `GSL_OP_GO) || (rsp_head_op == `GSL_OP_SRSP));
 
   gsl_xfr_rx_fifo #(
-      .WIDTH (`GSL_RS_W),
+      .WIDTH (`GSL_RS_KEPT),
       .DEPTH (ING_DEPTH),
       .PUSHES(4),
       .POPS  (1)
   ) u_rsp (
-      .clk       (clk),
-      .rst       (rst),
-      .clr       (link_rst),
+      .clk(clk),
+      .rst(rst),
+      .clr(link_rst),
       .push_count(rsp_push_count),
-      .push_data (rsp_push_data),
-      .pop_count ({1'b0, cp_rsp_pop || co_rsp_pop}),
+      .push_data({
+        rsp_push_data[3*`GSL_RS_W+:`GSL_RS_KEPT],
+        rsp_push_data[2*`GSL_RS_W+:`GSL_RS_KEPT],
+        rsp_push_data[`GSL_RS_W+:`GSL_RS_KEPT],
+        rsp_push_data[0+:`GSL_RS_KEPT]
+      }),
+      .pop_count({1'b0, cp_rsp_pop || co_rsp_pop}),
       .head_valid(rsp_head_valid),
-      .head_data (xr_rsp),
-      .count     (rsp_count),
-      .overflow  (rsp_overflow)
+      .head_data(rsp_head),
+      .count(rsp_count),
+      .overflow(rsp_overflow)
   );
 
-  assign xr_rsp_valid  = rsp_head_valid && !rsp_head_coh;
+  assign xr_rsp = {{RS_PAD{1'b0}}, rsp_head};
+  assign xr_rsp_valid = rsp_head_valid && !rsp_head_coh;
   assign xr_crsp_valid = rsp_head_valid && rsp_head_coh;
-  assign xr_free_rsp   = cp_rsp_pop || co_rsp_pop;
+  assign xr_free_rsp = cp_rsp_pop || co_rsp_pop;
 
   // SNP INGRESS
   wire snp_overflow;

@@ -8,6 +8,7 @@ module gsl_xfr_rx_dat #(
     input  wire                       rst,
     input  wire                       link_rst,
     // ROWS FROM THE PARSER
+    // A pushed row is held at row_data and row_strb until the port writes it.
     input  wire                       row_push,
     input  wire [     `GSL_ROW_W-1:0] row_data,
     input  wire [`GSL_ROW_STRB_W-1:0] row_strb,
@@ -41,7 +42,6 @@ module gsl_xfr_rx_dat #(
   // PENDING ROW WRITE
   reg pend_valid_reg;
   reg [AW-1:0] pend_index_reg;
-  reg [RAM_W-1:0] pend_row_reg;
 
   // DEFERRED READ
   reg defer_valid_reg;
@@ -67,7 +67,7 @@ module gsl_xfr_rx_dat #(
       .en   (use_defer || use_write || use_read),
       .we   (use_write),
       .addr (ram_addr),
-      .wdata(pend_row_reg),
+      .wdata({row_strb, row_data}),
       .rdata(ram_rdata)
   );
 
@@ -90,7 +90,6 @@ module gsl_xfr_rx_dat #(
   always @(posedge clk) begin
     if (row_push) begin
       pend_index_reg <= write_ptr_reg;
-      pend_row_reg   <= {row_strb, row_data};
     end
     if (ex_dat_req) begin
       defer_row_reg <= ex_dat_row[AW-1:0];

@@ -34,6 +34,7 @@ module gsl_xfr_rx_msg #(
     input  wire                       row_full,
     input  wire [                7:0] row_index,
     output wire                       row_push,
+    output wire                       row_load,
     output wire [     `GSL_ROW_W-1:0] row_data,
     output wire [`GSL_ROW_STRB_W-1:0] row_strb,
     // RSP INGRESS AND READ BUFFER
@@ -59,7 +60,7 @@ module gsl_xfr_rx_msg #(
 );
 
   localparam UW = `GSL_UNIT_W;
-  localparam TAIL = 37;  // longest message less one unit
+  localparam TAIL = 36;  // longest message less its two header units
 
   // ENTRY FORMATS
   function automatic [`GSL_RQ_W-1:0] request_entry;
@@ -176,6 +177,36 @@ module gsl_xfr_rx_msg #(
     end
   endfunction
 
+  // Unit selects are built from the top bit of the position down, so every
+  // level is only as wide as the units still reachable below it.
+  function automatic [4*UW-1:0] pick;
+    input [34*UW-1:0] source;
+    input [4:0] at;
+    integer             b;
+    reg     [34*UW-1:0] level;
+    begin
+      level = source;
+      for (b = 4; b >= 0; b = b - 1) begin
+        if (at[b]) level = level >> ((1 << b) * UW);
+      end
+      pick = level[4*UW-1:0];
+    end
+  endfunction
+
+  function automatic [36*UW-1:0] pick_row;
+    input [67*UW-1:0] source;
+    input [4:0] at;
+    integer             b;
+    reg     [67*UW-1:0] level;
+    begin
+      level = source;
+      for (b = 4; b >= 0; b = b - 1) begin
+        if (at[b]) level = level >> ((1 << b) * UW);
+      end
+      pick_row = level[36*UW-1:0];
+    end
+  endfunction
+
   wire [6:0] flit_units = full ? 7'd31 : 7'd30;
 
   // CONTINUING MESSAGE
@@ -189,7 +220,6 @@ module gsl_xfr_rx_msg #(
   reg carry_hdr1_ok_reg;
   reg carry_rep_reg;
   reg [TAIL*UW-1:0] tail_reg;
-  reg [5:0] carry_shift_reg;
 
   wire [3:0] carry_op = carry_hdr0_reg[`GSL_HDR_OP];
   wire carry_be = (carry_op == `GSL_OP_WR_L) && carry_hdr0_reg[`GSL_HDR_BE];
@@ -212,10 +242,6 @@ module gsl_xfr_rx_msg #(
   wire [5:0] carry_new_rem = st_carry_rem[carry_pos*6+:6];
   wire [5:0] carry_new_got = flit_units[5:0] - {1'b0, carry_pos};
 
-  // padded flit
-  wire [34*UW-1:0] units_pad = {{3 * UW{1'b0}}, flit};
-  wire [2*UW-1:0] carry_new_hdr = units_pad[carry_pos*UW+:2*UW];
-
   // stream tail
   wire [(TAIL+31)*UW-1:0] stream = {flit, tail_reg};
   wire [TAIL*UW-1:0] tail_next = full ? stream[31*UW+:TAIL*UW] : stream[30*UW+:TAIL*UW];
@@ -237,6 +263,35 @@ module gsl_xfr_rx_msg #(
     end
   end
 
+  assign scan_rem = carry_rem_reg;
+  assign busy = carry_reg;
+
+  // SHARED UNIT SELECTS
+  // The flit stays in place for the message cycle and the one after it, so a
+  // select serves one kind of message in each. Requests, the continuing header
+  // and contained completions are taken in the first cycle, management messages,
+  // snoops and responses in the second.
+  wire [34*UW-1:0] units_pad = {{3 * UW{1'b0}}, flit};
+  wire [4:0] read_pos = encode(st_read);
+  wire [4:0] atom_pos = encode(st_atom);
+  wire [4:0] mgmt_pos = encode(st_mgmt);
+  wire [4:0] cpla_pos = encode(st_cpla);
+  wire [4:0] snp_pos = encode(st_snp);
+  reg [4*5-1:0] rank_pos;
+  wire [4:0] pair_late_pos = (COHERENT != 0) ? snp_pos : rank_pos[5+:5];
+
+  wire [4*UW-1:0] quad_pick = pick(units_pad, out_en ? mgmt_pos : atom_pos);
+  wire [4*UW-1:0] pair_pick = pick(units_pad, out_en ? pair_late_pos : read_pos);
+  wire [4*UW-1:0] head_pick = pick(units_pad, out_en ? rank_pos[0+:5] : carry_pos);
+  wire [4*UW-1:0] cpla_pick = pick(units_pad, cpla_pos);
+
+  wire [2*UW-1:0] carry_new_hdr = head_pick[2*UW-1:0];
+  wire [2*UW-1:0] read_units = pair_pick[2*UW-1:0];
+  wire [4*UW-1:0] atom_units = quad_pick;
+  wire [`GSL_TAG_W-1:0] cpla_tag = cpla_pick[4+:`GSL_TAG_W];
+  wire [UW-1:0] cpla_data = cpla_pick[UW+:UW];
+  wire atom_two = (atom_units[`GSL_HDR_AKIND] == `GSL_AK_COMPARE) && atom_units[`GSL_HDR_ASIZE];
+
   always @(posedge clk) begin
     if (msg_en) begin
       tail_reg <= tail_next;
@@ -257,41 +312,15 @@ module gsl_xfr_rx_msg #(
     end
   end
 
-  // Row unit 4 is always the first data unit, with the byte enables of a long
-  // write ahead of it in units 0 to 3.
-  always @(posedge clk) begin
-    if (carry_be) begin
-      carry_shift_reg <= 6'd42 - carry_got_reg;
-    end else if (carry_op == `GSL_OP_WR_S || carry_cpld || carry_cpla || carry_mgt) begin
-      carry_shift_reg <= 6'd37 - carry_got_reg;
-    end else begin
-      carry_shift_reg <= 6'd38 - carry_got_reg;
-    end
-  end
-
-  assign scan_rem = carry_rem_reg;
-  assign busy = carry_reg;
-
   // ROW ALIGNMENT
-  wire [77*UW-1:0] row_stream = {{6 * UW{1'b0}}, stream, {3 * UW{1'b0}}};
-  wire [36*UW-1:0] row_units = row_stream[carry_shift_reg*UW+:36*UW];
+  // A long message ends in its 32 data units, with the byte enables of a long
+  // write just ahead of them, so its units are counted back from its last one.
+  // Unit 4 of the select is the first data unit and unit 35 the last.
+  wire [36*UW-1:0] row_units = pick_row(stream, carry_rem_reg[4:0]);
   wire [4*UW-1:0] carry_enables = row_units[4*UW-1:0];
-  wire [UW-1:0] carry_first = row_units[4*UW+:UW];
-  wire [UW-1:0] carry_second = row_units[5*UW+:UW];
-  wire [UW-1:0] carry_third = row_units[6*UW+:UW];
+  wire [UW-1:0] carry_last = row_units[35*UW+:UW];
+  wire [UW-1:0] carry_first = carry_two ? row_units[34*UW+:UW] : carry_last;
   wire [127:0] carry_header = {carry_hdr1_ok_reg ? carry_hdr1_reg : flit[UW-1:0], carry_hdr0_reg};
-
-  // CONTAINED MESSAGES
-  wire [4:0] read_pos = encode(st_read);
-  wire [4:0] atom_pos = encode(st_atom);
-  wire [4:0] mgmt_pos = encode(st_mgmt);
-  wire [4:0] cpla_pos = encode(st_cpla);
-  wire [2*UW-1:0] read_units = units_pad[read_pos*UW+:2*UW];
-  wire [4*UW-1:0] atom_units = units_pad[atom_pos*UW+:4*UW];
-  wire [4*UW-1:0] mgmt_units = units_pad[mgmt_pos*UW+:4*UW];
-  wire [`GSL_TAG_W-1:0] cpla_tag = units_pad[cpla_pos*UW+4+:`GSL_TAG_W];
-  wire [UW-1:0] cpla_data = units_pad[cpla_pos*UW+UW+:UW];
-  wire atom_two = (atom_units[`GSL_HDR_AKIND] == `GSL_AK_COMPARE) && atom_units[`GSL_HDR_ASIZE];
 
   // REQUESTS ENDING IN THE FLIT
   wire carry_req_end = carry_end && (carry_read || carry_write);
@@ -357,27 +386,24 @@ module gsl_xfr_rx_msg #(
     request_entry(req_header_reg[0+:118], req_row_reg[0] ? req_index_reg : 8'd0, req_ok_reg[0])
   };
 
-  // DAT ROW
-  wire [`GSL_ROW_W-1:0] carry_row = carry_atom ?
-      {{30 * UW{1'b0}}, carry_two ? carry_second : {UW{1'b0}}, carry_first} :
-      row_units[36*UW-1:4*UW];
-  wire [`GSL_ROW_STRB_W-1:0] carry_strb = carry_be ? carry_enables :
-      carry_atom ? {240'd0, carry_two ? 8'hFF : 8'h00, 8'hFF} : {`GSL_ROW_STRB_W{1'b1}};
-  wire [`GSL_ROW_W-1:0] atom_row = {
-    {30 * UW{1'b0}}, atom_two ? atom_units[3*UW+:UW] : {UW{1'b0}}, atom_units[2*UW+:UW]
-  };
-  wire [`GSL_ROW_STRB_W-1:0] atom_strb = {240'd0, atom_two ? 8'hFF : 8'h00, 8'hFF};
-
-  assign row_push = msg_en && !link_rst && take_write;
-  assign row_data = carry_write_end ? carry_row : atom_row;
-  assign row_strb = carry_write_end ? carry_strb : atom_strb;
-
-  // READ BUFFER ROW
-  reg                   rbuf_valid_reg;
-  reg  [`GSL_TAG_W-1:0] rbuf_tag_reg;
-  reg  [`GSL_ROW_W-1:0] rbuf_data_reg;
-  wire                  carry_data_end = carry_end && (carry_cpld || carry_cpla);
-  wire                  cpla_here = |st_cpla;
+  // DAT AND READ BUFFER ROWS
+  // A row waits here until the DAT port writes it, which is at most two cycles
+  // after its push and so before the next flit can load these registers. The
+  // long row also carries a completion's data row to the read buffer, and the
+  // operands of an atomic have their own register because a flit can hold both.
+  reg  [     `GSL_ROW_W-1:0] long_row_reg;
+  reg  [`GSL_ROW_STRB_W-1:0] long_strb_reg;
+  reg  [           2*UW-1:0] short_row_reg;
+  reg                        short_two_reg;
+  reg                        short_sel_reg;
+  reg                        rbuf_valid_reg;
+  reg                        rbuf_rep_reg;
+  reg  [             UW-1:0] rbuf_rep_data_reg;
+  reg  [     `GSL_TAG_W-1:0] rbuf_tag_reg;
+  wire                       carry_data_end = carry_end && (carry_cpld || carry_cpla);
+  wire                       cpla_here = |st_cpla;
+  wire                       long_load = carry_end && ((carry_write && !carry_atom) || carry_cpld);
+  wire                       short_load = take_write && (!carry_write_end || carry_atom);
 
   always @(posedge clk) begin
     if (rst || link_rst) begin
@@ -388,20 +414,34 @@ module gsl_xfr_rx_msg #(
   end
 
   always @(posedge clk) begin
+    if (msg_en && long_load) begin
+      long_row_reg  <= row_units[36*UW-1:4*UW];
+      long_strb_reg <= carry_be ? carry_enables : {`GSL_ROW_STRB_W{1'b1}};
+    end
+    if (msg_en && short_load) begin
+      short_row_reg <= carry_write_end ?
+          {carry_two ? carry_last : {UW{1'b0}}, carry_first} :
+          {atom_two ? atom_units[3*UW+:UW] : {UW{1'b0}}, atom_units[2*UW+:UW]};
+      short_two_reg <= carry_write_end ? carry_two : atom_two;
+    end
+    if (msg_en && take_write) begin
+      short_sel_reg <= !carry_write_end || carry_atom;
+    end
     if (msg_en) begin
-      if (carry_data_end) begin
-        rbuf_tag_reg  <= carry_hdr0_reg[`GSL_HDR_TAG];
-        rbuf_data_reg <= carry_cpld ? row_units[36*UW-1:4*UW] : {32{carry_first}};
-      end else begin
-        rbuf_tag_reg  <= cpla_tag;
-        rbuf_data_reg <= {32{cpla_data}};
-      end
+      rbuf_rep_reg <= !(carry_data_end && carry_cpld);
+      rbuf_rep_data_reg <= carry_data_end ? carry_first : cpla_data;
+      rbuf_tag_reg <= carry_data_end ? carry_hdr0_reg[`GSL_HDR_TAG] : cpla_tag;
     end
   end
 
+  assign row_push  = msg_en && !link_rst && take_write;
+  assign row_load  = msg_en && (long_load || take_write);
+  assign row_data  = short_sel_reg ? {{30 * UW{1'b0}}, short_row_reg} : long_row_reg;
+  assign row_strb  = short_sel_reg ? {240'd0, short_two_reg ? 8'hFF : 8'h00, 8'hFF} : long_strb_reg;
+
   assign rbuf_we   = rbuf_valid_reg;
   assign rbuf_tag  = rbuf_tag_reg;
-  assign rbuf_data = rbuf_data_reg;
+  assign rbuf_data = rbuf_rep_reg ? {32{rbuf_rep_data_reg}} : long_row_reg;
 
   // RESPONSE RANKS
   // Only the group prefix counts are registered with the flit. Each position's rank
@@ -444,7 +484,6 @@ module gsl_xfr_rx_msg #(
   // RESPONSES
   reg                 rsp_carry_valid_reg;
   reg [`GSL_RS_W-1:0] rsp_carry_reg;
-  reg [         30:0] rsp_sel_reg;
   reg [      8*3-1:0] prefix_reg;
   reg [       UW-1:0] cpla_data_reg;
 
@@ -454,45 +493,55 @@ module gsl_xfr_rx_msg #(
       rsp_carry_reg <= response_entry(
           carry_hdr0_reg[38:0], carry_first, carry_header[UW+6+:`GSL_LINE_W]
       );
-      rsp_sel_reg <= st_rsp;
       prefix_reg <= prefix_3;
       cpla_data_reg <= cpla_data;
     end
   end
 
-  wire    [            2:0] rsp_total = prefix_reg[21+:3];
-  reg     [       31*3-1:0] rank;
-  reg     [            2:0] group_base;
-  reg     [            2:0] in_group;
-  reg     [4*`GSL_RS_W-1:0] rsp_late_reg;
-  reg     [4*`GSL_RS_W-1:0] rsp_late_next;
-  reg     [            2:0] rsp_late_count_reg;
-  reg     [           30:0] rank_sel;
-  reg     [           38:0] rank_header;
-  reg     [`GSL_LINE_W-1:0] rank_line;
-  reg     [            4:0] rank_pos;
-  integer                   k;
-  integer                   rn;
+  // The starts of the flit are still in place in the second cycle.
+  wire    [     2:0] rsp_total = prefix_reg[21+:3];
+  reg     [31*3-1:0] rank;
+  reg     [     2:0] group_base;
+  reg     [     2:0] in_group;
+  reg     [    30:0] rank_sel;
+  integer            k;
+  integer            rn;
 
   always @(*) begin
     for (rn = 0; rn < 31; rn = rn + 1) begin
       group_base = (rn >= 4) ? prefix_reg[3*(rn/4-1)+:3] : 3'd0;
       in_group   = 3'd0;
-      if (rn % 4 >= 1) in_group = in_group + {2'd0, rsp_sel_reg[rn-1]};
-      if (rn % 4 >= 2) in_group = in_group + {2'd0, rsp_sel_reg[rn-2]};
-      if (rn % 4 == 3) in_group = in_group + {2'd0, rsp_sel_reg[rn-3]};
+      if (rn % 4 >= 1) in_group = in_group + {2'd0, st_rsp[rn-1]};
+      if (rn % 4 >= 2) in_group = in_group + {2'd0, st_rsp[rn-2]};
+      if (rn % 4 == 3) in_group = in_group + {2'd0, st_rsp[rn-3]};
       rank[3*rn+:3] = sat_add(group_base, in_group);
     end
-    rank_sel = 31'd0;
-    rank_header = 39'd0;
     for (k = 0; k < 4; k = k + 1) begin
       for (rn = 0; rn < 31; rn = rn + 1) begin
-        rank_sel[rn] = rsp_sel_reg[rn] && (rank[3*rn+:3] == k[2:0]);
+        rank_sel[rn] = st_rsp[rn] && (rank[3*rn+:3] == k[2:0]);
       end
-      rank_pos = encode(rank_sel);
-      rank_header = units_pad[rank_pos*UW+:39];
-      rank_line = (COHERENT != 0) ? units_pad[rank_pos*UW+UW+6+:`GSL_LINE_W] : {`GSL_LINE_W{1'b0}};
-      rsp_late_next[k*`GSL_RS_W+:`GSL_RS_W] = response_entry(rank_header, cpla_data_reg, rank_line);
+      rank_pos[5*k+:5] = encode(rank_sel);
+    end
+  end
+
+  // rank 0 and, without snoops, rank 1 use the shared selects
+  wire [4*UW-1:0] rank_pick_1 = (COHERENT != 0) ? pick(units_pad, rank_pos[5+:5]) : pair_pick;
+  wire [4*UW-1:0] rank_pick_2 = pick(units_pad, rank_pos[10+:5]);
+  wire [4*UW-1:0] rank_pick_3 = pick(units_pad, rank_pos[15+:5]);
+  wire [4*2*UW-1:0] rank_units = {
+    rank_pick_3[2*UW-1:0], rank_pick_2[2*UW-1:0], rank_pick_1[2*UW-1:0], head_pick[2*UW-1:0]
+  };
+  reg [4*`GSL_RS_W-1:0] rsp_late_reg;
+  reg [4*`GSL_RS_W-1:0] rsp_late_next;
+  reg [2:0] rsp_late_count_reg;
+  reg [`GSL_LINE_W-1:0] rank_line;
+  integer rk;
+
+  always @(*) begin
+    for (rk = 0; rk < 4; rk = rk + 1) begin
+      rank_line = (COHERENT != 0) ? rank_units[rk*2*UW+UW+6+:`GSL_LINE_W] : {`GSL_LINE_W{1'b0}};
+      rsp_late_next[rk*`GSL_RS_W+:`GSL_RS_W] =
+          response_entry(rank_units[rk*2*UW+:39], cpla_data_reg, rank_line);
     end
   end
 
@@ -518,19 +567,33 @@ module gsl_xfr_rx_msg #(
   reg [4*UW-1:0] mgmt_here_reg;
   reg            mgmt_here_rep_reg;
 
+  // A continuing management payload ends in the last unit of the select.
+  function automatic [191:0] end_payload;
+    input [191:0] source;
+    input [1:0] length;
+    begin
+      case (length)
+        2'd3: end_payload = source;
+        2'd2: end_payload = {{UW{1'b0}}, source[191:UW]};
+        2'd1: end_payload = {{2 * UW{1'b0}}, source[191:2*UW]};
+        default: end_payload = 192'd0;
+      endcase
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (msg_en) begin
       mgmt_carry_valid_reg <= carry_end && (carry_mgt || carry_grant);
       mgmt_carry_grant_reg <= carry_grant;
       mgmt_carry_hdr0_reg <= carry_hdr0_reg;
       mgmt_carry_hdr1_reg <= carry_header[127:64];
-      mgmt_carry_pay_reg <= payload_mask(
-          {carry_third, carry_second, carry_first}, carry_hdr0_reg[`GSL_MH_PLEN]
-      );
+      mgmt_carry_pay_reg <= end_payload(row_units[33*UW+:3*UW], carry_hdr0_reg[`GSL_MH_PLEN]);
       mgmt_carry_rep_reg <= carry_rep_reg || replayed;
       mgmt_here_valid_reg <= |st_mgmt;
-      mgmt_here_reg <= mgmt_units[4*UW-1:0];
       mgmt_here_rep_reg <= replayed;
+    end
+    if (out_en) begin
+      mgmt_here_reg <= quad_pick;
     end
   end
 
@@ -564,10 +627,11 @@ module gsl_xfr_rx_msg #(
     end
   end
 
-  wire [4:0] snp_pos = encode(st_snp);
-  wire [2*UW-1:0] snp_units = units_pad[snp_pos*UW+:2*UW];
+  wire [2*UW-1:0] snp_units = pair_pick[2*UW-1:0];
   wire unused_snp = ^{snp_units[2*UW-1:UW+54], snp_units[UW+5:39], snp_units[`GSL_CH_DST],
-      snp_units[`GSL_HDR_OP]};
+      snp_units[`GSL_HDR_OP], pair_pick[4*UW-1:2*UW], head_pick[4*UW-1:2*UW],
+      cpla_pick[4*UW-1:2*UW], cpla_pick[UW-1:4+`GSL_TAG_W], cpla_pick[3:0], rank_pick_1[4*UW-1:2*UW],
+      rank_pick_2[4*UW-1:2*UW], rank_pick_3[4*UW-1:2*UW]};
   wire go_carry = (COHERENT != 0) && carry_end && (carry_op == `GSL_OP_GO);
 
   reg snp_valid_reg;
@@ -582,19 +646,19 @@ module gsl_xfr_rx_msg #(
 
   always @(posedge clk) begin
     if (msg_en) begin
-      snp_valid_reg <= (COHERENT != 0) && |st_snp;
+      snp_valid_reg  <= (COHERENT != 0) && |st_snp;
+      go_carry_reg   <= go_carry;
+      go_start_reg   <= go_start;
+      go_before_reg  <= go_start & snp_after;
+      srsp_start_reg <= srsp_start;
+    end
+    if (out_en) begin
       snp_entry_reg <= {
         snp_units[UW+6+:`GSL_LINE_W],
         snp_units[`GSL_CH_TYPE],
         snp_units[`GSL_CH_TXN],
         snp_units[`GSL_CH_SRC]
       };
-      go_carry_reg <= go_carry;
-      go_start_reg <= go_start;
-      go_before_reg <= go_start & snp_after;
-      srsp_start_reg <= srsp_start;
-    end
-    if (out_en) begin
       snp_gos_reg <= {2'd0, go_carry_reg} + ones(go_before_reg);
       go_count_reg <= {2'd0, go_carry_reg} + ones(go_start_reg);
       srsp_count_reg <= ones(srsp_start_reg);

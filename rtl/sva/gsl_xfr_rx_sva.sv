@@ -41,6 +41,7 @@ module gsl_xfr_rx_sva #(
     input logic [    1:0] dat_issue_now,
     input logic [ CW-1:0] dat_stale,
     input logic           row_push,
+    input logic           row_load,
     input logic           row_full,
     input logic           pend_valid,
     input logic [ AW-1:0] pend_index,
@@ -121,6 +122,11 @@ module gsl_xfr_rx_sva #(
   a_row_kept :
   assert property (@(posedge clk) disable iff (rst) row_push |-> (!pend_valid || use_write));
 
+  // The parser holds a pushed row in its own registers, so none of them may
+  // load again before the port has written it.
+  a_row_held :
+  assert property (@(posedge clk) disable iff (rst) row_load |-> (!pend_valid || use_write));
+
   a_read_after_write :
   assert property (@(posedge clk) disable iff (rst) ((use_defer || use_read) && pend_valid)
                    |-> ram_addr != pend_index);
@@ -173,6 +179,7 @@ bind gsl_xfr_rx gsl_xfr_rx_sva #(
     .dat_issue_now(u_dat.issued),
     .dat_stale    (u_dat.stale_reg),
     .row_push     (row_push),
+    .row_load     (row_load),
     .row_full     (row_full),
     .pend_valid   (u_dat.pend_valid_reg),
     .pend_index   (u_dat.pend_index_reg),
