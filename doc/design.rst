@@ -229,6 +229,27 @@ REQ on ``ex_req_pop``, RSP on ``cp_rsp_pop`` or ``co_rsp_pop``, DAT on
 ``cr_cu`` carries. These are the ``rx_free_*`` inputs of ``gsl_credit``, where
 the 32-cycle credit figure is measured from.
 
+Message stage. ``gsl_xfr_rx_msg`` sees each flit for two cycles, because
+accepted flits are at least two cycles apart. Its unit selects are shared
+between the two cycles. Requests, the header of a message that continues into
+the next flit and a contained ``CPL_A`` are taken in the first cycle.
+Management messages, snoops and the ranked responses are taken in the second.
+Each select is built from the top bit of the start position down, so every
+level is only as wide as the units still reachable below it.
+
+* A long message ends in its 32 data units, with the byte enables of a
+  ``WR_L`` just ahead of them. Its row is therefore selected from the stream
+  by the count of units still to come, which is known one flit ahead.
+* The row of a write or of a ``CPL_D`` stays in the message stage's registers
+  until the DAT port writes it or the read buffer takes it. The port writes it
+  within two cycles of the push because ``ex_dat_req`` is never asserted in
+  two cycles running, and the bound checker asserts that no row register is
+  loaded again while a push waits. Atomic operands and the data unit of a
+  ``CPL_A`` have small registers of their own, since a flit can carry one of
+  them next to a long row.
+* REQ and RSP ingress store only the entry bits below ``GSL_RQ_KEPT`` and
+  ``GSL_RS_KEPT``, because the bits above them are always zero.
+
 Requester
 ---------
 
