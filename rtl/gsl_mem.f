@@ -33,6 +33,7 @@ rtl/gsl_xfr_rx_dat.v
 rtl/gsl_xfr_rx_fifo.v
 rtl/gsl_xfr_rx_msg.v
 rtl/gsl_xfr_rx_parse.v
+rtl/gsl_xfr_rx_row.v
 rtl/gsl_xfr_tx.v
 rtl/gsl_xfr_tx_place.v
 rtl/gsl_xfr_tx_row.v

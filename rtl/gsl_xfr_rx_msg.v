@@ -60,7 +60,6 @@ module gsl_xfr_rx_msg #(
 );
 
   localparam UW = `GSL_UNIT_W;
-  localparam TAIL = 36;  // longest message less its two header units
 
   // ENTRY FORMATS
   function automatic [`GSL_RQ_W-1:0] request_entry;
@@ -193,20 +192,6 @@ module gsl_xfr_rx_msg #(
     end
   endfunction
 
-  function automatic [36*UW-1:0] pick_row;
-    input [67*UW-1:0] source;
-    input [4:0] at;
-    integer             b;
-    reg     [67*UW-1:0] level;
-    begin
-      level = source;
-      for (b = 4; b >= 0; b = b - 1) begin
-        if (at[b]) level = level >> ((1 << b) * UW);
-      end
-      pick_row = level[36*UW-1:0];
-    end
-  endfunction
-
   wire [6:0] flit_units = full ? 7'd31 : 7'd30;
 
   // CONTINUING MESSAGE
@@ -219,7 +204,6 @@ module gsl_xfr_rx_msg #(
   reg [UW-1:0] carry_hdr1_reg;
   reg carry_hdr1_ok_reg;
   reg carry_rep_reg;
-  reg [TAIL*UW-1:0] tail_reg;
 
   wire [3:0] carry_op = carry_hdr0_reg[`GSL_HDR_OP];
   wire carry_be = (carry_op == `GSL_OP_WR_L) && carry_hdr0_reg[`GSL_HDR_BE];
@@ -241,10 +225,6 @@ module gsl_xfr_rx_msg #(
   wire [4:0] carry_pos = encode(st_carry);
   wire [5:0] carry_new_rem = st_carry_rem[carry_pos*6+:6];
   wire [5:0] carry_new_got = flit_units[5:0] - {1'b0, carry_pos};
-
-  // stream tail
-  wire [(TAIL+31)*UW-1:0] stream = {flit, tail_reg};
-  wire [TAIL*UW-1:0] tail_next = full ? stream[31*UW+:TAIL*UW] : stream[30*UW+:TAIL*UW];
 
   always @(posedge clk) begin
     if (rst || link_rst) begin
@@ -294,7 +274,6 @@ module gsl_xfr_rx_msg #(
 
   always @(posedge clk) begin
     if (msg_en) begin
-      tail_reg <= tail_next;
       if (carry_mid) begin
         carry_got_reg <= carry_got_reg + flit_units[5:0];
         carry_rep_reg <= carry_rep_reg || replayed;
@@ -313,13 +292,10 @@ module gsl_xfr_rx_msg #(
   end
 
   // ROW ALIGNMENT
-  // A long message ends in its 32 data units, with the byte enables of a long
-  // write just ahead of them, so its units are counted back from its last one.
-  // Unit 4 of the select is the first data unit and unit 35 the last.
-  wire [36*UW-1:0] row_units = pick_row(stream, carry_rem_reg[4:0]);
-  wire [4*UW-1:0] carry_enables = row_units[4*UW-1:0];
-  wire [UW-1:0] carry_last = row_units[35*UW+:UW];
-  wire [UW-1:0] carry_first = carry_two ? row_units[34*UW+:UW] : carry_last;
+  wire [4*UW-1:0] carry_enables;
+  wire [3*UW-1:0] carry_ends;
+  wire [UW-1:0] carry_last = carry_ends[2*UW+:UW];
+  wire [UW-1:0] carry_first = carry_two ? carry_ends[UW+:UW] : carry_last;
   wire [127:0] carry_header = {carry_hdr1_ok_reg ? carry_hdr1_reg : flit[UW-1:0], carry_hdr0_reg};
 
   // REQUESTS ENDING IN THE FLIT
@@ -391,19 +367,17 @@ module gsl_xfr_rx_msg #(
   // after its push and so before the next flit can load these registers. The
   // long row also carries a completion's data row to the read buffer, and the
   // operands of an atomic have their own register because a flit can hold both.
-  reg  [     `GSL_ROW_W-1:0] long_row_reg;
-  reg  [`GSL_ROW_STRB_W-1:0] long_strb_reg;
-  reg  [           2*UW-1:0] short_row_reg;
-  reg                        short_two_reg;
-  reg                        short_sel_reg;
-  reg                        rbuf_valid_reg;
-  reg                        rbuf_rep_reg;
-  reg  [             UW-1:0] rbuf_rep_data_reg;
-  reg  [     `GSL_TAG_W-1:0] rbuf_tag_reg;
-  wire                       carry_data_end = carry_end && (carry_cpld || carry_cpla);
-  wire                       cpla_here = |st_cpla;
-  wire                       long_load = carry_end && ((carry_write && !carry_atom) || carry_cpld);
-  wire                       short_load = take_write && (!carry_write_end || carry_atom);
+  reg  [      2*UW-1:0] short_row_reg;
+  reg                   short_two_reg;
+  reg                   short_sel_reg;
+  reg                   rbuf_valid_reg;
+  reg                   rbuf_rep_reg;
+  reg  [        UW-1:0] rbuf_rep_data_reg;
+  reg  [`GSL_TAG_W-1:0] rbuf_tag_reg;
+  wire                  carry_data_end = carry_end && (carry_cpld || carry_cpla);
+  wire                  cpla_here = |st_cpla;
+  wire                  long_load = carry_end && ((carry_write && !carry_atom) || carry_cpld);
+  wire                  short_load = take_write && (!carry_write_end || carry_atom);
 
   always @(posedge clk) begin
     if (rst || link_rst) begin
@@ -414,10 +388,6 @@ module gsl_xfr_rx_msg #(
   end
 
   always @(posedge clk) begin
-    if (msg_en && long_load) begin
-      long_row_reg  <= row_units[36*UW-1:4*UW];
-      long_strb_reg <= carry_be ? carry_enables : {`GSL_ROW_STRB_W{1'b1}};
-    end
     if (msg_en && short_load) begin
       short_row_reg <= carry_write_end ?
           {carry_two ? carry_last : {UW{1'b0}}, carry_first} :
@@ -434,14 +404,30 @@ module gsl_xfr_rx_msg #(
     end
   end
 
-  assign row_push  = msg_en && !link_rst && take_write;
-  assign row_load  = msg_en && (long_load || take_write);
-  assign row_data  = short_sel_reg ? {{30 * UW{1'b0}}, short_row_reg} : long_row_reg;
-  assign row_strb  = short_sel_reg ? {240'd0, short_two_reg ? 8'hFF : 8'h00, 8'hFF} : long_strb_reg;
+  gsl_xfr_rx_row u_row (
+      .clk       (clk),
+      .msg_en    (msg_en),
+      .flit      (flit),
+      .full      (full),
+      .rem       (carry_rem_reg[4:0]),
+      .enables   (carry_enables),
+      .last_units(carry_ends),
+      .long_load (msg_en && long_load),
+      .long_be   (carry_be),
+      .short_sel (short_sel_reg),
+      .short_row (short_row_reg),
+      .short_two (short_two_reg),
+      .rep_sel   (rbuf_rep_reg),
+      .rep_data  (rbuf_rep_data_reg),
+      .row_data  (row_data),
+      .row_strb  (row_strb),
+      .rbuf_data (rbuf_data)
+  );
 
-  assign rbuf_we   = rbuf_valid_reg;
-  assign rbuf_tag  = rbuf_tag_reg;
-  assign rbuf_data = rbuf_rep_reg ? {32{rbuf_rep_data_reg}} : long_row_reg;
+  assign row_push = msg_en && !link_rst && take_write;
+  assign row_load = msg_en && (long_load || take_write);
+  assign rbuf_we  = rbuf_valid_reg;
+  assign rbuf_tag = rbuf_tag_reg;
 
   // RESPONSE RANKS
   // Only the group prefix counts are registered with the flit. Each position's rank
@@ -587,7 +573,7 @@ module gsl_xfr_rx_msg #(
       mgmt_carry_grant_reg <= carry_grant;
       mgmt_carry_hdr0_reg <= carry_hdr0_reg;
       mgmt_carry_hdr1_reg <= carry_header[127:64];
-      mgmt_carry_pay_reg <= end_payload(row_units[33*UW+:3*UW], carry_hdr0_reg[`GSL_MH_PLEN]);
+      mgmt_carry_pay_reg <= end_payload(carry_ends, carry_hdr0_reg[`GSL_MH_PLEN]);
       mgmt_carry_rep_reg <= carry_rep_reg || replayed;
       mgmt_here_valid_reg <= |st_mgmt;
       mgmt_here_rep_reg <= replayed;
