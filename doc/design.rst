@@ -240,8 +240,10 @@ level is only as wide as the units still reachable below it.
 * A long message ends in its 32 data units, with the byte enables of a
   ``WR_L`` just ahead of them. Its row is therefore selected from the stream
   by the count of units still to come, which is known one flit ahead.
-* The row of a write or of a ``CPL_D`` stays in the message stage's registers
-  until the DAT port writes it or the read buffer takes it. The port writes it
+  ``gsl_xfr_rx_row`` keeps the last 36 units of the stream for this.
+* The row of a write or of a ``CPL_D`` stays in the registers of
+  ``gsl_xfr_rx_row`` until the DAT port writes it or the read buffer takes
+  it. The port writes it
   within two cycles of the push because ``ex_dat_req`` is never asserted in
   two cycles running, and the bound checker asserts that no row register is
   loaded again while a push waits. Atomic operands and the data unit of a
@@ -603,6 +605,45 @@ Changes:
 * Arrays above 4,096 bits are macros, so the DAT ingress rows, the read
   buffer, the replay buffer and the staging rows no longer count as flops.
 
+A later change reworked the message stage of ``gsl_xfr_rx``, which is not in
+the table above. The stage had a unit select of its own for every kind of
+message, each built from the bottom bit of the position up, and a row
+shifter over 77 units. It now shares three selects between the two cycles
+of a flit, builds them from the top bit down, selects a long row by the
+units still to come, and holds one row for both DAT ingress and the read
+buffer. REQ and RSP ingress store only the bits that can be set. The table
+below gives ``gsl_xfr_rx`` before and after, from a synthesis of the unit
+alone with the script of ``make synth``. The delay is the logic delay of the
+worst path that ABC reports for the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build and size
+     - cells before
+     - cells after
+     - delay before
+     - delay after
+   * - memory, layout size
+     - 197,739
+     - 151,361
+     - 975 ps
+     - 1,030 ps
+   * - coherent, layout size
+     - 218,580
+     - 168,665
+     - 1,088 ps
+     - 1,048 ps
+   * - memory, full size
+     - not measured
+     - 120,427
+     - not measured
+     - 1,019 ps
+
+The message stage alone (memory build, layout size) went from 123,053 to
+77,695 cells, measured before its row select was moved into
+``gsl_xfr_rx_row``.
+
 Three units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
 from a synthesis of each unit with its hierarchy kept.
@@ -614,10 +655,14 @@ from a synthesis of each unit with its hierarchy kept.
   31-unit flit images because a flit's head units wait eight cycles for its
   rows, and a flit can start every two cycles. The row merge rotates every
   fetched row into flit position across 32 units and keeps two rows.
-* ``gsl_xfr_rx`` (about 185,000): the message stage ``gsl_xfr_rx_msg``
-  (105,000) is above the limit on its own and has to be reduced by its
-  owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their
-  flop banks), the DAT ingress and the parser fit in one block with the rest.
+* ``gsl_xfr_rx`` (151,361 after the message-stage change): the message stage
+  ``gsl_xfr_rx_msg`` (27,673), its row select ``gsl_xfr_rx_row`` (52,105),
+  REQ ingress (24,419) and RSP ingress (19,252) are laid out as four blocks.
+  The parser (7,382), DAT ingress, the MGT queue and the two flit registers
+  form a fifth block. Each figure comes from a synthesis of that module alone
+  with the script of ``make synth``. Both queues hold their 32 entries in
+  flops at this size. The two flit registers and the stream tail of
+  ``gsl_xfr_rx_row`` hold about 6,300 flops between them.
 * ``gsl_cpl`` (about 133,000): about 90,000 cells are register files of
   2,000 to 4,000 bits held in flops, mainly the per-ID tails (25,000), the
   read descriptors (17,000) and the two timestamp arrays (18,000). The read
