@@ -195,11 +195,10 @@ module gsl_xfr_rx_msg #(
   wire [6:0] flit_units = full ? 7'd31 : 7'd30;
 
   // CONTINUING MESSAGE
-  // The message crossing into the next flit keeps its header units and the raw
-  // tail of the stream, placed so that the next flit's units follow it directly.
+  // The message crossing into the next flit keeps its header units here, and
+  // the raw tail of the stream is kept with the row select.
   reg carry_reg;
   reg [5:0] carry_rem_reg;  // units still to come
-  reg [5:0] carry_got_reg;  // units already received
   reg [UW-1:0] carry_hdr0_reg;
   reg [UW-1:0] carry_hdr1_reg;
   reg carry_hdr1_ok_reg;
@@ -224,7 +223,7 @@ module gsl_xfr_rx_msg #(
   wire carry_new = |st_carry;
   wire [4:0] carry_pos = encode(st_carry);
   wire [5:0] carry_new_rem = st_carry_rem[carry_pos*6+:6];
-  wire [5:0] carry_new_got = flit_units[5:0] - {1'b0, carry_pos};
+  wire [5:0] carry_new_got = flit_units[5:0] - {1'b0, carry_pos};  // units received
 
   always @(posedge clk) begin
     if (rst || link_rst) begin
@@ -275,14 +274,12 @@ module gsl_xfr_rx_msg #(
   always @(posedge clk) begin
     if (msg_en) begin
       if (carry_mid) begin
-        carry_got_reg <= carry_got_reg + flit_units[5:0];
         carry_rep_reg <= carry_rep_reg || replayed;
         if (!carry_hdr1_ok_reg) begin
           carry_hdr1_reg <= flit[UW-1:0];
           carry_hdr1_ok_reg <= 1'b1;
         end
       end else begin
-        carry_got_reg <= carry_new_got;
         carry_rep_reg <= replayed;
         carry_hdr0_reg <= carry_new_hdr[UW-1:0];
         carry_hdr1_reg <= carry_new_hdr[2*UW-1:UW];
