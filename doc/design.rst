@@ -626,9 +626,9 @@ worst path that ABC reports for the unit.
      - delay after
    * - memory, layout size
      - 197,739
-     - 151,361
+     - 151,235
      - 975 ps
-     - 1,030 ps
+     - 1,008 ps
    * - coherent, layout size
      - 218,580
      - 168,665
@@ -640,9 +640,11 @@ worst path that ABC reports for the unit.
      - not measured
      - 1,019 ps
 
-The message stage alone (memory build, layout size) went from 123,053 to
-77,695 cells, measured before its row select was moved into
-``gsl_xfr_rx_row``.
+The coherent and full-size figures after were taken just before the row
+select was moved into its own module ``gsl_xfr_rx_row``, a move of code
+that the flattened synthesis does not see. The message stage alone (memory
+build, layout size) went from 123,053 to 77,695 cells, measured at the same
+point.
 
 Three units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
@@ -655,7 +657,7 @@ from a synthesis of each unit with its hierarchy kept.
   31-unit flit images because a flit's head units wait eight cycles for its
   rows, and a flit can start every two cycles. The row merge rotates every
   fetched row into flit position across 32 units and keeps two rows.
-* ``gsl_xfr_rx`` (151,361 after the message-stage change): the message stage
+* ``gsl_xfr_rx`` (151,235 after the message-stage change): the message stage
   ``gsl_xfr_rx_msg`` (27,673), its row select ``gsl_xfr_rx_row`` (52,105),
   REQ ingress (24,419) and RSP ingress (19,252) are laid out as four blocks.
   The parser (7,382), DAT ingress, the MGT queue and the two flit registers
