@@ -639,8 +639,14 @@ worst path that ABC reports for the unit.
      - 120,427
      - not measured
      - 1,019 ps
+   * - coherent, full size
+     - not measured
+     - 155,270
+     - not measured
+     - 1,016 ps
 
-The coherent and full-size figures after were taken just before the row
+The figures after for the coherent build at the layout size and for the
+memory build at full size were taken just before the row
 select was moved into its own module ``gsl_xfr_rx_row``, a move of code
 that the flattened synthesis does not see. The message stage alone (memory
 build, layout size) went from 123,053 to 77,695 cells, measured at the same
