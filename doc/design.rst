@@ -248,6 +248,29 @@ REQ on ``ex_req_pop``, RSP on ``cp_rsp_pop`` or ``co_rsp_pop``, DAT on
 ``cr_cu`` carries. These are the ``rx_free_*`` inputs of ``gsl_credit``, where
 the 32-cycle credit figure is measured from.
 
+Message stage. ``gsl_xfr_rx_msg`` sees each flit for two cycles, because
+accepted flits are at least two cycles apart. Its unit selects are shared
+between the two cycles. Requests, the header of a message that continues into
+the next flit and a contained ``CPL_A`` are taken in the first cycle.
+Management messages, snoops and the ranked responses are taken in the second.
+Each select is built from the top bit of the start position down, so every
+level is only as wide as the units still reachable below it.
+
+* A long message ends in its 32 data units, with the byte enables of a
+  ``WR_L`` just ahead of them. Its row is therefore selected from the stream
+  by the count of units still to come, which is known one flit ahead.
+  ``gsl_xfr_rx_row`` keeps the last 36 units of the stream for this.
+* The row of a write or of a ``CPL_D`` stays in the registers of
+  ``gsl_xfr_rx_row`` until the DAT port writes it or the read buffer takes
+  it. The port writes it
+  within two cycles of the push because ``ex_dat_req`` is never asserted in
+  two cycles running, and the bound checker asserts that no row register is
+  loaded again while a push waits. Atomic operands and the data unit of a
+  ``CPL_A`` have small registers of their own, since a flit can carry one of
+  them next to a long row.
+* REQ and RSP ingress store only the entry bits below ``GSL_RQ_KEPT`` and
+  ``GSL_RS_KEPT``, because the bits above them are always zero.
+
 Requester
 ---------
 
@@ -681,6 +704,53 @@ Changes:
   build the delay is 1,409 ps at the layout size (1,646 ps before) and
   1,400 ps at full size, where the unit is 86,798 cells.
 
+A later change reworked the message stage of ``gsl_xfr_rx``, which is not in
+the table above. The stage had a unit select of its own for every kind of
+message, each built from the bottom bit of the position up, and a row
+shifter over 77 units. It now shares three selects between the two cycles
+of a flit, builds them from the top bit down, selects a long row by the
+units still to come, and holds one row for both DAT ingress and the read
+buffer. REQ and RSP ingress store only the bits that can be set. The table
+below gives ``gsl_xfr_rx`` before and after, from a synthesis of the unit
+alone with the script of ``make synth``. The delay is the logic delay of the
+worst path that ABC reports for the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build and size
+     - cells before
+     - cells after
+     - delay before
+     - delay after
+   * - memory, layout size
+     - 197,739
+     - 151,235
+     - 975 ps
+     - 1,008 ps
+   * - coherent, layout size
+     - 218,580
+     - 168,665
+     - 1,088 ps
+     - 1,048 ps
+   * - memory, full size
+     - not measured
+     - 120,427
+     - not measured
+     - 1,019 ps
+   * - coherent, full size
+     - not measured
+     - 155,270
+     - not measured
+     - 1,016 ps
+
+The figures after for the coherent build at the layout size and for the
+memory build at full size were taken just before the row
+select was moved into its own module ``gsl_xfr_rx_row``, a move of code
+that the flattened synthesis does not see. The message stage alone (memory
+build, layout size) went from 123,053 to 77,695 cells, measured at the same
+point.
+
 Two units stay above 60,000 cells at the layout size. A later ``make pnr``
 would lay out their sub-units separately, as below. The cell counts come
 from a synthesis of each unit with its hierarchy kept.
@@ -690,10 +760,14 @@ from a synthesis of each unit with its hierarchy kept.
   ``gsl_xfr_tx_place`` (28,000, with its image file) are laid out on their
   own, and the calendar ``gsl_xfr_cal`` with the record pipeline and the
   handover (9,300) forms the third block.
-* ``gsl_xfr_rx`` (about 185,000): the message stage ``gsl_xfr_rx_msg``
-  (105,000) is above the limit on its own and has to be reduced by its
-  owner. The REQ and RSP ingress queues (about 23,000 and 21,000 with their
-  flop banks), the DAT ingress and the parser fit in one block with the rest.
+* ``gsl_xfr_rx`` (151,235 after the message-stage change): the message stage
+  ``gsl_xfr_rx_msg`` (27,673), its row select ``gsl_xfr_rx_row`` (52,105),
+  REQ ingress (24,419) and RSP ingress (19,252) are laid out as four blocks.
+  The parser (7,382), DAT ingress, the MGT queue and the two flit registers
+  form a fifth block. Each figure comes from a synthesis of that module alone
+  with the script of ``make synth``. Both queues hold their 32 entries in
+  flops at this size. The two flit registers and the stream tail of
+  ``gsl_xfr_rx_row`` hold about 6,300 flops between them.
 
 ``gsl_cpl`` is laid out as one block. Its nine register files above 512
 bits are now eleven macros (nine ``fakeregfile_128x64`` and two
