@@ -153,6 +153,8 @@ module gsl_xfr_cal #(
   reg gap_req_reg;
   reg gap_pend_reg;
   reg gap_armed_reg;
+  reg rd_seen_reg;  // read offered last cycle
+  reg [2:0] rd_seen_hi_reg;
 
   // PRECOMPUTE REGISTERS
   reg p_ok_reg;
@@ -285,8 +287,17 @@ module gsl_xfr_cal #(
   // enables and row units continue into the next flits.
   wire wr_row_pred = wr_res_valid & wr_res_row_en & st_all & p_slot_ok & p_rep_row &
       (~wr_res_chan[`GSL_CHB_REQ] | req1) & (~wr_res_chan[`GSL_CHB_DAT] | dat1);
-  wire r0r_want = r0r_elig & (r0r_end <= {1'b0, LAST}) & row_gate;
-  wire r1r_want = r1r_elig & g_r0s_p & (r1r_end <= {1'b0, LAST}) & row_gate;
+  // A response row leaves room for the read in its flit. Otherwise, under
+  // reads both ways, the side whose completions fill the flits also starves
+  // its own reads, and the two directions drift apart. A read is offered only
+  // in its grant cycle, so the offer of the previous cycle stands in for it.
+  wire [2:0] rd_hi_now = {1'b0, rd_res_hdr_units} + {1'b0, rd_res_inl_units};
+  wire rd_near = rd_res_valid | rd_seen_reg;
+  wire [2:0] rd_keep = (rd_near & (~rd_res_chan[`GSL_CHB_REQ] | req1)) ?
+      (rd_res_valid ? rd_hi_now : rd_seen_hi_reg) : 3'd0;
+  wire [6:0] row_last = {1'b0, LAST} - {4'd0, rd_keep};
+  wire r0r_want = r0r_elig & (r0r_end <= row_last) & row_gate;
+  wire r1r_want = r1r_elig & g_r0s_p & (r1r_end <= row_last) & row_gate;
   wire na_want = r0r_want | r1r_want;
   wire na_hold = wr_row_pred & row_turn_reg;
   wire g_r0r_p = r0r_want & ~na_hold;
@@ -507,11 +518,17 @@ module gsl_xfr_cal #(
       na_turn_reg     <= 1'b0;
       gap_pend_reg    <= 1'b0;
       gap_armed_reg   <= 1'b0;
+      rd_seen_reg     <= 1'b0;
+      rd_seen_hi_reg  <= 3'd0;
       xt_credit_stall <= 1'b0;
     end else begin
       start_reg     <= start_next;
       busy_reg      <= busy_next;
       gap_armed_reg <= gap_pend_reg;
+      rd_seen_reg   <= rd_res_valid;
+      if (rd_res_valid) begin
+        rd_seen_hi_reg <= rd_hi_now;
+      end
 
       // gap: both cycles of a free slot stay empty
       if (gap_pend_reg & gap_armed_reg & d_fresh) begin
