@@ -129,6 +129,24 @@ their offers, and grants ``wr`` and ``rd`` against that decision in the cycle
 of the handshake. ``tm_tx_time`` is ``{ns, fraction}`` for the beat 0 of the
 flit handed over in the same cycle.
 
+Row arbitration. One row message starts in a flit, after every short message.
+``wr`` and the response rows take turns for that position. A response row is
+decided in the P stage, one cycle before the grant of the read that may share
+its flit, so it keeps room for that read. When ``rd_res_valid`` is high in the
+P cycle or was high in the cycle before, and a REQ credit is held, the row is
+placed only if the read's header and inline units still fit after the row's
+header. A read is offered only in its grant cycle, one cycle after
+``s_axi_arvalid`` rises, which is why the offer of the cycle before stands in
+for it. A wrong guess leaves at most two units empty, and the row starts in
+the next flit.
+
+We added this rule because, with reads both ways, a direction carries one
+side's ``RD_S`` beside the other side's ``CPL_D`` rows. When the rows won the
+last unit of a flit, the side whose completions filled its flits also held
+back its own reads, its peer then sent fewer completions, and the two sides
+settled at 0.873 and 0.917 requests per flit time. With the read kept, both
+directions fill to within a few units per thousand and the shares stay even.
+
 Row fetch. ``gsl_xfr_tx`` reads each row once, with ``xt_wrow_req`` (staging
 rows of ``gsl_axi_tx``) or ``xt_rrow_req`` (response rows of
 ``gsl_rx_exec``) and the row index. The owner returns the row with

@@ -1134,6 +1134,20 @@ order ``MGT`` or ``GRANT``, coherence messages (``GO``, ``SNP``, then
 The header of a row message lies in its first flit, and only its byte enable
 and data units continue, into the next one or two protocol flits, which follow
 back to back. When two sources want the last room in a flit they take turns.
+The exception is a read request, which is never displaced by a completion with
+row data. While a read waits on ``s_axi`` and a REQ credit is held, a
+``CPL_D`` is placed in a flit only if the read's header units still fit after
+the ``CPL_D`` header. Otherwise the ``CPL_D`` starts in the next flit. Under reads both ways each direction
+carries one side's reads beside the other side's ``CPL_D`` rows, and this rule
+keeps the two shares even, so neither side's reads wait on its peer's
+completions.
+
+With 256-byte remote reads both ways, or 256-byte remote writes both ways,
+each completer issues at least 0.90 requests per flit time, with a local
+memory latency of 200 cycles (``m_axi`` address handshake to the first R beat
+or the B). A request that ``s_axi`` completes locally, such as a
+coherent-flagged request in the memory build, still takes the ``s_axi`` slot of
+one flit, so that flit leaves without a remote request.
 
 Idle flits are placed only in calendar positions with no reservation: for an
 ack (coalescing above), a NAK, or a credit count not yet sent. In every 4,096

@@ -32,7 +32,7 @@ def issue_summary(env, side, channel, first, last):
     return met, waited, latencies
 
 
-async def completer_rate(dut, write):
+async def completer_rate(dut, write, refused=True):
     env = Env(dut, seed=SEED, layout=0, delay=LINK_DELAY, exclusive=True, mem_latency=MEM_LATENCY,
               watchdog=200000)
     await env.start()
@@ -43,7 +43,8 @@ async def completer_rate(dut, write):
     tasks = []
     for side in ("a", "b"):
         rng = random.Random(env.rng.getrandbits(32))
-        traffic = Traffic(env, side, rng, full_rows=True, sequential=True, regions=[("rw", 1)])
+        mix = {} if refused else {"coherent": 0.0}
+        traffic = Traffic(env, side, rng, full_rows=True, sequential=True, regions=[("rw", 1)], **mix)
         tasks.append(cocotb.start_soon(traffic.run(6000, outstanding=480, write=write)))
     await env.cycles(WARM_UP)
     first = {side: env.now(side) for side in ("a", "b")}
@@ -69,6 +70,8 @@ async def completer_rate(dut, write):
     for line in lines:
         env.log.info(line)
         print(line)
+    with open("figures.txt", "w") as out:
+        out.write("\n".join(lines) + "\n")
 
     await env.drain(limit=200000)
     await env.finish()
@@ -85,3 +88,15 @@ async def completer_reads(dut):
 @cocotb.test()
 async def completer_writes(dut):
     await completer_rate(dut, write=True)
+
+
+# Without the coherent-flagged requests, which the memory build completes
+# locally with SLVERR, so every request is a remote 256-byte read or write.
+@cocotb.test()
+async def completer_reads_remote(dut):
+    await completer_rate(dut, write=False, refused=False)
+
+
+@cocotb.test()
+async def completer_writes_remote(dut):
+    await completer_rate(dut, write=True, refused=False)

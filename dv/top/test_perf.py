@@ -11,9 +11,23 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
+SEEDS = [71, 73, 75, 77, 79]
 
-READS_REASON = ("with reads both ways each direction carries one side's RD_S and the other side's CPL_D "
-                "rows, and one completer gets 0.873 requests per flit time while the other gets 0.917")
+# MEASURED SHORTFALLS BY SEED
+LOCAL = "2% coherent-flagged requests complete locally, each taking the s_axi slot of one flit"
+READS_SHORT = {
+    71: f"completer reads 0.910 at A, 0.8997 at B (2,699 of 3,000 flit times): {LOCAL}",
+}
+WRITES_SHORT = {
+    71: f"completer writes 0.900 at A, 0.8997 at B (2,699 of 3,000 flit times): {LOCAL}",
+    75: f"completer writes 0.8997 at A (2,699 of 3,000 flit times), 0.902 at B: {LOCAL}",
+    77: f"completer writes 0.898 at A (2,694 of 3,000 flit times), 0.900 at B: {LOCAL}",
+}
+
+
+def seeds(short):
+    marks = {seed: pytest.mark.xfail(reason=reason, strict=True) for seed, reason in short.items()}
+    return [pytest.param(seed, marks=marks.get(seed, ())) for seed in SEEDS]
 
 
 def run(testcase, seed):
@@ -31,10 +45,21 @@ def run(testcase, seed):
     )
 
 
-@pytest.mark.xfail(reason=READS_REASON, strict=True)
-def test_completer_reads():
-    run("completer_reads", seed=71)
+@pytest.mark.parametrize("seed", seeds(READS_SHORT))
+def test_completer_reads(seed):
+    run("completer_reads", seed=seed)
 
 
-def test_completer_writes():
-    run("completer_writes", seed=73)
+@pytest.mark.parametrize("seed", seeds(WRITES_SHORT))
+def test_completer_writes(seed):
+    run("completer_writes", seed=seed)
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_completer_reads_remote(seed):
+    run("completer_reads_remote", seed=seed)
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_completer_writes_remote(seed):
+    run("completer_writes_remote", seed=seed)
