@@ -135,17 +135,18 @@ decided in the P stage, one cycle before the grant of the read that may share
 its flit, so it keeps room for that read. When ``rd_res_valid`` is high in the
 P cycle or was high in the cycle before, and a REQ credit is held, the row is
 placed only if the read's header and inline units still fit after the row's
-header. A read is offered only in its grant cycle, one cycle after
-``s_axi_arvalid`` rises, which is why the offer of the cycle before stands in
-for it. A wrong guess leaves at most two units empty, and the row starts in
+header. ``gsl_axi_tx`` registers an AR before offering it, so after a grant
+the next read is offered two cycles later, in the grant cycle of the next
+flit. In the P cycle between them the offer of the cycle before stands in for
+it. A wrong guess leaves at most two units empty, and the row starts in
 the next flit.
 
 We added this rule because, with reads both ways, a direction carries one
 side's ``RD_S`` beside the other side's ``CPL_D`` rows. When the rows won the
 last unit of a flit, the side whose completions filled its flits also held
 back its own reads, its peer then sent fewer completions, and the two sides
-settled at 0.873 and 0.917 requests per flit time. With the read kept, both
-directions fill to within a few units per thousand and the shares stay even.
+settled about 4% apart, one of them below the target. With the read kept, the
+shares stay even and both sides reach the limit of the flit format.
 
 Row fetch. ``gsl_xfr_tx`` reads each row once, with ``xt_wrow_req`` (staging
 rows of ``gsl_axi_tx``) or ``xt_rrow_req`` (response rows of

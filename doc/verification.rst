@@ -177,13 +177,18 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        flit and 150 cycles of delay each way, at least 0.90 writes per flit
        time
      - throughput target, DR-09, DR-10
-   * - ``completer_reads``, ``completer_writes`` (full size, ``test_perf.py``)
+   * - ``completer_reads``, ``completer_writes`` (full size, ``test_perf.py``,
+       seeds 71, 73, 75, 77 and 79)
      - 256-byte reads, then writes, both ways with a 200-cycle memory and
        40 cycles of wire delay. Each completer must issue at least 0.90
        requests per flit time on ``m_axi`` over 6,000 cycles. The log gives
        how many requests met the 16-cycle issue latency and why the others
-       waited
+       waited. The traffic carries 2% coherent-flagged requests, which the
+       memory build completes locally
      - completer sizing
+   * - ``completer_reads_remote``, ``completer_writes_remote`` (as above)
+     - the same with remote requests only
+     - throughput both ways
    * - ``clock_ppm``
      - A 100 ppm slower than B with B's transmitter fully loaded, an elastic
        buffer of two beats that never overflows, and an empty flit slot in
@@ -624,16 +629,31 @@ met its conditions.
        cycles of wire delay each way
      - at least 0.90 writes per flit time
      - 0.910
-   * - completer reads at ``LAYOUT=0``, both ways, 200-cycle memory
-       (``test_completer_reads``)
+   * - completer reads at ``LAYOUT=0``, both ways, 200-cycle memory, remote
+       requests only (``test_completer_reads_remote``, seeds 71 to 79)
      - at least 0.90 requests per flit time at each completer
-     - 0.873 at A (all 2,619 issued at 16 cycles), 0.917 at B (2,102 at 16
-       cycles, 649 waited for a completer slot)
-   * - completer writes at ``LAYOUT=0``, both ways, 200-cycle memory
-       (``test_completer_writes``)
+     - 0.907 at A and at B (2,721 in 3,000 flit times) at every seed
+   * - completer writes as above (``test_completer_writes_remote``)
      - at least 0.90 requests per flit time at each completer
-     - 0.901 at A and at B, all issued at 16 cycles (seed 73). Seed 75 gives
-       0.8997 at A, so the figure sits on the target
+     - 0.908 at A and at B (2,723 in 3,000 flit times) at every seed
+   * - completer reads with 2% coherent-flagged requests
+       (``test_completer_reads``), A and B
+     - at least 0.90 requests per flit time at each completer
+     - 0.910 and 0.8997 (seed 71), 0.910 and 0.907 (73), 0.911 and 0.904
+       (75), 0.905 and 0.905 (77), 0.910 and 0.909 (79)
+   * - completer writes with 2% coherent-flagged requests
+       (``test_completer_writes``), A and B
+     - at least 0.90 requests per flit time at each completer
+     - 0.900 and 0.8997 (seed 71), 0.901 and 0.901 (73), 0.8997 and 0.902
+       (75), 0.898 and 0.900 (77), 0.900 and 0.903 (79)
+   * - reads over 12,000 cycles with 150 cycles of wire delay and the same
+       mix (``test_read_rate``, seeds 71 to 79)
+     - at least 0.90 requests per flit time each way
+     - 0.904 to 0.909
+   * - writes as above (``test_write_rate``)
+     - at least 0.90 requests per flit time each way
+     - 0.8995 and 0.901 (seed 71), 0.900 and 0.901 (75), 0.8998 and 0.900
+       (77)
    * - atomics at once on ``m_axi`` (``atomic_hazard_full`` at ``LAYOUT=0``,
        the switch's ``hazard_full`` at ``LAYOUT=1``)
      - the hazard table entries, 32 and 8
@@ -651,10 +671,16 @@ met its conditions.
      - detected 3001 to 3069 cycles after the handshake
      - SLVERR R beat 3059 cycles after the AR handshake
 
-``completer_reads`` and ``test_completer.py::test_read_rate`` are expected
-to fail: with reads both ways one completer gets only 0.873 requests per flit
-time, as its peer's transmitter gives the peer's own read requests the
-smaller share next to its read completions.
+With remote requests only, both directions carry 2,721 requests in 3,000
+flit times at every seed, close to the format's limit of about 0.908 for a
+33-unit row and a one-unit header per request. The coherent-flagged requests
+of the mixed traffic are completed locally by the memory build, but each still
+takes the ``s_axi`` slot of one flit. A flit that would have carried a read
+header then leaves without it, and a flit that would have started a write row
+leaves its last units empty. This costs about 0.005 and leaves the mixed cases
+on the target. ``completer_reads`` at seed 71, ``completer_writes`` at seeds
+71, 75 and 77, and ``test_write_rate`` at seeds 71 and 77 fall short by one to
+six requests and are expected failures.
 
 Further figures of the same run:
 

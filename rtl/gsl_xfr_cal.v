@@ -289,8 +289,9 @@ module gsl_xfr_cal #(
       (~wr_res_chan[`GSL_CHB_REQ] | req1) & (~wr_res_chan[`GSL_CHB_DAT] | dat1);
   // A response row leaves room for the read in its flit. Otherwise, under
   // reads both ways, the side whose completions fill the flits also starves
-  // its own reads, and the two directions drift apart. A read is offered only
-  // in its grant cycle, so the offer of the previous cycle stands in for it.
+  // its own reads, and the two directions drift apart. The next read is
+  // offered only in the grant cycle of the next flit, so the offer of the
+  // previous cycle stands in for it.
   wire [2:0] rd_hi_now = {1'b0, rd_res_hdr_units} + {1'b0, rd_res_inl_units};
   wire rd_near = rd_res_valid | rd_seen_reg;
   wire [2:0] rd_keep = (rd_near & (~rd_res_chan[`GSL_CHB_REQ] | req1)) ?

@@ -164,12 +164,16 @@ async def sustained_rate(dut, write):
     for watcher in watchers:
         watcher.cancel()
     rates = {}
+    figures = []
     for side in ("a", "b"):
         issues = [entry for entry in env.m_axi_issues[side][first[side]:] if entry[1] == kind]
         rates[side] = len(issues) / (window / FLIT_CYCLES)
-        env.log.info(f"figure completer {'write' if write else 'read'} rate {PEER[side]}->{side}: "
-                     f"{len(issues)} requests in {window} cycles, {rates[side]:.3f} of flit bandwidth, "
-                     f"memory latency {MEMORY_LATENCY}")
+        figures.append(f"figure completer {'write' if write else 'read'} rate {PEER[side]}->{side}: "
+                       f"{len(issues)} requests in {window} cycles, {rates[side]:.3f} of flit bandwidth, "
+                       f"memory latency {MEMORY_LATENCY}")
+        env.log.info(figures[-1])
+    with open("figures.txt", "w") as out:
+        out.write("\n".join(figures) + "\n")
     env.log.info(f"figure issue latency in the window: {len(env.lat['issue']) - exact} at exactly 16 cycles, "
                  f"{len(env.lat['issue_loose']) - loose} waited")
     for side in ("a", "b"):

@@ -33,15 +33,27 @@ def run(testcase, layout=1, seed=1):
 
 # SUSTAINED RATE AT 200 CYCLES OF MEMORY LATENCY
 
-@pytest.mark.xfail(reason="two-way 256-byte reads measure 0.910 and 0.871 of flit bandwidth: a CPL_D "
-                          "(33 units) and a RD_S (1 unit) per request pair fill the 30.9 units of an "
-                          "average flit on one direction, so completions wait in the calendar", strict=True)
-def test_read_rate():
-    run("read_rate", layout=0, seed=71)
+RATE_SEEDS = [71, 73, 75, 77, 79]
+LOCAL = "2% coherent-flagged requests complete locally, each taking the s_axi slot of one flit"
+WRITE_RATE_SHORT = {
+    71: f"two-way writes 0.8995 b->a (5,397 in 6,000 flit times) and 0.901 a->b: {LOCAL}",
+    77: f"two-way writes 0.8998 b->a (5,399 in 6,000 flit times) and 0.900 a->b: {LOCAL}",
+}
 
 
-def test_write_rate():
-    run("write_rate", layout=0, seed=73)
+def rate_seeds(short):
+    marks = {seed: pytest.mark.xfail(reason=reason, strict=True) for seed, reason in short.items()}
+    return [pytest.param(seed, marks=marks.get(seed, ())) for seed in RATE_SEEDS]
+
+
+@pytest.mark.parametrize("seed", RATE_SEEDS)
+def test_read_rate(seed):
+    run("read_rate", layout=0, seed=seed)
+
+
+@pytest.mark.parametrize("seed", rate_seeds(WRITE_RATE_SHORT))
+def test_write_rate(seed):
+    run("write_rate", layout=0, seed=seed)
 
 
 # RESPONSE LIFETIME

@@ -22,10 +22,12 @@ module gsl_xfr_cal_sva (
       na_row |-> p_room >= {3'd0, rd_keep});
 
   // A read that fits the kept room rides beside the response row.
+  reg [2:0] rd_keep_q;
+  always @(posedge clk) rd_keep_q <= rd_keep;
+
   a_read_beside_row :
   assert property (@(posedge clk) disable iff (rst || link_rst)
-      g_na && rd_res_valid && rd_cred && rd_place && !wr_res_valid &&
-      (rd_hi <= $past(rd_keep)) |-> g_rd);
+      g_na && rd_res_valid && rd_cred && rd_place && !wr_res_valid && (rd_hi <= rd_keep_q) |-> g_rd);
 
 endmodule
 
