@@ -652,8 +652,8 @@ met its conditions.
      - 0.904 to 0.909
    * - writes as above (``test_write_rate``)
      - at least 0.90 requests per flit time each way
-     - 0.8995 and 0.901 (seed 71), 0.900 and 0.901 (75), 0.8998 and 0.900
-       (77)
+     - b to a and a to b: 0.8995 and 0.901 (seed 71), 0.900 and 0.901 (73),
+       0.900 and 0.901 (75), 0.8998 and 0.900 (77), 0.901 and 0.8997 (79)
    * - atomics at once on ``m_axi`` (``atomic_hazard_full`` at ``LAYOUT=0``,
        the switch's ``hazard_full`` at ``LAYOUT=1``)
      - the hazard table entries, 32 and 8
@@ -679,8 +679,8 @@ takes the ``s_axi`` slot of one flit. A flit that would have carried a read
 header then leaves without it, and a flit that would have started a write row
 leaves its last units empty. This costs about 0.005 and leaves the mixed cases
 on the target. ``completer_reads`` at seed 71, ``completer_writes`` at seeds
-71, 75 and 77, and ``test_write_rate`` at seeds 71 and 77 fall short by one to
-six requests and are expected failures.
+71, 75 and 77, and ``test_write_rate`` at seeds 71, 77 and 79 fall short by
+one to six requests and are expected failures.
 
 Further figures of the same run:
 

@@ -38,6 +38,7 @@ LOCAL = "2% coherent-flagged requests complete locally, each taking the s_axi sl
 WRITE_RATE_SHORT = {
     71: f"two-way writes 0.8995 b->a (5,397 in 6,000 flit times) and 0.901 a->b: {LOCAL}",
     77: f"two-way writes 0.8998 b->a (5,399 in 6,000 flit times) and 0.900 a->b: {LOCAL}",
+    79: f"two-way writes 0.901 b->a and 0.8997 a->b (5,398 in 6,000 flit times): {LOCAL}",
 }
 
 
