@@ -671,9 +671,9 @@ met its conditions.
      - detected 3001 to 3069 cycles after the handshake
      - SLVERR R beat 3059 cycles after the AR handshake
 
-With remote requests only, both directions carry 2,721 requests in 3,000
-flit times at every seed, close to the format's limit of about 0.908 for a
-33-unit row and a one-unit header per request. The coherent-flagged requests
+With remote requests only, both sides reach the same figure at every seed,
+close to the format's limit of about 0.908 for a 33-unit row and a one-unit
+header per request. The coherent-flagged requests
 of the mixed traffic are completed locally by the memory build, but each still
 takes the ``s_axi`` slot of one flit. A flit that would have carried a read
 header then leaves without it, and a flit that would have started a write row
