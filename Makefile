@@ -48,6 +48,15 @@ SYN_DIR := $(BUILD)/synth$(if $(filter 1,$(LAYOUT)),/layout)
 synth:
 	syn/synth.sh $(SYN_DIR) $(LAYOUT) $(SYN_JOBS) $(SYN_BUILDS)
 
+# PNR
+# Layout of single units at the layout size with the stock OpenROAD flow, outside CI.
+PNR_UNITS ?= u_credit u_mgmt u_csr u_time
+PNR_DIR := $(BUILD)/pnr
+
+.PHONY: pnr
+pnr:
+	syn/pnr/pnr.sh $(PNR_DIR) $(PNR_UNITS)
+
 # MODEL
 include model/model.mk
 

@@ -1,0 +1,70 @@
+# One config for every unit of gsl_top at the layout size. GSL_UNIT names the
+# instance, GSL_ROOT the repository and WORK_HOME the build folder.
+GSL_UNIT ?= u_credit
+GSL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+# UNITS
+# Module and parameters of each instance as gsl_top sets them with LAYOUT=1 in
+# the memory build.
+gsl_module_u_credit := gsl_credit
+gsl_params_u_credit := COHERENT 0 ING_DEPTH 32 MGT_DEPTH 4 SNP_DEPTH 16
+gsl_module_u_mgmt := gsl_mgmt
+gsl_params_u_mgmt := COHERENT 0 TAGS 64 REPLAY_DEPTH 32
+gsl_module_u_csr := gsl_csr
+gsl_params_u_csr := COHERENT 0 TAGS 64 REPLAY_DEPTH 32 ING_DEPTH 32 WINDOWS 16 ATOM_ENTRIES 8
+gsl_module_u_time := gsl_time
+gsl_params_u_time :=
+gsl_module_u_link_rx := gsl_link_rx
+gsl_params_u_link_rx :=
+gsl_module_u_link_tx := gsl_link_tx
+gsl_params_u_link_tx := REPLAY_DEPTH 32
+gsl_module_u_axi_tx := gsl_axi_tx
+gsl_params_u_axi_tx := COHERENT 0
+gsl_module_u_rx_exec := gsl_rx_exec
+gsl_params_u_rx_exec := EXEC_OPS 64 WINDOWS 16 ATOM_ENTRIES 8
+gsl_module_u_xfr_tx := gsl_xfr_tx
+gsl_params_u_xfr_tx := COHERENT 0 REPLAY_DEPTH 32
+gsl_module_u_xfr_rx := gsl_xfr_rx
+gsl_params_u_xfr_rx := COHERENT 0 ING_DEPTH 32 MGT_DEPTH 4 SNP_DEPTH 16
+gsl_module_u_cpl := gsl_cpl
+gsl_params_u_cpl := TAGS 64
+
+ifeq ($(gsl_module_$(GSL_UNIT)),)
+$(error unknown unit $(GSL_UNIT))
+endif
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = $(gsl_module_$(GSL_UNIT))
+export DESIGN_NICKNAME = $(GSL_UNIT)
+export VERILOG_TOP_PARAMS = $(gsl_params_$(GSL_UNIT))
+export VERILOG_FILES = $(addprefix $(GSL_ROOT)/,$(shell grep -v '^+' $(GSL_ROOT)/rtl/gsl_mem.f)) \
+  $(GSL_ROOT)/rtl/gsl_ram_sp_macro.v \
+  $(GSL_ROOT)/rtl/gsl_ram_1r1w_macro.v
+export VERILOG_INCLUDE_DIRS = $(GSL_ROOT)/rtl
+export VERILOG_DEFINES = -D GSL_RAM_MACROS
+export SDC_FILE = $(GSL_ROOT)/syn/pnr/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+macro_names := $(notdir $(basename $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram7_*.lef \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_*.lef)))
+export ADDITIONAL_LEFS = $(foreach name,$(macro_names),$(FLOW_HOME)/platforms/asap7/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(macro_names),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
