@@ -68,3 +68,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
+
+# Pins go on every track of M4 and M5, because the small units have more
+# ports than the default spacing of two tracks fits around their die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -11,18 +11,20 @@ min_free=${PNR_MIN_FREE_GB:-6}
 status=0
 
 # CORNER HOOK
-# ORFS reports only the worst slack over all corners, so the final report
-# step sources this file to write each corner's worst setup and hold slack.
-cat > "$build/corners.tcl" <<'TCL'
-set file [open $::env(REPORTS_DIR)/6_corners.txt w]
+# ORFS reports only the worst slack over all corners, so its final report
+# step sources this file to write each corner's worst setup and hold slack
+# and whether every net is routed.
+cat > "$build/final.tcl" <<'TCL'
+set file [open $::env(REPORTS_DIR)/6_checks.txt w]
 foreach scene $::env(CORNERS) {
   puts $file "$scene [sta::worst_slack -scene $scene -max] [sta::worst_slack -scene $scene -min]"
 }
+puts $file "routed [design_is_routed -verbose]"
 close $file
 TCL
 
-printf '%-10s %8s %9s %8s %8s %8s %8s %4s %8s %6s %7s %s\n' unit cells area_um2 \
-  wc_setup wc_hold bc_setup bc_hold drc unrouted min peak_gb result > "$build/summary.txt"
+printf '%-10s %8s %9s %8s %8s %8s %8s %4s %6s %6s %7s %s\n' unit cells area_um2 \
+  wc_setup wc_hold bc_setup bc_hold drc routed min peak_gb result > "$build/summary.txt"
 
 for unit in "$@"; do
   # MEMORY
@@ -41,7 +43,7 @@ for unit in "$@"; do
   done
   if ! /usr/bin/time -v -o "$build/$unit.time" \
     make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" GSL_UNIT="$unit" \
-    WORK_HOME="$build" POST_FINAL_REPORT_TCL="$build/corners.tcl" finish > "$build/$unit.log" 2>&1; then
+    WORK_HOME="$build" POST_FINAL_REPORT_TCL="$build/final.tcl" finish > "$build/$unit.log" 2>&1; then
     echo "layout of $unit failed, see $build/$unit.log" >&2
     echo "$unit flow failed" >> "$build/summary.txt"
     status=1
@@ -49,31 +51,38 @@ for unit in "$@"; do
   fi
 
   # CHECKS
-  python3 - "$build" "$unit" >> "$build/summary.txt" <<'PY' || status=1
+  if ! python3 - "$build" "$unit" >> "$build/summary.txt" <<'PY'
 import json, re, sys
 build, unit = sys.argv[1:]
 logs = f"{build}/logs/asap7/{unit}/base"
 route = json.load(open(f"{logs}/5_2_route.json"))
 final = json.load(open(f"{logs}/6_report.json"))
 corners = {}
-for line in open(f"{build}/reports/asap7/{unit}/base/6_corners.txt"):
-    name, setup, hold = line.split()
-    corners[name] = (float(setup), float(hold))
+routed = False
+for line in open(f"{build}/reports/asap7/{unit}/base/6_checks.txt"):
+    fields = line.split()
+    if fields[0] == "routed":
+        routed = fields[1] == "1"
+    else:
+        corners[fields[0]] = (float(fields[1]), float(fields[2]))
 times = open(f"{build}/{unit}.time").read()
 seconds = sum(float(x) * 60 ** i for i, x in enumerate(reversed(
     re.search(r"Elapsed \(wall clock\) time.*: (\S+)", times).group(1).split(":"))))
 peak = int(re.search(r"Maximum resident set size \(kbytes\): (\d+)", times).group(1)) / 2**20
 drc = route["detailedroute__route__drc_errors"]
-unrouted = final["finish__timing__drv__floating__nets"]
-passed = drc == 0 and unrouted == 0 and set(corners) == {"WC", "BC"} and \
+passed = drc == 0 and routed and set(corners) == {"WC", "BC"} and \
     min(min(pair) for pair in corners.values()) >= 0
 print(f"{unit:<10} {final['finish__design__instance__count']:>8} "
       f"{final['finish__design__instance__area']:>9.0f} "
       f"{corners['WC'][0]:>8.1f} {corners['WC'][1]:>8.1f} "
       f"{corners['BC'][0]:>8.1f} {corners['BC'][1]:>8.1f} "
-      f"{drc:>4} {unrouted:>8} {seconds / 60:>6.0f} {peak:>7.1f} {'pass' if passed else 'FAIL'}")
+      f"{drc:>4} {'yes' if routed else 'no':>6} {seconds / 60:>6.0f} {peak:>7.1f} {'pass' if passed else 'FAIL'}")
 sys.exit(0 if passed else 1)
 PY
+  then
+    echo "$unit checks not met or a report is missing" >> "$build/summary.txt"
+    status=1
+  fi
 done
 
 cat "$build/summary.txt"
