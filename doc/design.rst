@@ -605,3 +605,76 @@ from a synthesis of each unit with its hierarchy kept.
   and the sweep ``gsl_cpl_sweep`` (20,000) are laid out separately. Mapping
   register files from 2,048 bits to ``fakeregfile`` macros would bring the
   unit below 60,000 cells as one block.
+
+Layout
+------
+
+``make pnr`` lays out units of ``gsl_top`` one at a time with the stock
+OpenROAD flow on ASAP7, outside CI. A unit is one module instance of
+``gsl_top`` at the layout size (``LAYOUT=1``: 64 tags, a 32-flit replay
+buffer) in the memory build. Every unit uses the same config
+(``syn/pnr/config.mk``) and SDC (``syn/pnr/constraint.sdc``), and
+``syn/pnr/pnr.sh`` runs the flow for each and checks the result.
+``PNR_UNITS`` chooses the units, and the default is the list of units that
+have passed. Results go to ``build/pnr``, with one line per unit in
+``build/pnr/summary.txt``. The flow is found through ``FLOW_HOME``.
+
+* The config names the unit's module and gives it the parameters that
+  ``gsl_top`` passes it at ``LAYOUT=1``. A change of those parameters in
+  ``gsl_top`` has to be repeated in the config.
+* The flow synthesizes the unit itself (``read_slang``, no ABC in the
+  generic pass, no adder map) with ``GSL_RAM_MACROS`` defined and the two
+  macro wrappers added, so arrays above 4,096 bits become ``fakeram7_*`` and
+  ``fakeregfile_*`` macros with a halo of 2 um.
+* The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
+  placement density of 0.6. Pins go on every track of M4 and M5, because
+  the small units have more ports than two-track spacing fits around a die
+  of that size.
+* Timing is closed at the slow corner (WC) and checked at both WC and the
+  fast corner (BC).
+
+Constraints
+~~~~~~~~~~~
+
+``clk`` has a period of 2.5 ns. The delays below apply to every port except
+``clk``. The maximum delays leave the unit 80% of the cycle on each side,
+as paths between units are timed whole by ``make synth``. The minimum delays
+of outputs and inputs mirror each other, so two neighbouring units agree on
+a hold margin of 20 ps at their boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum delay
+     - minimum delay
+     - other
+   * - inputs
+     - 500 ps
+     - 20 ps
+     - driven by ``BUFx2_ASAP7_75t_R``
+   * - outputs
+     - 500 ps
+     - -20 ps
+     - load of 3.898 fF
+
+``rst`` is synchronous and is timed like any other input, with no exception,
+because every register must leave reset in the same cycle. The flow buffers
+its net before timing repair, so it is no longer the unbuffered net that
+``make synth`` leaves out of timing.
+
+Checks
+~~~~~~
+
+A unit passes when every step of the flow ends without an error and:
+
+* the router reports no DRC violation (``detailedroute__route__drc_errors``
+  in the route metrics);
+* ``design_is_routed`` finds every net routed in the final database;
+* the worst setup and hold slacks at WC and at BC, taken after extraction in
+  the final report step, are not negative.
+
+A missing report or metric fails the unit, as does less than 6 GB of free
+memory when the unit is due to start (``PNR_MIN_FREE_GB``). The target runs
+every unit listed and then fails if any of them failed.
+
