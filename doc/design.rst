@@ -678,3 +678,60 @@ A missing report or metric fails the unit, as does less than 6 GB of free
 memory when the unit is due to start (``PNR_MIN_FREE_GB``). The target runs
 every unit listed and then fails if any of them failed.
 
+Results
+~~~~~~~
+
+The table gives the units that passed, measured with
+``make pnr PNR_UNITS="u_credit u_mgmt"``. Cells are the instances of the
+final database without fillers (tap cells, buffers and tie cells included),
+and the area is theirs. The run time covers the whole flow from synthesis,
+on a machine shared with other jobs, and the peak memory is that of the
+largest step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - run time (min)
+     - peak memory (GB)
+   * - ``u_credit``
+     - 2,879
+     - 340
+     - 1172.2
+     - 3.3
+     - 1395.1
+     - 6.7
+     - 21
+     - 2.8
+
+Both routed every net with no DRC violation left.
+
+Not laid out:
+
+* ``u_csr`` (4,433 cells in ``make synth LAYOUT=1``) went through placement,
+  clock tree and global routing with positive slack (about 1.09 ns of setup
+  and 7 ps of hold slack after global routing). The detailed router left
+  1,968 violations after its first pass and was still at 1,423 halfway
+  through the second, about 35 minutes into routing on the shared machine,
+  when the run was stopped for time. The first run of ``u_mgmt`` stopped at
+  pin placement, because its 1,528 ports did not fit two-track spacing, and
+  led to pins on every track.
+* ``u_time`` was not started for time.
+* ``u_link_rx`` (29,809 cells) needs at least 14 GB free and about an hour,
+  which the session did not have.
+* ``u_axi_tx`` (33,260 cells, 9 macros), ``u_link_tx`` (40,501 cells, 8
+  macros) and ``u_rx_exec`` (59,169 cells, 40 macros) were not started.
+  ``u_link_tx`` and ``u_rx_exec`` are above 40,000 cells, so they would be
+  laid out at reduced sizes or by sub-unit.
+* ``u_xfr_tx``, ``u_xfr_rx`` and ``u_cpl`` are above 60,000 cells at the
+  layout size and are not laid out until they are reduced. The config
+  already names them.
+
+The gate-level run of a synthesized netlist in Icarus (one top-level test,
+and every control output known after reset from an X start) is not done.
