@@ -682,9 +682,9 @@ Results
 ~~~~~~~
 
 The table gives the units that passed, measured with
-``make pnr PNR_UNITS="u_credit u_mgmt"``. Cells are the instances of the
-final database without fillers (tap cells, buffers and tie cells included),
-and the area is theirs. The run time covers the whole flow from synthesis,
+``make pnr PNR_UNITS="u_credit u_mgmt"``, in which only ``u_credit`` passed.
+Cells are the instances of the final database without fillers (tap cells,
+buffers and tie cells included), and the area is theirs. The run time covers the whole flow from synthesis,
 on a machine shared with other jobs, and the peak memory is that of the
 largest step.
 
@@ -710,21 +710,33 @@ largest step.
      - 21
      - 2.8
 
-Both routed every net with no DRC violation left.
+It routed every net with no DRC violation left.
 
-Not laid out:
+Failed or not laid out:
 
-* ``u_csr`` (4,433 cells in ``make synth LAYOUT=1``) went through placement,
-  clock tree and global routing with positive slack (about 1.09 ns of setup
-  and 7 ps of hold slack after global routing). The detailed router left
+* ``u_mgmt`` (2,987 cells in ``make synth LAYOUT=1``) failed at the clock
+  tree step in the same run. After the tree was built, 751 endpoints had
+  hold violations (worst -113.8 ps), and hold repair stopped at the
+  flow's buffer limit with 934 buffers inserted and -62.7 ps left. The
+  failing endpoints are registers loaded almost straight from ports
+  (``mg_tsync_pay``, ``mgt_res_hdr``, ``mg_err_retry``). The input minimum
+  delay of 20 ps is taken from the ideal clock edge, while the capturing
+  register sees the clock after the tree's insertion delay, so the budget
+  does not credit the launching unit with its own clock latency. The
+  constraint or the hold repair settings have to be looked at before
+  ``u_mgmt`` can pass. Its first run stopped at pin placement, because its
+  1,528 ports did not fit two-track spacing, and led to pins on every track.
+* ``u_csr`` (4,433 cells in ``make synth LAYOUT=1``), in
+  ``make pnr PNR_UNITS="u_mgmt u_csr u_time u_credit"``, went through
+  placement, clock tree and global routing with positive slack (about
+  1.09 ns of setup and 7 ps of hold slack after global routing). The detailed router left
   1,968 violations after its first pass and was still at 1,423 halfway
-  through the second, about 35 minutes into routing on the shared machine,
-  when the run was stopped for time. The first run of ``u_mgmt`` stopped at
-  pin placement, because its 1,528 ports did not fit two-track spacing, and
-  led to pins on every track.
-* ``u_time`` was not started for time.
-* ``u_link_rx`` (29,809 cells) needs at least 14 GB free and about an hour,
-  which the session did not have.
+  through the second, about 25 minutes into detailed routing on the shared
+  machine, when the run was stopped for time. Its pins were placed at
+  two-track spacing, before the change to every track.
+* ``u_time`` has not been laid out yet.
+* ``u_link_rx`` (29,809 cells) has not been laid out. It needs at least
+  14 GB of free memory and about an hour.
 * ``u_axi_tx`` (33,260 cells, 9 macros), ``u_link_tx`` (40,501 cells, 8
   macros) and ``u_rx_exec`` (59,169 cells, 40 macros) were not started.
   ``u_link_tx`` and ``u_rx_exec`` are above 40,000 cells, so they would be
