@@ -10,7 +10,7 @@ build=$(cd "$build" && pwd)
 min_free=${PNR_MIN_FREE_GB:-6}
 status=0
 
-# CORNER HOOK
+# FINAL REPORT HOOK
 # ORFS reports only the worst slack over all corners, so its final report
 # step sources this file to write each corner's worst setup and hold slack
 # and whether every net is routed.
