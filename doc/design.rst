@@ -798,9 +798,46 @@ layout size from a synthesis of the unit alone with the script of
 ``make synth`` and its hierarchy kept, which counts a few thousand cells more
 than the flat synthesis in the unit table.
 
+Layout
+------
+
+``make pnr`` lays out units of ``gsl_top`` one at a time with the stock
+OpenROAD flow on ASAP7, outside CI. A unit is one module instance of
+``gsl_top`` at the layout size (``LAYOUT=1``: 64 tags, a 32-flit replay
+buffer) in the memory build. Every unit uses the same config
+(``syn/pnr/config.mk``) and SDC (``syn/pnr/constraint.sdc``), and
+``syn/pnr/pnr.sh`` runs the flow for each and checks the result.
+``PNR_UNITS`` chooses the units, and the default is the list of units that
+have passed. Results go to ``build/pnr``, with one line per unit in
+``build/pnr/summary.txt``. The flow is found through ``FLOW_HOME``.
+
+* The config names the unit's module and gives it the parameters that
+  ``gsl_top`` passes it at ``LAYOUT=1``. A change of those parameters in
+  ``gsl_top`` has to be repeated in the config.
+* The flow synthesizes the unit itself (``read_slang``, no ABC in the
+  generic pass, no adder map) with ``GSL_RAM_MACROS`` defined and the two
+  macro wrappers added, so arrays above 4,096 bits become ``fakeram7_*`` and
+  ``fakeregfile_*`` macros with a halo of 2 um.
+* The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
+  placement density of 0.6. Pins go on every track of M4 and M5, because
+  the small units have more ports than two-track spacing fits around a die
+  of that size.
+* Timing is closed at the slow corner (WC) and checked at both WC and the
+  fast corner (BC).
+
+Constraints
+~~~~~~~~~~~
+
+``clk`` has a period of 2.5 ns. The delays below apply to every port except
+``clk``. The maximum delays leave the unit 80% of the cycle on each side,
+as paths between units are timed whole by ``make synth``. The minimum delays
+of outputs and inputs mirror each other, so two neighbouring units agree on
+a hold margin of 20 ps at their boundary.
+
 .. list-table::
    :header-rows: 1
 
+<<<<<<< HEAD
    * - part
      - cells before
      - cells after
@@ -835,3 +872,107 @@ the layout size and 1,765 ps at full size (1,469 and 1,752 ps before). Timed
 alone with OpenSTA under the constraints of ``make synth``, the unit has
 630 ps of slack at full size, and the worst path that starts at a register
 file has 957 ps.
+=======
+   * - ports
+     - maximum delay
+     - minimum delay
+     - other
+   * - inputs
+     - 500 ps
+     - 20 ps
+     - driven by ``BUFx2_ASAP7_75t_R``
+   * - outputs
+     - 500 ps
+     - -20 ps
+     - load of 3.898 fF
+
+``rst`` is synchronous and is timed like any other input, with no exception,
+because every register must leave reset in the same cycle. The flow buffers
+its net before timing repair, so it is no longer the unbuffered net that
+``make synth`` leaves out of timing.
+
+Checks
+~~~~~~
+
+A unit passes when every step of the flow ends without an error and:
+
+* the router reports no DRC violation (``detailedroute__route__drc_errors``
+  in the route metrics);
+* ``design_is_routed`` finds every net routed in the final database;
+* the worst setup and hold slacks at WC and at BC, taken after extraction in
+  the final report step, are not negative.
+
+A missing report or metric fails the unit, as does less than 6 GB of free
+memory when the unit is due to start (``PNR_MIN_FREE_GB``). The target runs
+every unit listed and then fails if any of them failed.
+
+Results
+~~~~~~~
+
+The table gives the units that passed, measured with
+``make pnr PNR_UNITS="u_credit u_mgmt"``, in which only ``u_credit`` passed.
+Cells are the instances of the final database without fillers (tap cells,
+buffers and tie cells included), and the area is theirs. The run time covers the whole flow from synthesis,
+on a machine shared with other jobs, and the peak memory is that of the
+largest step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - run time (min)
+     - peak memory (GB)
+   * - ``u_credit``
+     - 2,879
+     - 340
+     - 1172.2
+     - 3.3
+     - 1395.1
+     - 6.7
+     - 21
+     - 2.8
+
+It routed every net with no DRC violation left.
+
+Failed or not laid out:
+
+* ``u_mgmt`` (2,987 cells in ``make synth LAYOUT=1``) failed at the clock
+  tree step in the same run. After the tree was built, 751 endpoints had
+  hold violations (worst -113.8 ps), and hold repair stopped at the
+  flow's buffer limit with 934 buffers inserted and -62.7 ps left. The
+  failing endpoints are registers loaded almost straight from ports
+  (``mg_tsync_pay``, ``mgt_res_hdr``, ``mg_err_retry``). The input minimum
+  delay of 20 ps is taken from the ideal clock edge, while the capturing
+  register sees the clock after the tree's insertion delay, so the budget
+  does not credit the launching unit with its own clock latency. The
+  constraint or the hold repair settings have to be looked at before
+  ``u_mgmt`` can pass. Its first run stopped at pin placement, because its
+  1,528 ports did not fit two-track spacing, and led to pins on every track.
+* ``u_csr`` (4,433 cells in ``make synth LAYOUT=1``), in
+  ``make pnr PNR_UNITS="u_mgmt u_csr u_time u_credit"``, went through
+  placement, clock tree and global routing with positive slack (about
+  1.09 ns of setup and 7 ps of hold slack after global routing). The detailed router left
+  1,968 violations after its first pass and was still at 1,423 halfway
+  through the second, about 25 minutes into detailed routing on the shared
+  machine, when the run was stopped for time. Its pins were placed at
+  two-track spacing, before the change to every track.
+* ``u_time`` has not been laid out yet.
+* ``u_link_rx`` (29,809 cells) has not been laid out. It needs at least
+  14 GB of free memory and about an hour.
+* ``u_axi_tx`` (33,260 cells, 9 macros), ``u_link_tx`` (40,501 cells, 8
+  macros) and ``u_rx_exec`` (59,169 cells, 40 macros) were not started.
+  ``u_link_tx`` and ``u_rx_exec`` are above 40,000 cells, so they would be
+  laid out at reduced sizes or by sub-unit.
+* ``u_xfr_tx``, ``u_xfr_rx`` and ``u_cpl`` are above 60,000 cells at the
+  layout size and are not laid out until they are reduced. The config
+  already names them.
+
+The gate-level run of a synthesized netlist in Icarus (one top-level test,
+and every control output known after reset from an X start) is not done.
+>>>>>>> pnr
