@@ -798,6 +798,44 @@ layout size from a synthesis of the unit alone with the script of
 ``make synth`` and its hierarchy kept, which counts a few thousand cells more
 than the flat synthesis in the unit table.
 
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cells before
+     - cells after
+   * - flags, registration and completion stages
+     - 13,708
+     - 13,558
+   * - per-ID tails (``u_write_tail``, ``u_read_tail``)
+     - 27,850
+     - 70
+   * - entry pools (``gsl_cpl_pool``, two)
+     - 9,344
+     - 9,344
+   * - read release ``gsl_cpl_rrel``
+     - 33,419
+     - 4,848
+   * - write release ``gsl_cpl_wrel``
+     - 27,400
+     - 10,225
+   * - sweep ``gsl_cpl_sweep``
+     - 22,469
+     - 1,387
+   * - read data ``gsl_cpl_rdata``
+     - 22,367
+     - 22,367
+   * - total
+     - 156,557
+     - 61,799
+
+At full size the flat synthesis of the unit gives 100,710 cells against
+118,131 before. The logic delay that ABC reports for the unit is 1,533 ps at
+the layout size and 1,765 ps at full size (1,469 and 1,752 ps before). Timed
+alone with OpenSTA under the constraints of ``make synth``, the unit has
+630 ps of slack at full size, and the worst path that starts at a register
+file has 957 ps.
+
 Layout
 ------
 
@@ -837,42 +875,6 @@ a hold margin of 20 ps at their boundary.
 .. list-table::
    :header-rows: 1
 
-<<<<<<< HEAD
-   * - part
-     - cells before
-     - cells after
-   * - flags, registration and completion stages
-     - 13,708
-     - 13,558
-   * - per-ID tails (``u_write_tail``, ``u_read_tail``)
-     - 27,850
-     - 70
-   * - entry pools (``gsl_cpl_pool``, two)
-     - 9,344
-     - 9,344
-   * - read release ``gsl_cpl_rrel``
-     - 33,419
-     - 4,848
-   * - write release ``gsl_cpl_wrel``
-     - 27,400
-     - 10,225
-   * - sweep ``gsl_cpl_sweep``
-     - 22,469
-     - 1,387
-   * - read data ``gsl_cpl_rdata``
-     - 22,367
-     - 22,367
-   * - total
-     - 156,557
-     - 61,799
-
-At full size the flat synthesis of the unit gives 100,710 cells against
-118,131 before. The logic delay that ABC reports for the unit is 1,533 ps at
-the layout size and 1,765 ps at full size (1,469 and 1,752 ps before). Timed
-alone with OpenSTA under the constraints of ``make synth``, the unit has
-630 ps of slack at full size, and the worst path that starts at a register
-file has 957 ps.
-=======
    * - ports
      - maximum delay
      - minimum delay
@@ -975,4 +977,3 @@ Failed or not laid out:
 
 The gate-level run of a synthesized netlist in Icarus (one top-level test,
 and every control output known after reset from an X start) is not done.
->>>>>>> pnr
