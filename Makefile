@@ -30,7 +30,7 @@ lint:
 
 # TEST
 test:
-	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --junitxml=$(BUILD)/pytest.xml
+	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --dist load --maxschedchunk 1 --junitxml=$(BUILD)/pytest.xml
 
 # ELAB
 elab:

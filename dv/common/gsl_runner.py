@@ -1,16 +1,20 @@
 """Build and run cocotb tests on Verilator for the Gongola-SUL testbenches."""
 
 import fcntl
+import filecmp
 import os
+import shutil
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 # GSL_RTL points the tests at a copy of rtl/ (mutant runs). File lists name
 # rtl/... and resolve against its parent, so the copy keeps the folder name.
 RTL = Path(os.environ.get("GSL_RTL", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("GSL_BUILD", ROOT / "build"))
+# GSL_REFERENCE names a finished build folder of the unchanged sources (mutant runs).
+REFERENCE = os.environ.get("GSL_REFERENCE")
 
 VERILATOR_ARGS = [
     "--assert",
@@ -24,6 +28,20 @@ VERILATOR_ARGS = [
     "-CFLAGS",
     "-O1",
 ]
+
+
+# The pair testbenches read only their own signals and a few internal probes.
+# Making every net public (the runner's --public-flat-rw) stops Verilator from
+# optimizing the two gsl_top instances and slows them several times over.
+PAIR_TOPLEVELS = ("tb_pair", "tb_pair_coh", "tb_switch")
+PAIR_PROBES = ROOT / "dv" / "common" / "pair_probes.vlt"
+
+
+class ProbesVerilator(Verilator):
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
 
 
 def file_list(name):
@@ -54,6 +72,10 @@ def run(
 ):
     """Build (once per build_name) and run one cocotb test module; fail on any failure."""
     runner = get_runner("verilator")
+    sources = list(sources)
+    if toplevel in PAIR_TOPLEVELS:
+        runner = ProbesVerilator()
+        sources.append(PAIR_PROBES)
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
     # Parallel pytest workers share a build; the first one builds it.
@@ -64,15 +86,55 @@ def run(
 
 
 def _build(runner, build_dir, toplevel, sources, parameters, includes):
-    runner.build(
-        sources=[str(s) for s in sources],
-        includes=[str(RTL)] + [str(i) for i in (includes or [])],
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        build_args=VERILATOR_ARGS,
-        parameters=parameters or {},
-        always=False,
-    )
+    if REFERENCE and not (build_dir / "Vtop.mk").exists():
+        reference = Path(REFERENCE).resolve() / build_dir.name
+        if _finished(reference, toplevel):
+            _seed(runner, reference, build_dir)
+    try:
+        runner.build(
+            sources=[str(s) for s in sources],
+            includes=[str(RTL)] + [str(i) for i in (includes or [])],
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            build_args=VERILATOR_ARGS,
+            parameters=parameters or {},
+            always=False,
+        )
+    finally:
+        runner.__dict__.pop("_execute", None)
+
+
+# OBJECT REUSE
+def _finished(reference, toplevel):
+    binary = reference / toplevel
+    if not (reference / "Vtop.mk").is_file() or not binary.is_file():
+        return False
+    built = binary.stat().st_mtime
+    return all(obj.stat().st_mtime <= built for obj in reference.glob("*.o"))
+
+
+def _seed(runner, reference, build_dir):
+    """Start from a copy of the reference build and keep the objects whose C++ comes out the same.
+
+    Verilator rewrites every output file, so after it runs, each file equal to the reference's
+    gets the reference's time stamp back and make compiles only the C++ that changed.
+    """
+    shutil.copytree(reference, build_dir, symlinks=True, dirs_exist_ok=True,
+                    ignore=shutil.ignore_patterns("run_*", "results_*", "sim_build"))
+    execute = runner._execute
+
+    def execute_and_restore(commands, cwd):
+        execute(commands[:1], cwd)
+        for path in build_dir.iterdir():
+            original = reference / path.name
+            if not path.is_file() or not original.is_file():
+                continue
+            stamp = original.stat()
+            if path.stat().st_mtime_ns != stamp.st_mtime_ns and filecmp.cmp(path, original, shallow=False):
+                os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
+        execute(commands[1:], cwd)
+
+    runner._execute = execute_and_restore
 
 
 def _test(runner, build_dir, toplevel, test_module, testcase, seed, test_dir, extra_env):
@@ -81,6 +143,7 @@ def _test(runner, build_dir, toplevel, test_module, testcase, seed, test_dir, ex
     runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=seed,
         build_dir=str(build_dir),

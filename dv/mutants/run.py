@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 MAX_WAIVERS = 2
+PAIR_TESTS = ("dv/time/", "dv/top/", "dv/coh/", "dv/switch/")
 
 
 # TABLE
@@ -108,7 +109,7 @@ def in_build(text):
     return bool(marked) and re.search(r"\bbuild\(", marked[-1]) is not None
 
 
-def run_row(row, build, timeout, strict):
+def run_row(row, build, timeout, strict, reference):
     work = build / row["id"]
     start = time.monotonic()
     try:
@@ -122,6 +123,8 @@ def run_row(row, build, timeout, strict):
         "-p", "no:cacheprovider", "-p", "no:xdist", f"--junitxml={report}",
     ]
     env = dict(os.environ, GSL_RTL=str(rtl), GSL_BUILD=str(work))
+    if reference.is_dir():
+        env["GSL_REFERENCE"] = str(reference)
     with open(work / "pytest.log", "w") as log:
         process = subprocess.Popen(
             command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
@@ -156,6 +159,8 @@ def main():
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--skip", nargs="*", default=[], help="leave out these rows (open survivors)")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--reference", type=Path, default=Path(os.environ.get("GSL_BUILD", ROOT / "build")),
+                        help="build folder of the unchanged sources, whose objects a row reuses")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per row, seconds")
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
     parser.add_argument("--strict", action="store_true", help="require the old text at the recorded line")
@@ -187,8 +192,10 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
     results = {}
+    # Rows on the pair testbenches build both gsl_top instances and run longest, so they go first.
+    order = sorted(selected, key=lambda row: 0 if row["test"].startswith(PAIR_TESTS) else 1)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict): row for row in selected}
+        futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict, args.reference.resolve()): row for row in order}
         for future in as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
