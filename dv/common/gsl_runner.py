@@ -130,11 +130,33 @@ def _seed(runner, reference, build_dir):
             if not path.is_file() or not original.is_file():
                 continue
             stamp = original.stat()
-            if path.stat().st_mtime_ns != stamp.st_mtime_ns and filecmp.cmp(path, original, shallow=False):
+            if path.stat().st_mtime_ns != stamp.st_mtime_ns and _same_output(path, original):
                 os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
         execute(commands[1:], cwd)
 
     runner._execute = execute_and_restore
+
+
+def _same_output(path, original):
+    if path.name != "Vtop.mk":
+        return filecmp.cmp(path, original, shallow=False)
+    # Vtop.mk reaches the cocotb main file by a relative path, which differs for a copy at
+    # another depth. Only VPATH uses it, and the runtime objects that depend on Vtop.mk
+    # compile with the same flags, so that block is left out of the comparison.
+    return _without_user_dir(path) == _without_user_dir(original)
+
+
+def _without_user_dir(path):
+    kept = []
+    skipping = False
+    for line in path.read_text().splitlines():
+        if line.startswith("VM_USER_DIR ="):
+            skipping = True
+        elif skipping and not line.strip():
+            skipping = False
+        if not skipping:
+            kept.append(line)
+    return kept
 
 
 def _test(runner, build_dir, toplevel, test_module, testcase, seed, test_dir, extra_env):
