@@ -80,9 +80,13 @@ The test command is `make ci`, which runs these targets:
 `make mutants` runs 31 of the 36 rows of the mutant table, deliberate test
 bugs applied to a copy of `rtl/`; the five it leaves out are listed under
 known issues. `.ci/run` installs what these need and runs `make ci`. Tests use
-`build/` unless `GSL_BUILD` names another folder. On an 8-core machine
-`make ci` takes about 30 minutes, most of it in `make test` and in the
-Verilator builds of the top-level mutant rows.
+`build/` unless `GSL_BUILD` names another folder. A mutant row starts from a
+copy of the matching build in `build/` and compiles only the C++ that its
+fault changes, so `make mutants` is quickest right after `make test`. On an
+8-core machine shared with other jobs (load average about 54), `make test`
+took 53 minutes with six workers (3,670 CPU-seconds, builds included).
+`make mutants` took 13.5 minutes with four jobs, alongside the last part of
+`make test`.
 
 ## Measured results
 
