@@ -1,5 +1,5 @@
-# Seconds of one case on one core, rounded, from the junit report of make test.
-# A case not listed costs a few seconds. Keys are matched as node id prefixes.
+# Rough single-core seconds of the long cases, matched as node id prefixes. Only
+# their order matters, and a case not listed counts as short.
 EXPECTED_SECONDS = {
     "dv/time/test_tsync.py::test_agreement": 400,
     "dv/coh/test_coh.py": 150,
@@ -25,8 +25,8 @@ def expected_seconds(item):
 
 def pytest_collection_modifyitems(session, config, items):
     # LONGEST FIRST
-    # xdist hands each worker two cases to begin with and then one at a time, so the
-    # longest cases must start at once and the first pairs are matched long with short.
+    # With --maxschedchunk 1, xdist hands each worker two cases to begin with and then
+    # one at a time, so the first pairs are matched long with short.
     workers = config.getoption("numprocesses", default=None) or 0
     ordered = sorted(items, key=lambda item: -expected_seconds(item))
     if isinstance(workers, int) and workers > 1 and len(ordered) >= 2 * workers:

@@ -1,5 +1,5 @@
 `verilator_config
-// Pair testbenches: every testbench signal, and the internal nets the tests read
+// Testbench signals and the internal nets the tests read
 public_flat_rw -module "tb_pair" -var "*"
 public_flat_rw -module "tb_pair_coh" -var "*"
 public_flat_rw -module "tb_switch" -var "*"
