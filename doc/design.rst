@@ -263,6 +263,20 @@ indexed by read slot. The ``rsp0``/``rsp1`` reservation for a
 read completion names the slot in ``res_row``. The slot is reused once the
 row fetch has returned it.
 
+Write rows. The write lane holds up to three DAT rows between their fill
+and their last W beat, in one ``gsl_ram_1r1w`` of three 2,304-bit rows (both
+beats with their strobes). The array is read in every cycle at the row that
+the send pointer will hold in the next cycle, so the W beats see no read
+delay. A row is sent two cycles after its fill at the earliest (the fill sets
+the token's data flag, and AW issues from it a cycle later), so the read
+never returns a row older than its fill.
+
+Slot ageing. Each slot table keeps the allocation stamps (24 bits per slot)
+in a ``gsl_ram_1r1w`` that the sweep reads one slot ahead. A slot allocated
+in the cycle of that read gets the stamp of its previous use, so the sweep
+skips it for one round. Its age is then one cycle, which is never past a
+lifetime of one or more.
+
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
 

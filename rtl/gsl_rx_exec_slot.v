@@ -46,7 +46,6 @@ module gsl_rx_exec_slot #(
 
   reg [`GSL_TAG_W-1:0] tag_reg[0:SLOTS-1];
   reg [`GSL_AGENT_W-1:0] src_reg[0:SLOTS-1];
-  reg [23:0] stamp_reg[0:SLOTS-1];
   reg [1:0] status_reg[0:SLOTS-1];
 
   integer slot;
@@ -83,9 +82,8 @@ module gsl_rx_exec_slot #(
 
   always @(posedge clk) begin
     if (alloc) begin
-      tag_reg[free_slot_reg]   <= alloc_tag;
-      src_reg[free_slot_reg]   <= alloc_src;
-      stamp_reg[free_slot_reg] <= now;
+      tag_reg[free_slot_reg] <= alloc_tag;
+      src_reg[free_slot_reg] <= alloc_src;
     end
     for (port = 0; port < MARKS; port = port + 1) begin
       if (mark_valid[port]) begin
@@ -139,15 +137,36 @@ module gsl_rx_exec_slot #(
   // One slot is checked per cycle, at full cycle resolution. The age is kept
   // modulo 2^24 cycles, so the expired flag is sticky and cannot wrap back to
   // young; the largest lifetime plus one sweep round stays below 2^24.
-  wire [23:0] sweep_age = now - stamp_reg[sweep_reg];
-  wire        sweep_old = busy_reg[sweep_reg] && (sweep_age >= {lifetime, 8'd0});
+  wire [SW-1:0] sweep_next = (sweep_reg == SLOTS[SW-1:0] - 1'b1) ? {SW{1'b0}} : sweep_reg + 1'b1;
+  wire [  23:0] sweep_stamp;
+  reg           sweep_fresh_reg;
+
+  // The stamp of the next slot is read a cycle ahead. A slot allocated in
+  // that cycle reads its old stamp, so it is skipped for this round.
+  gsl_ram_1r1w #(
+      .WIDTH(24),
+      .DEPTH(SLOTS)
+  ) u_stamp (
+      .clk  (clk),
+      .we   (alloc),
+      .waddr(free_slot_reg),
+      .wdata(now),
+      .re   (1'b1),
+      .raddr(sweep_next),
+      .rdata(sweep_stamp)
+  );
+
+  wire [23:0] sweep_age = now - sweep_stamp;
+  wire sweep_old = busy_reg[sweep_reg] && !sweep_fresh_reg && (sweep_age >= {lifetime, 8'd0});
 
   always @(posedge clk) begin
     if (rst) begin
-      sweep_reg   <= {SW{1'b0}};
-      expired_reg <= {SLOTS{1'b0}};
+      sweep_reg       <= {SW{1'b0}};
+      sweep_fresh_reg <= 1'b0;
+      expired_reg     <= {SLOTS{1'b0}};
     end else begin
-      sweep_reg <= (sweep_reg == SLOTS[SW-1:0] - 1'b1) ? {SW{1'b0}} : sweep_reg + 1'b1;
+      sweep_reg       <= sweep_next;
+      sweep_fresh_reg <= alloc && (free_slot_reg == sweep_next);
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (alloc_map[slot]) begin
           expired_reg[slot] <= 1'b0;

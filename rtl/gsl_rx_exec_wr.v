@@ -87,8 +87,8 @@ module gsl_rx_exec_wr #(
   wire [TW-1:0] w_tok = w_ptr_reg[TW-1:0];
 
   // ROW BUFFER
-  reg [`GSL_ROW_W-1:0] row_data_reg[0:ROWS-1];
-  reg [`GSL_ROW_STRB_W-1:0] row_strb_reg[0:ROWS-1];
+  localparam BW = `GSL_DATA_W + `GSL_STRB_W;
+
   reg [RW-1:0] fill_ptr_reg;
   reg [RW-1:0] send_ptr_reg;
   reg [RW:0] rows_used_reg;
@@ -156,6 +156,8 @@ module gsl_rx_exec_wr #(
   wire w_fire = w_valid && m_axi_wready;
   wire w_release = (w_fire && w_beat_reg) || (w_has && w_accept && (w_state == AW_SKIPPED));
   wire w_step = (w_has && !w_accept) || w_release;
+  wire [RW-1:0] send_ptr_next = !w_release ? send_ptr_reg :
+      (send_ptr_reg == ROWS[RW-1:0] - 1'b1) ? {RW{1'b0}} : send_ptr_reg + 1'b1;
 
   // FREE STAGE
   // A row is freed once every stage pointer has passed its token.
@@ -189,9 +191,7 @@ module gsl_rx_exec_wr #(
       if (xr_dat_valid) begin
         fill_ptr_reg <= (fill_ptr_reg == ROWS[RW-1:0] - 1'b1) ? {RW{1'b0}} : fill_ptr_reg + 1'b1;
       end
-      if (w_release) begin
-        send_ptr_reg <= (send_ptr_reg == ROWS[RW-1:0] - 1'b1) ? {RW{1'b0}} : send_ptr_reg + 1'b1;
-      end
+      send_ptr_reg  <= send_ptr_next;
       rows_used_reg <= rows_used_reg + {{RW{1'b0}}, dat_read} - {{RW{1'b0}}, w_release};
       if (w_fire) begin
         w_beat_reg <= !w_beat_reg;
@@ -245,12 +245,32 @@ module gsl_rx_exec_wr #(
 
   // ROW BUFFER FILL
   // Rows without byte enables carry no strobes worth keeping, so all 256 are set.
-  always @(posedge clk) begin
-    if (xr_dat_valid) begin
-      row_data_reg[fill_ptr_reg] <= xr_dat_data;
-      row_strb_reg[fill_ptr_reg] <= tok_be_reg[fill_tok] ? xr_dat_strb : {`GSL_ROW_STRB_W{1'b1}};
-    end
-  end
+  wire [`GSL_ROW_STRB_W-1:0] fill_strb = tok_be_reg[fill_tok] ? xr_dat_strb :
+      {`GSL_ROW_STRB_W{1'b1}};
+
+  // The array is read every cycle at the row the send pointer holds next, so
+  // the W stage sees its row with no added latency. A row is sent two cycles
+  // after its fill at the earliest, which covers the read delay.
+  wire [2*BW-1:0] row_wdata = {
+    fill_strb[`GSL_ROW_STRB_W-1:`GSL_STRB_W],
+    xr_dat_data[`GSL_ROW_W-1:`GSL_DATA_W],
+    fill_strb[`GSL_STRB_W-1:0],
+    xr_dat_data[`GSL_DATA_W-1:0]
+  };
+  wire [2*BW-1:0] send_row;
+
+  gsl_ram_1r1w #(
+      .WIDTH(2 * BW),
+      .DEPTH(ROWS)
+  ) u_row (
+      .clk  (clk),
+      .we   (xr_dat_valid),
+      .waddr(fill_ptr_reg),
+      .wdata(row_wdata),
+      .re   (1'b1),
+      .raddr(send_ptr_next),
+      .rdata(send_row)
+  );
 
   // ISSUE TIME
   always @(posedge clk) begin
@@ -298,11 +318,10 @@ module gsl_rx_exec_wr #(
   assign m_axi_awvalid = aw_valid_reg && !rst;
 
   // W BEATS
-  wire [`GSL_ROW_W-1:0] send_data = row_data_reg[send_ptr_reg];
-  wire [`GSL_ROW_STRB_W-1:0] send_strb = row_strb_reg[send_ptr_reg];
+  wire [BW-1:0] send_beat = w_beat_reg ? send_row[2*BW-1:BW] : send_row[BW-1:0];
 
-  assign m_axi_wdata  = w_beat_reg ? send_data[`GSL_ROW_W-1:`GSL_DATA_W] : send_data[`GSL_DATA_W-1:0];
-  assign m_axi_wstrb  = w_beat_reg ? send_strb[`GSL_ROW_STRB_W-1:`GSL_STRB_W] : send_strb[`GSL_STRB_W-1:0];
+  assign m_axi_wdata = send_beat[`GSL_DATA_W-1:0];
+  assign m_axi_wstrb = send_beat[BW-1:`GSL_DATA_W];
   assign m_axi_wlast = w_beat_reg;
   assign m_axi_wvalid = w_valid && !rst;
 

@@ -51,6 +51,11 @@ module gsl_rx_exec_sva #(
     input logic             p2_drop,
     input logic             p2_write,
     input logic [   SW-1:0] p2_slot,
+    // WRITE ROWS
+    input logic             row_fill,
+    input logic [      1:0] row_fill_ptr,
+    input logic             row_send,
+    input logic [      1:0] row_send_ptr,
     // WRITE ORDER
     input logic             bord_pop,
     input logic             bord_head_linked,
@@ -108,6 +113,18 @@ module gsl_rx_exec_sva #(
 
   a_row_free_owned :
   assert property (@(posedge clk) disable iff (off) ex_dat_free |-> wr_tok_reg != 4'd0);
+
+  // WRITE ROW READ DELAY
+  // The row arrays return data a cycle after the read, so a row is never sent
+  // in the cycle of its fill or the cycle after.
+  a_row_sent_after_fill :
+  assert property (@(posedge clk) disable iff (off)
+      row_send |-> !(row_fill && (row_fill_ptr == row_send_ptr)) &&
+          !($past(
+      row_fill
+  ) && ($past(
+      row_fill_ptr
+  ) == row_send_ptr)));
 
   // OUTSTANDING ON M_AXI
   logic [EXEC_OPS-1:0] rd_out;
@@ -269,6 +286,10 @@ bind gsl_rx_exec gsl_rx_exec_sva #(
     .p2_drop         (u_rsp.p2_drop),
     .p2_write        (u_rsp.p2_write_reg),
     .p2_slot         (u_rsp.p2_slot_reg),
+    .row_fill        (u_wr.xr_dat_valid),
+    .row_fill_ptr    (u_wr.fill_ptr_reg),
+    .row_send        (u_wr.w_valid),
+    .row_send_ptr    (u_wr.send_ptr_reg),
     .bord_pop        (u_bord.do_pop),
     .bord_head_linked(u_bord.linked_reg[u_bord.head]),
     .bord_head_owned (u_bord.src_flat[u_bord.head*10+:10] == u_bord.ev_src_reg)
