@@ -619,3 +619,44 @@ from a synthesis of each unit with its hierarchy kept.
   and the sweep ``gsl_cpl_sweep`` (20,000) are laid out separately. Mapping
   register files from 2,048 bits to ``fakeregfile`` macros would bring the
   unit below 60,000 cells as one block.
+``gsl_rx_exec`` grew from 59,169 to 119,457 cells at the layout size when
+``gsl_atomic`` joined and the completer slots were resized. The largest block
+in flops was the three DAT rows of the write lane (6,912 bits with their write
+enables and read multiplexers). They now sit in one ``gsl_ram_1r1w``, which
+maps to 36 ``fakeregfile_64x64`` macros. The figures below come from the
+synthesis script of ``make synth`` run for this unit alone, at the layout
+size in the memory build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``gsl_rx_exec``
+     - cells
+     - macros
+     - ABC delay
+   * - before
+     - 119,457
+     - 34
+     - 2,003 ps
+   * - write rows in an array
+     - 88,993
+     - 70
+     - 1,783 ps
+
+The allocation stamps of the slot tables (1,536 bits per table at the layout
+size) are also behind ``gsl_ram_1r1w`` now. They stay in flops, because they
+are below the macro threshold of 4,096 bits, and become one macro per table
+only if the threshold is lowered below 1,536 bits. That case has not been
+synthesized.
+
+``gsl_rx_exec`` still has more than 60,000 cells, so a later ``make pnr``
+would lay it out in three blocks. The cells of its sub-units come from a
+generic synthesis with hierarchy kept, in which every RAM is in flops, taken
+before the write rows moved:
+
+* ``gsl_atomic`` with its ALU and operand file (about 18,700) and the window
+  table ``gsl_win_table`` (12,300) form the first block.
+* The two slot tables ``gsl_rx_exec_slot`` (10,200 and 9,600) and the
+  response path ``gsl_rx_exec_rsp`` (5,700) form the second.
+* The write lane ``gsl_rx_exec_wr``, the write order ``gsl_rx_exec_bord``
+  (2,700), the read buffer macros and the glue (6,200) form the third.
