@@ -650,13 +650,16 @@ only if the threshold is lowered below 1,536 bits. That case has not been
 synthesized.
 
 ``gsl_rx_exec`` still has more than 60,000 cells, so a later ``make pnr``
-would lay it out in three blocks. The cells of its sub-units come from a
-generic synthesis with hierarchy kept, in which every RAM is in flops, taken
-before the write rows moved:
+would lay it out in three blocks. The cells of its sub-units below come from
+a generic Yosys synthesis of the unit with hierarchy kept, in which the RAMs
+are in flops. Arrays that map to macros are left out.
 
-* ``gsl_atomic`` with its ALU and operand file (about 18,700) and the window
-  table ``gsl_win_table`` (12,300) form the first block.
-* The two slot tables ``gsl_rx_exec_slot`` (10,200 and 9,600) and the
-  response path ``gsl_rx_exec_rsp`` (5,700) form the second.
-* The write lane ``gsl_rx_exec_wr``, the write order ``gsl_rx_exec_bord``
-  (2,700), the read buffer macros and the glue (6,200) form the third.
+* ``gsl_atomic`` with its ALU, operand file and pickers (21,500) and the
+  window table ``gsl_win_table`` (13,000) form the first block.
+* The two slot tables ``gsl_rx_exec_slot`` with their stamps and free-slot
+  pickers (11,700 and 11,300) and the response path ``gsl_rx_exec_rsp`` with
+  its two pickers (6,000) form the second.
+* The write lane ``gsl_rx_exec_wr`` (3,900), the write order
+  ``gsl_rx_exec_bord`` (3,900), the glue of ``gsl_rx_exec`` (6,200) and the
+  macros of the read buffer, the write rows and the write order table form
+  the third.
