@@ -619,6 +619,7 @@ from a synthesis of each unit with its hierarchy kept.
   and the sweep ``gsl_cpl_sweep`` (20,000) are laid out separately. Mapping
   register files from 2,048 bits to ``fakeregfile`` macros would bring the
   unit below 60,000 cells as one block.
+
 ``gsl_rx_exec`` grew from 59,169 to 119,457 cells at the layout size when
 ``gsl_atomic`` joined and the completer slots were resized. The largest block
 in flops was the three DAT rows of the write lane (6,912 bits with their write
@@ -642,6 +643,9 @@ size in the memory build.
      - 88,993
      - 70
      - 1,783 ps
+
+At full size, with 128 slots per table and 32 atomic entries, the same
+script gives 226,992 cells and an ABC delay of 2,123 ps after the change.
 
 The allocation stamps of the slot tables (1,536 bits per table at the layout
 size) are also behind ``gsl_ram_1r1w`` now. They stay in flops, because they
