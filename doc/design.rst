@@ -645,7 +645,9 @@ size in the memory build.
      - 1,783 ps
 
 At full size, with 128 slots per table and 32 atomic entries, the same
-script gives 226,992 cells and an ABC delay of 2,123 ps after the change.
+script gives 257,451 cells and an ABC delay of 2,019 ps before the change,
+and 226,992 cells and 2,123 ps after it. The worst path of the full-size run
+has not been traced, so the 104 ps increase is not yet explained.
 
 The allocation stamps of the slot tables (1,536 bits per table at the layout
 size) are also behind ``gsl_ram_1r1w`` now. They stay in flops, because they
