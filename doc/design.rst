@@ -648,7 +648,8 @@ At full size, with 128 slots per table and 32 atomic entries, the same
 script gives 257,451 cells and an ABC delay of 2,019 ps before the change,
 and 226,992 cells and 2,123 ps after it. In both runs the worst path starts
 at the round-robin pointer of the response pick in ``gsl_rx_exec_rsp``,
-whose logic did not change, so the 104 ps are a difference of mapping.
+whose logic did not change. This suggests that the 104 ps come from the
+mapping rather than from this change, but the end points were not compared.
 
 The allocation stamps of the slot tables (1,536 bits per table at the layout
 size) are also behind ``gsl_ram_1r1w`` now. They stay in flops, because they
