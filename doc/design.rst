@@ -324,6 +324,20 @@ indexed by read slot. The ``rsp0``/``rsp1`` reservation for a
 read completion names the slot in ``res_row``. The slot is reused once the
 row fetch has returned it.
 
+Write rows. The write lane holds up to three DAT rows between their fill
+and their last W beat, in one ``gsl_ram_1r1w`` of three 2,304-bit rows (both
+beats with their strobes). The array is read in every cycle at the row that
+the send pointer will hold in the next cycle, so the W beats see no read
+delay. A row is sent two cycles after its fill at the earliest (the fill sets
+the token's data flag, and AW issues from it a cycle later), so the read
+never returns a row older than its fill.
+
+Slot ageing. Each slot table keeps the allocation stamps (24 bits per slot)
+in a ``gsl_ram_1r1w`` that the sweep reads one slot ahead. A slot allocated
+in the cycle of that read gets the stamp of its previous use, so the sweep
+skips it for one round. Its age is then one cycle, which is never past a
+lifetime of one or more.
+
 Drain. ``ex_drained`` is high when no ``m_axi`` write still needs a DAT row.
 ``gsl_mgmt`` sends the ``GRANT`` only when it and ``xr_empty`` are high.
 
@@ -835,6 +849,58 @@ the layout size and 1,765 ps at full size (1,469 and 1,752 ps before). Timed
 alone with OpenSTA under the constraints of ``make synth``, the unit has
 630 ps of slack at full size, and the worst path that starts at a register
 file has 957 ps.
+
+``gsl_rx_exec`` grew from 59,169 to 119,457 cells at the layout size when
+``gsl_atomic`` joined and the completer slots were resized. The largest block
+in flops was the three DAT rows of the write lane (6,912 bits with their write
+enables and read multiplexers). They now sit in one ``gsl_ram_1r1w``, which
+maps to 36 ``fakeregfile_64x64`` macros. The figures below come from the
+synthesis script of ``make synth`` run for this unit alone, at the layout
+size in the memory build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``gsl_rx_exec``
+     - cells
+     - macros
+     - ABC delay
+   * - before
+     - 119,457
+     - 34
+     - 2,003 ps
+   * - write rows in an array
+     - 88,993
+     - 70
+     - 1,783 ps
+
+At full size, with 128 slots per table and 32 atomic entries, the same
+script gives 257,451 cells and an ABC delay of 2,019 ps before the change,
+and 226,992 cells and 2,123 ps after it. In both runs the worst path starts
+at the round-robin pointer of the response pick in ``gsl_rx_exec_rsp``,
+whose logic did not change. This suggests that the 104 ps come from the
+mapping rather than from this change, but the end points were not compared.
+
+The allocation stamps of the slot tables (1,536 bits per table at the layout
+size) are also behind ``gsl_ram_1r1w`` now. They stay in flops, because they
+are below the macro threshold of 4,096 bits, and become one macro per table
+only if the threshold is lowered below 1,536 bits. That case has not been
+synthesized.
+
+``gsl_rx_exec`` still has more than 60,000 cells, so a later ``make pnr``
+would lay it out in three blocks. The cells of its sub-units below come from
+a generic Yosys synthesis of the unit with hierarchy kept, in which the RAMs
+are in flops. Arrays that map to macros are left out.
+
+* ``gsl_atomic`` with its ALU, operand file and pickers (21,500) and the
+  window table ``gsl_win_table`` (13,000) form the first block.
+* The two slot tables ``gsl_rx_exec_slot`` with their stamps and free-slot
+  pickers (11,700 and 11,300) and the response path ``gsl_rx_exec_rsp`` with
+  its two pickers (6,000) form the second.
+* The write lane ``gsl_rx_exec_wr`` (3,900), the write order
+  ``gsl_rx_exec_bord`` (3,900), the glue of ``gsl_rx_exec`` (6,200) and the
+  macros of the read buffer, the write rows and the write order table form
+  the third.
 
 Layout
 ------
