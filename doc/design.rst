@@ -653,14 +653,11 @@ file now has less of the cycle.
 Area
 ~~~~
 
-The table gives the cells of each unit at the layout size in the memory
-build, measured with ``make synth LAYOUT=1`` before and after the changes
-below. The RAM mapping was already in place for both. Units whose RTL did
-not change differ by a few hundred cells between the two runs. Both runs of
-``gsl_xfr_tx`` predate the two registers of its row-fetch requests, and its
-packer changes below were measured later with a synthesis of the unit alone
-by the same script as ``make synth`` (``syn/synth.tcl``). Macros count as
-one cell each.
+A unit has to stay below about 60,000 cells to be laid out on these
+machines. The table gives the cells of each unit at the layout size in the
+memory build, measured with ``make synth LAYOUT=1`` before and after the
+changes below. Macros count as one cell each, and the last column gives the
+macros after.
 
 .. list-table::
    :header-rows: 1
@@ -668,239 +665,92 @@ one cell each.
    * - unit
      - cells before
      - cells after
+     - macros after
    * - ``gsl_axi_tx``
-     - 33,221
-     - 33,260
+     - 33,427
+     - 33,427
+     - 9
    * - ``gsl_cpl``
      - 150,688
      - 59,089
+     - 19
    * - ``gsl_credit``
-     - 1,425
-     - 1,425
+     - 1,492
+     - 1,492
+     - 0
    * - ``gsl_csr``
-     - 4,433
-     - 4,433
+     - 6,235
+     - 6,235
+     - 0
    * - ``gsl_link_rx``
-     - 37,926
-     - 29,809
+     - 29,781
+     - 29,781
+     - 0
    * - ``gsl_link_tx``
-     - 48,767
-     - 40,501
+     - 40,509
+     - 40,509
+     - 8
    * - ``gsl_mgmt``
-     - 2,987
-     - 2,987
+     - 3,020
+     - 3,020
+     - 0
    * - ``gsl_rx_exec``
-     - 59,169
-     - 59,169
+     - 119,457
+     - 71,279
+     - 74
+   * - ``gsl_time``
+     - 8,370
+     - 8,370
+     - 0
    * - ``gsl_xfr_rx``
-     - 200,418
-     - 200,886
+     - 197,739
+     - 119,466
+     - 25
    * - ``gsl_xfr_tx``
-     - 137,446
-     - 137,446
-   * - ``gsl_xfr_tx``, unit alone, memory build
      - 137,293
-     - 77,161
-   * - ``gsl_xfr_tx``, unit alone, coherent build
-     - 145,793
-     - 86,999
+     - 77,474
+     - 31
+   * - total
+     - 728,011
+     - 450,142
+     - 166
 
 Changes:
 
-* The CRC-32 takes one 1024-bit beat per cycle. Beat 0 and the tail (bytes
-  128 to 251) share one XOR network, and the sum of beat 0 is carried over
-  the tail's 992 steps by a 32 x 32 matrix. This halves the XOR network of
-  each of the two instances, which saves about 8,000 cells in each of
-  ``gsl_link_tx`` and ``gsl_link_rx``. The CRC is still ready for beat 1.
-* Arrays above 4,096 bits are macros, so the DAT ingress rows, the read
-  buffer, the replay buffer and the staging rows no longer count as flops.
-* Register files above 512 bits are macros (see RAMs), so the per-ID tails,
-  descriptors, links and timestamps of ``gsl_cpl`` no longer count as flops.
-  The ``gsl_cpl`` row comes from a synthesis of the unit alone with the
-  script of ``make synth``, before and after this change. Measured the same
-  way, the change takes ``gsl_xfr_rx`` from 197,739 to 168,058 cells,
-  because the banks of its REQ and RSP ingress queues become sixteen
-  ``fakeregfile_64x64``, and leaves ``gsl_rx_exec`` at 114,864.
-* The packer keeps its four flit images in a register file (31
-  ``fakeregfile_64x64`` macros) instead of flops.
+* Register files above 512 bits are ``fakeregfile`` macros (see RAMs). This
+  takes the per-ID tails, descriptors, links and timestamps of ``gsl_cpl``,
+  the entry banks of REQ and RSP ingress and the slot stamps of
+  ``gsl_rx_exec`` out of flops.
+* The packer keeps its four flit images in a register file instead of
+  flops. The array is 4 x 1,984 bits, and with no shallow wide shape it
+  takes 31 ``fakeregfile_64x64``, of which 4 words each are used.
 * The row merge rotates a row together with its byte-enable units in one
-  36-unit ring, so the byte enables no longer need a placer of their own.
-  The ring shifter and the continuation rotation use one-hot AND-OR selects
-  instead of mux trees.
-* The new row and the continued row sit in registers with fixed roles,
-  which removes the selects between them. The handover register is no
-  longer cleared between flits, since units are taken only with a valid
-  flit.
-* For the unit alone in the memory build, ABC reports a worst logic delay
-  of 1,506 ps at the layout size and 1,441 ps at full size (1,447 ps and
-  1,546 ps before). At full size the unit is 77,341 cells. In the coherent
-  build the delay is 1,409 ps at the layout size (1,646 ps before) and
-  1,400 ps at full size, where the unit is 86,798 cells.
+  36-unit ring with one-hot AND-OR selects (6 x 6), and the new and the
+  continued row sit in registers with fixed roles.
+* The message stage of ``gsl_xfr_rx`` shares three unit selects, built from
+  the top bit down, between the two cycles of a flit instead of one select
+  per message kind. It selects a long row by the units still to come and
+  holds one row for both DAT ingress and the read buffer. REQ and RSP
+  ingress keep only the bits that can be set (105 and 89 of 112).
+* The three DAT rows of the write lane of ``gsl_rx_exec`` sit in one
+  ``gsl_ram_1r1w`` read a cycle ahead of the send pointer, so W sees no
+  added delay.
 
-A later change reworked the message stage of ``gsl_xfr_rx``, which is not in
-the table above. The stage had a unit select of its own for every kind of
-message, each built from the bottom bit of the position up, and a row
-shifter over 77 units. It now shares three selects between the two cycles
-of a flit, builds them from the top bit down, selects a long row by the
-units still to come, and holds one row for both DAT ingress and the read
-buffer. REQ and RSP ingress store only the bits that can be set. The table
-below gives ``gsl_xfr_rx`` before and after, from a synthesis of the unit
-alone with the script of ``make synth``. The delay is the logic delay of the
-worst path that ABC reports for the unit.
+Three units stay above 60,000 cells, so ``make pnr`` has to lay out their
+parts as separate blocks. The part figures come from syntheses of the parts
+with hierarchy kept, made during the changes above, and some predate the
+512-bit threshold, so they are upper bounds.
 
-.. list-table::
-   :header-rows: 1
-
-   * - build and size
-     - cells before
-     - cells after
-     - delay before
-     - delay after
-   * - memory, layout size
-     - 197,739
-     - 151,235
-     - 975 ps
-     - 1,008 ps
-   * - coherent, layout size
-     - 218,580
-     - 168,665
-     - 1,088 ps
-     - 1,048 ps
-   * - memory, full size
-     - not measured
-     - 120,427
-     - not measured
-     - 1,019 ps
-   * - coherent, full size
-     - not measured
-     - 155,270
-     - not measured
-     - 1,016 ps
-
-The figures after for the coherent build at the layout size and for the
-memory build at full size were taken just before the row
-select was moved into its own module ``gsl_xfr_rx_row``, a move of code
-that the flattened synthesis does not see. The message stage alone (memory
-build, layout size) went from 123,053 to 77,695 cells, measured at the same
-point.
-
-Two units stay above 60,000 cells at the layout size. A later ``make pnr``
-would lay out their sub-units separately, as below. The cell counts come
-from a synthesis of each unit with its hierarchy kept.
-
-* ``gsl_xfr_tx`` (about 89,000 cells with hierarchy kept, 77,000 when
-  flattened): the row merge ``gsl_xfr_tx_row`` (51,000) and the placer
-  ``gsl_xfr_tx_place`` (28,000, with its image file) are laid out on their
-  own, and the calendar ``gsl_xfr_cal`` with the record pipeline and the
-  handover (9,300) forms the third block.
-* ``gsl_xfr_rx`` (151,235 after the message-stage change): the message stage
-  ``gsl_xfr_rx_msg`` (27,673), its row select ``gsl_xfr_rx_row`` (52,105),
-  REQ ingress (24,419) and RSP ingress (19,252) are laid out as four blocks.
-  The parser (7,382), DAT ingress, the MGT queue and the two flit registers
-  form a fifth block. Each figure comes from a synthesis of that module alone
-  with the script of ``make synth``. Both queues hold their 32 entries in
-  flops at this size. The two flit registers and the stream tail of
-  ``gsl_xfr_rx_row`` hold about 6,300 flops between them.
-
-``gsl_cpl`` is laid out as one block. Its nine register files above 512
-bits are now eleven macros (nine ``fakeregfile_128x64`` and two
-``fakeregfile_64x64``) beside the eight ``fakeram7_64x256`` of the read
-buffer. What remains in flops is mainly the two row registers of
-``gsl_cpl_rdata``, the entry and tag flags, and the FIFOs of 384 and 448
-bits in the pools and release queues. The table gives the parts at the
-layout size from a synthesis of the unit alone with the script of
-``make synth`` and its hierarchy kept, which counts a few thousand cells more
-than the flat synthesis in the unit table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - part
-     - cells before
-     - cells after
-   * - flags, registration and completion stages
-     - 13,708
-     - 13,558
-   * - per-ID tails (``u_write_tail``, ``u_read_tail``)
-     - 27,850
-     - 70
-   * - entry pools (``gsl_cpl_pool``, two)
-     - 9,344
-     - 9,344
-   * - read release ``gsl_cpl_rrel``
-     - 33,419
-     - 4,848
-   * - write release ``gsl_cpl_wrel``
-     - 27,400
-     - 10,225
-   * - sweep ``gsl_cpl_sweep``
-     - 22,469
-     - 1,387
-   * - read data ``gsl_cpl_rdata``
-     - 22,367
-     - 22,367
-   * - total
-     - 156,557
-     - 61,799
-
-At full size the flat synthesis of the unit gives 100,710 cells against
-118,131 before. The logic delay that ABC reports for the unit is 1,533 ps at
-the layout size and 1,765 ps at full size (1,469 and 1,752 ps before). Timed
-alone with OpenSTA under the constraints of ``make synth``, the unit has
-630 ps of slack at full size, and the worst path that starts at a register
-file has 957 ps.
-
-``gsl_rx_exec`` grew from 59,169 to 119,457 cells at the layout size when
-``gsl_atomic`` joined and the completer slots were resized. The largest block
-in flops was the three DAT rows of the write lane (6,912 bits with their write
-enables and read multiplexers). They now sit in one ``gsl_ram_1r1w``, which
-maps to 36 ``fakeregfile_64x64`` macros. The figures below come from the
-synthesis script of ``make synth`` run for this unit alone, at the layout
-size in the memory build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``gsl_rx_exec``
-     - cells
-     - macros
-     - ABC delay
-   * - before
-     - 119,457
-     - 34
-     - 2,003 ps
-   * - write rows in an array
-     - 88,993
-     - 70
-     - 1,783 ps
-
-At full size, with 128 slots per table and 32 atomic entries, the same
-script gives 257,451 cells and an ABC delay of 2,019 ps before the change,
-and 226,992 cells and 2,123 ps after it. In both runs the worst path starts
-at the round-robin pointer of the response pick in ``gsl_rx_exec_rsp``,
-whose logic did not change. This suggests that the 104 ps come from the
-mapping rather than from this change, but the end points were not compared.
-
-The allocation stamps of the slot tables (1,536 bits per table at the layout
-size) are also behind ``gsl_ram_1r1w`` now. They stay in flops, because they
-are below the macro threshold of 4,096 bits, and become one macro per table
-only if the threshold is lowered below 1,536 bits. That case has not been
-synthesized.
-
-``gsl_rx_exec`` still has more than 60,000 cells, so a later ``make pnr``
-would lay it out in three blocks. The cells of its sub-units below come from
-a generic Yosys synthesis of the unit with hierarchy kept, in which the RAMs
-are in flops. Arrays that map to macros are left out.
-
-* ``gsl_atomic`` with its ALU, operand file and pickers (21,500) and the
-  window table ``gsl_win_table`` (13,000) form the first block.
-* The two slot tables ``gsl_rx_exec_slot`` with their stamps and free-slot
-  pickers (11,700 and 11,300) and the response path ``gsl_rx_exec_rsp`` with
-  its two pickers (6,000) form the second.
-* The write lane ``gsl_rx_exec_wr`` (3,900), the write order
-  ``gsl_rx_exec_bord`` (3,900), the glue of ``gsl_rx_exec`` (6,200) and the
-  macros of the read buffer, the write rows and the write order table form
-  the third.
+* ``gsl_xfr_tx``: the row merge ``gsl_xfr_tx_row`` (51,000), the placer
+  ``gsl_xfr_tx_place`` with its image file (28,000), and the calendar
+  ``gsl_xfr_cal`` with the record pipeline and the handover (9,300).
+* ``gsl_xfr_rx``: the message stage ``gsl_xfr_rx_msg`` (27,700), the row
+  select ``gsl_xfr_rx_row`` (52,100), REQ and RSP ingress (24,400 and 19,300
+  with flop banks), and the parser with DAT ingress, the MGT queue and the
+  two flit registers.
+* ``gsl_rx_exec``: ``gsl_atomic`` with the window table (34,500 generic
+  gates), the two slot tables with the response path (29,000), and the write
+  lane, the write order and the glue with the macros (14,000).
 
 Layout
 ------
@@ -920,8 +770,8 @@ have passed. Results go to ``build/pnr``, with one line per unit in
   ``gsl_top`` has to be repeated in the config.
 * The flow synthesizes the unit itself (``read_slang``, no ABC in the
   generic pass, no adder map) with ``GSL_RAM_MACROS`` defined and the two
-  macro wrappers added, so arrays above 4,096 bits become ``fakeram7_*`` and
-  ``fakeregfile_*`` macros with a halo of 2 um.
+  macro wrappers added, so arrays above the wrappers' thresholds become
+  ``fakeram7_*`` and ``fakeregfile_*`` macros with a halo of 2 um.
 * The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
   placement density of 0.6. Pins go on every track of M4 and M5, because
   the small units have more ports than two-track spacing fits around a die

@@ -76,10 +76,13 @@ The test command is `make ci`, which runs these targets:
 | `make mutants` | the mutant rows of units whose own tests pass (`dv/mutants/mutants.tsv`) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (outside CI; `LAYOUT=1` for the layout size) |
 | `make model` | the Murphi models with rumur (outside CI) |
+| `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill (outside CI) |
+| `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (outside CI; `PNR_UNITS` picks the units) |
 
-`make mutants` runs 31 of the 36 rows of the mutant table, deliberate test
-bugs applied to a copy of `rtl/`; the five it leaves out are listed under
-known issues. `.ci/run` installs what these need and runs `make ci`. Tests use
+`make mutants` runs 30 of the 35 rows of the mutant table, deliberate test
+bugs applied to a copy of `rtl/`. It leaves out the four rows that
+`make mutant-proofs` shows equivalent and the waived m04, listed under known
+issues. `.ci/run` installs what these need and runs `make ci`. Tests use
 `build/` unless `GSL_BUILD` names another folder. A mutant row starts from a
 copy of the matching build in `build/` and compiles only the C++ that its
 fault changes, so `make mutants` is quickest right after `make test`. On an
@@ -99,8 +102,9 @@ took 53 minutes with six workers (3,670 CPU-seconds, builds included).
 | sustained 256-byte writes, 1 in 10,000 flits corrupted, 150-cycle delay | 90% of flit bandwidth | 91.0% | `make test` (`test_top.py::test_throughput`) |
 | two timebases after three exchanges, delays 100 to 5,000 cycles, clocks 100 ppm apart | within one cycle | at most 0.558 cycle (1.396 ns) | `make test` (`test_time.py::test_sync_agreement`) |
 | the same, numerical model over delays, phases and both ppm signs | within one cycle | at most 0.665 cycle | `make test` (`dv/model/test_timemodel.py`) |
-| two-way 256-byte writes at full size, 200-cycle local memory | 90% of flit bandwidth | 90.1% at each completer | `make test` (`test_perf.py::test_completer_writes`) |
-| two-way 256-byte reads at full size, 200-cycle local memory | 90% of flit bandwidth | 87.3% and 91.7% | `make test` (`test_perf.py::test_completer_reads`, expected failure) |
+| two-way 256-byte remote writes at full size, 200-cycle local memory, seeds 71 to 79 | 90% of flit bandwidth | 90.8% at each completer | `make test` (`test_perf.py::test_completer_writes_remote`) |
+| two-way 256-byte remote reads at full size, 200-cycle local memory, seeds 71 to 79 | 90% of flit bandwidth | 90.7% at each completer | `make test` (`test_perf.py::test_completer_reads_remote`) |
+| the same with 2% coherent-flagged requests that complete locally | 90% of flit bandwidth | writes 89.8% to 90.3%, reads 89.97% to 91.1% (per seed in `doc/verification.rst`) | `make test` (`test_perf.py::test_completer_writes`, `test_completer_reads`) |
 | `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | `coh_snp_tx` handshake to first flit beat | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`) |
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
@@ -111,31 +115,50 @@ took 53 minutes with six workers (3,670 CPU-seconds, builds included).
 
 Targets missed and checks not yet in place:
 
-- Two-way 256-byte reads at full size with a 200-cycle local memory reach
-  87.3% and 91.7% of flit bandwidth, below 90% on one side
-  (`test_perf.py::test_completer_reads` and
-  `test_completer.py::test_read_rate`, expected failures). Each direction
-  carries one side's read requests beside the other side's `CPL_D` rows, and
-  the transmitter gives the read requests the smaller share.
-- Two-way writes meet 90% with 90.1% at seed 73, but seed 75 gives 89.97%,
-  so the figure sits on the target.
-- Area. At the layout size `gsl_xfr_tx` is 137k cells, `gsl_xfr_rx` 201k
-  (`gsl_xfr_rx_msg` alone 105k) and `gsl_cpl` 145k (`make synth LAYOUT=1`,
-  memory build, run before `gsl_atomic`, `gsl_time` and `gsl_coh` joined),
-  above the 60,000 a single layout takes on these machines. At full size
-  `gsl_rx_exec` with `gsl_atomic` is 257k cells. `doc/design.rst`
-  (Area) names the sub-units to lay out separately.
+- Two-way 256-byte throughput with the testbench's default mix, in which 2%
+  of requests are coherent-flagged and complete locally in the memory build,
+  falls just under 90% on one side at some seeds: `test_perf.py`
+  `test_completer_reads[71]` and `test_completer_writes[71, 75, 77]`, and
+  `test_completer.py::test_write_rate[71, 77, 79]` (89.8% to 89.98%,
+  expected failures). Each locally completed request takes the `s_axi` slot
+  of one flit in `gsl_axi_tx`. With remote requests only, both directions
+  reach 90.7% (reads) and 90.8% (writes) at every seed, against a format
+  limit near 90.8%, so any lost flit slot shows in the figure.
+- Area. At the layout size three units stay above the 60,000 cells a single
+  layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
+  and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build).
+  `doc/design.rst` (Area) names the blocks `make pnr` has to lay out
+  separately.
+- Register files from 513 to about 1,100 bits take more area as macros with
+  their halo than as flops, and the packer's four-entry image file uses 31
+  `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
+  cell count that can be laid out.
+- `make pnr` lays out only `gsl_credit` so far (both corners met, no DRC).
+  `u_mgmt` fails hold repair at the clock tree step (-62.7 ps after 934
+  buffers), because the 20 ps input minimum delay does not credit the
+  launching unit with its own clock latency. `u_csr` was stopped in
+  detailed routing for time (1,423 violations in the second pass). The
+  other units have not been laid out, and `syn/pnr/config.mk` repeats the
+  parameters `gsl_top` passes each unit. The gate-level Icarus run has not
+  been made.
 - `make synth` times before placement, with no wire load and `rst` as a
-  false path. It took 33 minutes for both builds here.
-- `make pnr`, `make coverage` and `make formal` do not exist yet. Nothing has
-  been laid out and no gate-level run has been made.
-- `make ci` takes about 30 minutes, above the ten the project aims at, and
-  `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in it
-  because it takes about 13 minutes (run it with `GSL_LONG=1`). The
-  5,000-cycle agreement itself runs in `test_time.py`.
-- Mutants m04 and m25 survive every test tried. m08, m10 and m27 are
-  equivalent by reasoning or a Yosys miter proof, but eqy has not shown it,
-  so all five count as survivors and are left out of `make mutants`.
+  false path.
+- `make coverage` and `make formal` do not exist yet.
+- `make ci` takes about 25 minutes on an idle 8-core machine, above the ten
+  the project aims at. The full-size rate cases at five seeds take most of
+  it. `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
+  `make ci` because it takes 5.5 minutes alone (run it with `GSL_LONG=1`);
+  the 5,000-cycle agreement itself runs in `test_time.py`.
+- Mutant m04 is waived, one of the two waivers the project allows. It only
+  delays a W handshake, which the specification leaves free. The fault it
+  could cause, a lost staging row, needs write-row fetches in consecutive
+  cycles, which no probe saw, and a proof would need `gsl_xfr_tx` in the
+  miter.
+- m08, m10, m25 and m27 are shown equivalent by `make mutant-proofs`, a
+  SymbiYosys proof (ABC `pdr`) of a Yosys miter started from reset, not by
+  the eqy front end, whose partitions take matched registers as free inputs
+  and cannot use the reset state. It takes about 14 minutes, so it runs
+  outside `make ci`.
 
 Weaknesses:
 
@@ -155,8 +178,15 @@ Weaknesses:
   completions behind it until the local agent takes it, so an agent that
   stalls `coh_go_rx` or `coh_srsp_rx` also stalls its remote reads and writes.
 - `CNT_COH_DROP` does not count coherence messages already granted in the
-  calendar or on the wire at a link reset. Coherence messages held when the
-  link enters reset-prepare are not tested.
+  calendar or on the wire at a link reset. The specification names only
+  snoops in SNP ingress among the dropped ones, while the design also counts
+  those in the `coh_snp_rx` output stage; the tests accept either.
+- `CNT_GO_TX` counts GOs granted in the calendar, which a link reset can
+  lose before the wire, so no test compares it across a link reset taken
+  under GO load.
+- The coherence model's base class restarts the receiver's GO count at the
+  peer's link reset; only `test_coh_mixed.py` uses the variant that restarts
+  it at the receiver's own reset.
 - The GO-order Murphi model leaves out the transmit snoop pool, the
   coherence bundles and the receive output stages.
 - The time-sync stamps rely on the fixed latency from the last `pcs_rx` beat
@@ -169,7 +199,10 @@ Weaknesses:
 - A replay of k flits, k below 6, leaves `pcs_tx` empty for 11 - 2k cycles
   before new flits resume (specification, Replay; `test_link.py`).
 - A completer response can still be sent up to `EXEC_OPS` cycles after its
-  age passes `RESP_LIFETIME` x 256, as the specification states.
+  age passes `RESP_LIFETIME` x 256, as the specification states. With
+  `RESP_LIFETIME` = 0, which the specification does not cover, a slot
+  allocated in the cycle its stamp is read ahead by the sweep is swept one
+  round later.
 - A WRAP read whose wrap boundary lies inside one row costs two pieces, two
   tags and two reads of that row.
 - `gsl_rx_exec.v` holds about 890 lines of logic, past the split guide.
@@ -182,7 +215,14 @@ Weaknesses:
 - The register test does not check `WIN_CTRL` writes with byte lane 0 off or
   window reads with `WIN_INDEX` beyond the table, because the specification
   defines neither.
-- The replay timer's stamp array is 4,096 bits at full size and stays in
-  flops, about 16k cells of `gsl_link_tx`.
+- The packer never starts more than two REQ or two RSP headers in one flit,
+  so the unpacker sees fuller flits only from the switch model
+  (`test_packing.py::test_unpack_switch_mix`), and about 140 of the 254
+  class combinations in one flit are never received.
+- The receive DAT row stays in registers until written, which relies on
+  `gsl_rx_exec` keeping `ex_dat_req` pulses at least two cycles apart; this
+  is asserted, not designed around.
+- cocotbext-axi leaves a channel paused when its pause generator is cleared
+  in a paused cycle; the environment clears the pause itself.
 - The Murphi models leave out parts of the protocol, listed in
   `doc/models.rst`.
