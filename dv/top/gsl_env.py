@@ -1121,6 +1121,10 @@ class Env:
 
     def _credit_unit(self, side, record):
         counts = codec.unpack_credit_unit(record.flit.units[0])
+        resets = self.link_resets[side]
+        if resets and record.cycle <= resets[-1] + 1:
+            # a flit begun before the link reset still carries the old counts
+            return
         if self.free_fresh[side]:
             # entries discarded by a link reset may or may not be counted, so the first credit
             # unit after it sets the base

@@ -209,9 +209,9 @@ Weaknesses:
 - The switch model frees its ingress credits at once, has unbounded queues,
   does not answer time-sync requests and does not check the endpoint's init
   echo count.
-- The pair environment lets a flit that finishes on `pcs_tx` after a link
-  reset set the credit-count base, which gives false credit errors. Only the
-  coherent testbench works around it.
+- The pair environment ignores the credit unit of a flit that ends on
+  `pcs_tx` in the cycle after a link reset or earlier, since such a flit was
+  begun before the reset and carries the old counts.
 - The register test does not check `WIN_CTRL` writes with byte lane 0 off or
   window reads with `WIN_INDEX` beyond the table, because the specification
   defines neither.
