@@ -85,11 +85,9 @@ bugs applied to a copy of `rtl/`. It leaves out the four rows that
 issues. `.ci/run` installs what these need and runs `make ci`. Tests use
 `build/` unless `GSL_BUILD` names another folder. A mutant row starts from a
 copy of the matching build in `build/` and compiles only the C++ that its
-fault changes, so `make mutants` is quickest right after `make test`. On an
-8-core machine shared with other jobs (load average about 54), `make test`
-took 53 minutes with six workers (3,670 CPU-seconds, builds included).
-`make mutants` took 13.5 minutes with four jobs, alongside the last part of
-`make test`.
+fault changes, so `make mutants` is quickest right after `make test`. In `.ci/run`
+on a clean clone with eight cores, `make test` took 13 minutes and
+`make mutants` 4 minutes.
 
 ## Measured results
 
@@ -108,8 +106,10 @@ took 53 minutes with six workers (3,670 CPU-seconds, builds included).
 | `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | `coh_snp_tx` handshake to first flit beat | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`) |
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
-| worst setup slack, full size, slow corner, before placement | at least 0 | 163.8 ps (memory build, `gsl_rx_exec`), 350.0 ps (coherent build); no failing endpoint | `make synth` |
-| cells at full size | | 821,102 (memory build), 913,176 (coherent build) | `make synth` |
+| worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
+| cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
+| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,143 in all (memory build) | `make synth LAYOUT=1` |
+| `gsl_credit` laid out at the layout size, WC and BC | no DRC, every net routed, no negative slack | 0 DRC, routed; setup 1,172.2 / 1,395.1 ps, hold 3.3 / 6.7 ps | `make pnr` |
 
 ## Known issues
 
@@ -144,9 +144,11 @@ Targets missed and checks not yet in place:
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
 - `make coverage` and `make formal` do not exist yet.
-- `make ci` takes about 25 minutes on an idle 8-core machine, above the ten
-  the project aims at. The full-size rate cases at five seeds take most of
-  it. `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
+- `make ci` took 20 minutes in `.ci/run` on a clean clone here (8 cores,
+  a synthesis run beside it for the first part; `make test` 13 minutes,
+  `make mutants` 4 minutes), above the ten the project aims at. The
+  full-size rate cases at five seeds take most of it.
+  `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
   `make ci` because it takes 5.5 minutes alone (run it with `GSL_LONG=1`);
   the 5,000-cycle agreement itself runs in `test_time.py`.
 - Mutant m04 is waived, one of the two waivers the project allows. It only
