@@ -43,9 +43,7 @@ First review
      - Flits already scheduled leave on time, the replay follows them, and
        timing messages in replayed flits are ignored.
      - ``test_link.py::test_link[test_random_errors]``,
-       ``test_top.py::test_replay_under_load``,
-       ``test_time.py::test_tsync_crc_replay``,
-       ``test_time.py::test_traffic_during_sync``
+       ``test_time.py::test_tsync_crc_replay``
    * - DR-04
      - GOs beyond a 64-entry receive tracker let a snoop pass its GO.
      - high
@@ -101,7 +99,8 @@ First review
      - 128 DAT rows cap sustained writes at 55% over a 1 us loop.
      - high
      - DAT ingress of 256 rows; REQ and RSP of 256 entries.
-     - ``test_top.py::test_throughput``
+     - ``test_perf.py::test_link_writes[200]``,
+       ``test_top.py::test_throughput``
    * - DR-11
      - Credit returns rode only new sequenced flits, so a replay held them
        for up to 450 cycles.
@@ -165,7 +164,8 @@ Second review
        ``RESET_QUAR`` x 256 cycles. Completers drop responses older than
        ``RESP_LIFETIME`` x 256 cycles. Completer operations in flight at a
        link reset are marked dead, with no epoch compare.
-     - ``test_cpl.py::test_cpl[tag_hold]``,
+     - ``test_switch.py::test_stale_response``,
+       ``test_cpl.py::test_cpl[tag_hold]``,
        ``test_top.py::test_two_link_resets_slow_read``
    * - R2-2
      - Flits already in the calendar overwrite unacknowledged replay entries
