@@ -8,14 +8,18 @@ assertions in bound SystemVerilog checkers, and tested with cocotb on
 Verilator.
 
 ```
- s_axi ──> gsl_axi_tx ──reserve──> gsl_xfr_tx ──flit──> gsl_link_tx ──> pcs_tx
- s_axi <── gsl_cpl <───RSP, data── gsl_xfr_rx <──────── gsl_link_rx <── pcs_rx
- m_axi <── gsl_rx_exec <─REQ, DAT─┘   │  (ack, NAK, credit units)
-            gsl_atomic                │
-            └──responses──> gsl_xfr_tx│
- coh_*  <─> gsl_coh <──SNP, RSP───────┘   (coherent-attach build only)
- tb_*   <── gsl_time <──TSYNC── gsl_mgmt
- gsl_credit   gsl_csr (APB)
+ s_axi ──> gsl_axi_tx ───wr, rd────────┐
+ m_axi <── gsl_rx_exec ──responses─────┤
+           └ gsl_atomic                ├──> gsl_xfr_tx ──flit──> gsl_link_tx ──> pcs_tx
+ tb_*  <── gsl_time <─TSYNC─> gsl_mgmt ┤       ^ credits               ^ ack, NAK,
+ coh_* <─> gsl_coh ────────────────────┘       │                       │ credit unit
+                                          gsl_credit ──────────────────┤
+                                               ^ grants, frees         │
+ s_axi <── gsl_cpl <─────RSP, read rows─┐      │                       │
+ m_axi <── gsl_rx_exec <──REQ, DAT──────┼── gsl_xfr_rx <──flit── gsl_link_rx <── pcs_rx
+ gsl_mgmt <───────────────MGT───────────┤
+ coh_* <── gsl_coh <──SNP, GO, SRSP─────┘      (gsl_coh in the coherent-attach build only)
+ APB ──> gsl_csr ──> configuration of every unit
 ```
 
 ## Features
@@ -58,8 +62,10 @@ findings in `doc/design_review.rst`.
 | replay buffer | 256 flits | 32 flits |
 | REQ, RSP, DAT ingress | 256 each | 32 each |
 | completer read and write slots | 128 each | 64 each |
+| window table | 64 | 16 |
 | atomic hazard table | 32 | 8 |
 | GO tracker, SNP ingress (coherent build) | 64, 64 | 16, 16 |
+| transmit snoop pool (coherent build) | 8 | 4 |
 
 `COHERENT=0` is the memory build and `COHERENT=1` the coherent-attach build.
 File lists are `rtl/gsl_mem.f` and `rtl/gsl_coh.f`.
