@@ -22,7 +22,7 @@ Units
      - ``cp_``
      - entries and tags, read buffer, per-ID order, B and R, timeout, flush
    * - ``gsl_xfr_tx``
-     - ``xt_``
+     - ``xt_``, ``*_res_grant``
      - slot calendar, reservations, flit build
    * - ``gsl_xfr_rx``
      - ``xr_``
@@ -49,7 +49,7 @@ Units
      - ``cfg_``, ``cs_``
      - APB registers, errors, counters
    * - ``gsl_time``
-     - ``tm_``, ``tb_``
+     - ``tm_``, ``tb_``, ``ev_tsync_``
      - timebase, time-sync exchange, offset and rate correction
    * - ``gsl_coh`` (coherent build)
      - ``co_``, ``cm_res_``
@@ -526,13 +526,22 @@ flight together.
      - the new value leaves the ALU (four stages)
    * - ``WR_REQ``, ``WR_WAIT``
      - reads, writes
-     - the write is issued, then answered B
+     - the write is issued, then answered B. A failed exclusive write goes
+       back to ``RD_REQ``.
    * - ``CPL``
      -
      - the completion mark is taken by the write slot
    * - ``GRANT``
      -
      - the write slot is released, after the ``CPL`` or ``CPL_A`` is granted
+
+Exclusive pair. The read is issued with ``ARLOCK`` set. An ``EXOKAY`` read
+response makes the write exclusive (``AWLOCK`` set), and an ``OKAY`` B to
+that write means the pair failed, so the entry goes back to ``RD_REQ`` and
+counts a retry. An ``OKAY`` read response comes from a slave without
+exclusive support, and the write is then issued plain and ends the atomic.
+An atomic whose slot is dead at the pass leaves ``PEND`` straight for a free
+entry.
 
 Entry credits. Popping an atomic from REQ ingress takes a credit, and a
 refused atomic or a freed entry returns it. The lookup therefore always finds
@@ -719,11 +728,8 @@ choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
 Both builds meet 2.5 ns at full size in every unit. The least slack is
-about 160 ps in the memory build, inside ``gsl_rx_exec`` with its 128 slots
-and ``gsl_atomic``, and about 350 ps in the coherent build. Before those
-joined, the least slack was about 360 ps, on the reservation path that starts
-at the staging rows of ``gsl_axi_tx`` and runs through the calendar's grant.
-The packer's row-fetch
+258.6 ps in the memory build, inside ``gsl_rx_exec``, and 311.0 ps in the
+coherent build, inside ``gsl_axi_tx`` (``make synth``). The packer's row-fetch
 requests leave from registers, because ``gsl_rx_exec`` fans them out widely
 and a gate driving them ate most of the cycle. The timing is taken before
 placement, with no wire load:
