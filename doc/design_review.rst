@@ -124,7 +124,8 @@ First review
      - 2048-bit response rows need a holding register per open read when R
        beats interleave.
      - medium
-     - Two 64 x 1024-bit arrays, one per beat.
+     - Two 1024-bit arrays, one per beat, with a row for each completer read
+       slot (128 at full size).
      - ``test_top.py::test_read_interleaved_memory``
    * - DR-14
      - Four atomic completions with data in one flit need four row writes in
