@@ -55,6 +55,15 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 
+# The link units check or generate a CRC-32 over 2,016 bits. Its XOR trees
+# cross the whole flit, and at 40% the placer kept reverting its routability
+# passes on u_link_rx (weighted congestion about 1.07 after 12 passes), so
+# these two units get a larger core.
+ifneq ($(filter u_link_rx u_link_tx,$(GSL_UNIT)),)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+endif
+
 # Pins go on every track of M4 and M5, because the small units have more
 # ports than the default spacing of two tracks fits around their die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
