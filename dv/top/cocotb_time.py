@@ -330,6 +330,7 @@ class SyncWatch:
         self.step_times = []                # (simulation time, count done) of each step
         self.third_step = None
         self.offsets = []
+        self.completed = []                 # exchange numbers applied at the endpoint
         self.spanning = 0
         self.root_answers = 0
         self.base_done = 0
@@ -465,6 +466,7 @@ class SyncWatch:
                            f"{outcome.number}, deltas {[to_ns(d) for d in set(deltas)]}")
             return
         self.offsets.append(outcome.offset)
+        self.completed.append(outcome.number)
         done = self.model.counts["done"] - self.base_done
         when = now_ps()
         self.step_times.append((when, done))
@@ -909,6 +911,339 @@ async def traffic_during_sync(dut):
         if flow.sent < 200:
             bench.error(f"{side}: only {flow.sent} writes during the test, too light")
     await expect_no_link_reset(bench)
+    bench.report()
+    bench.finish()
+
+
+# NAK WHILE A TIME-SYNC FLIT IS SCHEDULED
+
+R_ACK_CFG = 0x054
+# grant to the first beat on pcs_tx
+CALENDAR = 14
+T_REPLAY = 24
+# last beat of a NAK-carrying flit to the cycle the NAK is checked
+NAK_CHECK = 3
+# ack every accepted flit, so the sender's replay buffer frees one entry at a time
+ACK_EVERY_FLIT = 0x00002000
+# NAK positions aimed at, in cycles before the first beat of the time-sync flit
+LEADS = (4, 8, 12)
+# the flit faulted starts at most this many cycles after the aimed time
+PICK_CYCLES = 2
+HITS = 3
+ATTEMPTS = 12
+SHORTEST_REPLAY = 16
+# a request offered just after a NAK waits behind the replay of up to 32 flits
+NAK_SLACK = 128
+
+
+@dataclass
+class SentFlit:
+    time: int
+    seq: int
+    replayed: int
+    continued: bool                     # begins with the rest of a row message
+
+
+class ScheduledNak:
+    """Aims a NAK at one side while its time-sync flit sits in the calendar, and checks what
+    that side sends from the NAK to the end of the replay.
+
+    With mode "crc" one of the side's own protocol flits is corrupted one round trip ahead,
+    so the peer discards the time-sync flit and accepts only its replayed copy. With mode
+    "nak" the link model sets the NAK bit of one good peer flit and makes the CRC good again,
+    so the time-sync flit sent on time is accepted and its exchange completes."""
+
+    def __init__(self, bench, side, mode):
+        self.bench = bench
+        self.side = side
+        self.peer = PEER[side]
+        self.mode = mode
+        self.mtype = codec.MT_TSYNC_REQ if side == ENDPOINT else codec.MT_TSYNC_RSP
+        self.period = bench.periods[side]
+        self.sent = deque(maxlen=4096)
+        self.parser = codec.StreamParser()
+        self.departures = []                # new flits carrying the message: (time, seq, number)
+        self.naks = []                      # (last beat time, ack) of good NAK-carrying flits
+        self.replayed_messages = 0
+        self.picked = None
+        self.start = None
+        # picked flit's first beat to the NAK's last beat at this side, measured after each fault
+        if mode == "crc":
+            self.reach = (2 * bench.delay + 12) * self.period
+        else:
+            self.reach = (bench.delay + 2) * self.period
+        self.hits = []
+        self.misses = []
+        bench.link.tx_listeners.append(self.on_tx)
+        bench.link.rx_listeners.append(self.on_rx)
+
+    def on_tx(self, record):
+        flit = record.flit
+        if flit.ftype == codec.FT_INIT and record.side == self.side:
+            self.parser.reset()
+        if flit.ftype != codec.FT_PROT:
+            return
+        if flit.replayed:
+            self._replayed_copy(record)
+        if record.side != self.side:
+            return
+        continued = False
+        if not flit.replayed:
+            continued = self.parser.open
+            self.parser.feed(flit)
+        self.sent.append(SentFlit(record.time, flit.seq, flit.replayed, continued))
+        if flit.replayed:
+            return
+        for message, header in record.tsync:
+            if message["mtype"] == self.mtype and header is record:
+                self.departures.append((record.time, flit.seq, message["index"]))
+
+    def _replayed_copy(self, record):
+        """A replayed flit must hold what was built; its time-sync messages go to the watch,
+        which expects them to be ignored."""
+        original = self.bench.link.recent[record.side].get(record.flit.seq)
+        if original is None:
+            self.bench.error(f"{record.side}: replayed flit {record.flit.seq} was not among the last 64 sent")
+            return
+        first = 1 if record.flit.cu else 0
+        if record.flit.units[first:] != original.flit.units[first:]:
+            self.bench.error(f"{record.side}: replayed flit {record.flit.seq} differs from the flit first sent "
+                             f"at {original.time / 1e3:.0f} ns")
+        if original.tsync:
+            record.tsync = [(message, record) for message, _ in original.tsync]
+            self.replayed_messages += 1
+
+    def on_rx(self, side, record, accepted, time, tb):
+        flit = record.flit
+        if side == self.side and record.fate != "corrupted" and flit.good and flit.nak \
+                and flit.ftype in (codec.FT_IDLE, codec.FT_PROT):
+            self.naks.append((time, flit.ack))
+
+    # STIMULUS
+
+    def arm(self, start):
+        self.start = start
+        self.picked = None
+        if self.mode == "crc":
+            self.bench.link.corrupt[self.side] = self._corrupt
+        else:
+            self.bench.link.mutate[self.peer] = self._forge
+
+    def _due(self, record):
+        """The first flit in the few cycles from the start; none later, so the NAK is not mistimed."""
+        if self.picked is not None or record.time < self.start:
+            return False
+        if record.time > self.start + PICK_CYCLES * self.period:
+            self.picked = False
+            return False
+        return True
+
+    def _corrupt(self, record):
+        flit = record.flit
+        if not self._due(record) or flit.ftype != codec.FT_PROT or flit.replayed:
+            return False
+        self.picked = record
+        return True
+
+    def _forge(self, record):
+        flit = record.flit
+        if not self._due(record) or flit.nak or flit.ftype not in (codec.FT_IDLE, codec.FT_PROT):
+            return None
+        self.picked = record
+        return codec.Flit(ftype=flit.ftype, seq=flit.seq, ack=flit.ack, nak=1, replayed=flit.replayed,
+                          units=list(flit.units), high=flit.high)
+
+    async def departure_after(self, time, limit_cycles):
+        waited = 0
+        while True:
+            for departure in self.departures:
+                if departure[0] > time:
+                    return departure
+            await Timer(16 * PERIOD, unit="ps")
+            waited += 16
+            if waited > limit_cycles:
+                raise AssertionError(f"{self.side}: no time-sync flit sent in {limit_cycles} cycles after "
+                                     f"{time / 1e6:.3f} us")
+
+    # CHECKS
+
+    def judge(self, armed, predicted, aim):
+        """Looks at one attempt once its replay is over; returns True when the case was reached."""
+        period = self.period
+        naks = [entry for entry in self.naks if entry[0] > armed]
+        if not self.picked:
+            if naks:
+                self.bench.error(f"{self.side}: NAK at {naks[0][0] / 1e3:.0f} ns with no fault made")
+            self.misses.append(f"aimed {aim}: no flit to fault at the aimed time")
+            return False
+        if not naks:
+            self.misses.append(f"aimed {aim}: no NAK received")
+            return False
+        nak, ack = naks[0]
+        if len(naks) > 1:
+            self.bench.error(f"{self.side}: {len(naks)} NAKs after one {self.mode} fault, from "
+                             f"{naks[0][0] / 1e3:.0f} ns")
+        self.reach = nak - self.picked.time
+        ahead = [entry for entry in self.departures if entry[0] > nak - 2 * CALENDAR * period]
+        if not ahead:
+            self.misses.append(f"aimed {aim}: no time-sync flit near the NAK at {nak / 1e3:.0f} ns")
+            return False
+        departure, tsync_seq, number = ahead[0]
+        lead = (departure - nak) // period
+        error = (departure - predicted) // period
+
+        # replay
+        replays = [flit for flit in self.sent if flit.replayed and flit.time > nak]
+        if not replays:
+            self.bench.error(f"{self.side}: no replay after the NAK at {nak / 1e3:.0f} ns")
+            return False
+        first = replays[0].time
+        if first - nak != T_REPLAY * period:
+            self.bench.error(f"{self.side}: replay starts {(first - nak) // period} cycles after the NAK's last "
+                             f"beat, expected T_REPLAY = {T_REPLAY}")
+        later = [flit for flit in self.sent if flit.time >= first]
+        run = []
+        for flit in later:
+            if not flit.replayed:
+                break
+            run.append(flit)
+        before = [flit for flit in self.sent if not flit.replayed and flit.time < first]
+        newest = before[-1] if before else None
+        # a row message granted before the check may continue into the next one or two flits
+        last_scheduled = nak + (NAK_CHECK + CALENDAR) * period
+        previous = None
+        for flit in before:
+            if flit.time > last_scheduled:
+                if flit.continued and previous is not None and flit.time - previous.time == 2 * period:
+                    last_scheduled = flit.time
+                else:
+                    self.bench.error(f"{self.side}: new flit {flit.seq} left {(flit.time - nak) // period} cycles "
+                                     f"after the NAK's last beat, later than any flit scheduled before the NAK "
+                                     f"was checked, and holds no continuation")
+            previous = flit
+        seqs = [flit.seq for flit in run]
+        oldest = (ack + 1) % codec.SEQ_MOD
+        contiguous = all((b - a) % codec.SEQ_MOD == 1 for a, b in zip(seqs, seqs[1:]))
+        if not contiguous or newest is None or seqs[-1] != newest.seq:
+            self.bench.error(f"{self.side}: replay after the NAK at {nak / 1e3:.0f} ns sends {seqs[:3]}..."
+                             f"{seqs[-3:]}, expected every flit up to the newest sent, "
+                             f"{None if newest is None else newest.seq}")
+        if self.mode == "crc" and seqs[0] != oldest:
+            self.bench.error(f"{self.side}: replay starts at flit {seqs[0]}, the NAK acknowledged up to {ack}")
+        if len(run) < SHORTEST_REPLAY:
+            self.misses.append(f"aimed {aim}: replay of {len(run)} flits only")
+            return False
+
+        # the case: NAK received after the grant, before the first beat
+        if not 1 <= lead <= CALENDAR:
+            self.misses.append(f"aimed {aim}: NAK {lead} cycles before the time-sync flit, {error:+d} cycles "
+                               f"from the predicted time")
+            return False
+        if tsync_seq not in seqs:
+            self.bench.error(f"{self.side}: time-sync flit {tsync_seq} sent {lead} cycles after the NAK is not "
+                             f"in its replay {seqs[0]} to {seqs[-1]}")
+        repeats = [entry for entry in self.departures if entry[2] == number and entry[0] > departure]
+        if repeats:
+            self.bench.error(f"{self.side}: time-sync message {number} sent again as a new flit after the replay")
+        self.hits.append((lead, error, len(run), number))
+        self.bench.log.info(f"{self.side}: NAK {lead} cycles before time-sync flit {tsync_seq} (number {number}), "
+                            f"{error:+d} cycles from the predicted time, replay of {len(run)} flits "
+                            f"{seqs[0]} to {seqs[-1]} from {T_REPLAY} cycles after the NAK")
+        return True
+
+
+@cocotb.test()
+async def tsync_nak_scheduled(dut):
+    side = os.environ.get("GSL_SIDE", ENDPOINT)
+    mode = os.environ.get("GSL_NAK", "crc")
+    bench = await setup(dut)
+    peer = PEER[side]
+    for each in ("a", "b"):
+        await open_window(bench, each)
+    traffic = {each: WriteTraffic(bench, each) for each in ("a", "b")}
+    await bench.csr_write(peer, R_ACK_CFG, ACK_EVERY_FLIT)
+    bench.watch.slack = NAK_SLACK
+    await bench.bring_up()
+    task = cocotb.start_soon(traffic[side].run())
+    probe = ScheduledNak(bench, side, mode)
+    model = bench.watch.model
+    while model.updates < 2:
+        await bench.until_done(bench.done() + 1, "start-up rate updates")
+    interval = (1 << bench.k) * PERIOD
+
+    # reference tick, once the short interval has begun
+    limit = (1 << (bench.k + J)) + 1024
+    departure = await probe.departure_after(now_ps(), limit)
+    for _ in range(4):
+        following = await probe.departure_after(departure[0], limit)
+        gap = (following[0] - departure[0]) // PERIOD
+        bench.log.info(f"{side}: time-sync flits {gap} cycles apart under traffic, interval {1 << bench.k}")
+        departure = following
+        if abs(gap - (1 << bench.k)) <= INTERVAL_SLACK:
+            break
+    reference = departure[0]
+
+    # calibration fault half an interval away from the time-sync flits
+    armed = reference + interval // 2 - probe.reach
+    await Timer(max(armed - now_ps(), PERIOD), unit="ps")
+    for _ in range(4):
+        probe.arm(now_ps())
+        await Timer(interval // 2, unit="ps")
+        calibration = [entry for entry in probe.naks if probe.picked and entry[0] > probe.picked.time]
+        if calibration:
+            break
+    else:
+        raise AssertionError(f"{side}: no NAK after four calibration faults")
+    probe.reach = calibration[0][0] - probe.picked.time
+    bench.log.info(f"{side}: fault to NAK {probe.reach // probe.period} cycles")
+    bench.link.corrupt[side] = None
+    bench.link.mutate[peer] = None
+
+    # attempts on every second tick, with a clean exchange between
+    ticks = 1
+    for attempt in range(ATTEMPTS):
+        if len(probe.hits) >= HITS and len({hit[0] for hit in probe.hits}) >= 2:
+            break
+        aim = LEADS[attempt % len(LEADS)]
+        ticks += 2
+        predicted = reference + ticks * interval
+        start = predicted - aim * probe.period - probe.reach
+        if start <= now_ps():
+            bench.error(f"attempt {attempt}: fault time already past")
+            break
+        await Timer(start - now_ps(), unit="ps")
+        armed = now_ps()
+        probe.arm(armed)
+        await Timer((T_REPLAY + 2 * 40 + 64) * PERIOD + (predicted - armed), unit="ps")
+        probe.judge(armed, predicted, aim)
+        bench.link.corrupt[side] = None
+        bench.link.mutate[peer] = None
+    bench.log.info(f"{side}: {len(probe.hits)} hits (lead, offset from prediction, replay length, number) "
+                   f"{probe.hits}; misses {probe.misses}; replayed time-sync copies {probe.replayed_messages}")
+    if len(probe.hits) < HITS or len({hit[0] for hit in probe.hits}) < 2:
+        bench.error(f"{side}: NAK received while a time-sync flit was scheduled in {len(probe.hits)} of "
+                    f"{ATTEMPTS} attempts, {HITS} needed: {probe.misses}")
+    if probe.replayed_messages < len(probe.hits):
+        bench.error(f"{side}: {probe.replayed_messages} replayed time-sync flits seen for {len(probe.hits)} hits")
+
+    # agreement after the retries
+    await bench.until_done(bench.done() + 4, "after the NAKs")
+    await bench.until_locked()
+
+    # The peer discards a flit that follows a corrupted one, so with mode "crc" only the replayed
+    # copy arrives and the exchange is lost. With a NAK alone the flit sent on time is used.
+    for lead, _, _, number in probe.hits:
+        applied = number in bench.watch.completed
+        if applied != (mode == "nak"):
+            bench.error(f"{side}: exchange {number}, whose time-sync flit left {lead} cycles after the NAK, was "
+                        f"{'applied' if applied else 'not applied'} at the endpoint")
+    traffic[side].running = False
+    await task
+    flow = traffic[side]
+    if flow.bad or flow.okay != flow.sent:
+        bench.error(f"{side}: {flow.sent} writes, {flow.okay} OKAY, other responses {flow.bad}")
+    await expect_no_link_reset(bench)
+    await bench.check_counters()
     bench.report()
     bench.finish()
 

@@ -34,9 +34,9 @@ class PortsOnlyVerilator(Verilator):
 K_FOR_DELAY = {8: 7, 100: 9, 1000: 12, 5000: 14}
 
 
-def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b"):
+def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b", nak="crc"):
     k = K_FOR_DELAY[delay] if k is None else k
-    tag = f"{testcase}_{delay}_{ppm:+d}_{side}"
+    tag = f"{testcase}_{delay}_{ppm:+d}_{side}_{nak}"
     runner = PortsOnlyVerilator()
     build_dir = gsl_runner.BUILD / BUILD_NAME
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -53,7 +53,7 @@ def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b"):
         seed,
         build_dir / f"run_{tag}_{seed}",
         {"GSL_LAYOUT": "1", "GSL_DELAY": str(delay), "GSL_PPM": str(ppm), "GSL_K": str(k), "GSL_SIDE": side,
-         "GSL_TRACE": os.environ.get("GSL_TRACE", "0")},
+         "GSL_NAK": nak, "GSL_TRACE": os.environ.get("GSL_TRACE", "0")},
     )
 
 
@@ -65,6 +65,15 @@ def test_sync_agreement(delay, ppm):
 
 def test_tsync_crc_replay():
     run("tsync_crc_replay", 100, 100, seed=401)
+
+
+# The side that holds the time-sync flit (b request, a response) and how its NAK is made. At 16
+# cycles the writes keep that side's flits nearly back to back with about 30 unacknowledged,
+# where at 100 cycles they leave in bursts with gaps of over 100 cycles in which no flit can be
+# faulted.
+@pytest.mark.parametrize("side, nak, seed", [("b", "crc", 437), ("a", "crc", 439), ("b", "nak", 443)])
+def test_tsync_nak_scheduled(side, nak, seed):
+    run("tsync_nak_scheduled", 16, 100, seed=seed, k=8, side=side, nak=nak)
 
 
 # at 8 cycles the 32-flit replay buffer of the layout size no longer limits the write rate
