@@ -42,7 +42,8 @@ First review
      - high
      - Flits already scheduled leave on time, the replay follows them, and
        timing messages in replayed flits are ignored.
-     - ``test_link.py::test_link[test_random_errors]``,
+     - ``test_time.py::test_tsync_nak_scheduled``,
+       ``test_link.py::test_link[test_random_errors]``,
        ``test_time.py::test_tsync_crc_replay``
    * - DR-04
      - GOs beyond a 64-entry receive tracker let a snoop pass its GO.

@@ -882,7 +882,43 @@ within one cycle of A's, interpolated to B's clock edges, after the third
 exchange. The two cases in ``make test`` use K = 11 and 12 to keep the runs
 short. The case at the default K = 14 with a 5,000-cycle delay takes about 13
 minutes of simulation, so it is skipped unless ``GSL_LONG=1`` is set. The
-top-level time tests that follow the specification alone are separate.
+top-level time tests that follow the specification alone are separate
+(``dv/top/test_time.py``).
+
+``test_time.py::test_tsync_nak_scheduled`` sets up the case of DR-03 on
+purpose: a NAK reaches a side while its time-sync flit is in the calendar.
+The side under test sends 256-byte writes, the peer acknowledges every flit
+(``ACK_CFG.N`` = 0) and the wire delay is 16 cycles, so that side's flits leave back to back with
+about 30 unacknowledged. On every second interval tick the link model aims the
+NAK at 4, 8 or 12 cycles before the predicted first beat of the time-sync
+flit. It runs three ways:
+
+* B's request, with one of B's flits corrupted a round trip earlier;
+* A's response, the same way;
+* B's request, with the NAK bit set in one good flit from A and the CRC
+  made good again, so that A is not discarding and uses the request.
+
+An attempt counts when the NAK's last beat on ``pcs_rx`` lies 1 to 14 cycles
+before the first beat of the time-sync flit on ``pcs_tx`` and the replay holds
+at least 16 flits. The test fails with fewer than three such attempts, or with
+all of them at one position. For each it checks that:
+
+* the replay starts exactly ``T_REPLAY`` cycles after the NAK and sends
+  consecutive flits up to the newest one sent, the time-sync flit among them,
+  each with the units it was built with. After a corruption it starts with
+  the flit after the NAK's ack;
+* no new flit leaves more than 17 cycles after the NAK unless it continues a
+  row message from the flit just before it;
+* the time-sync message is not sent again as a new flit;
+* after a corruption the exchange is lost, and after a NAK alone it is applied
+  with the exact offset.
+
+The checks of every time test also run: ``t3`` equals the root's time at the
+first beat, a replayed copy at the endpoint does not step the timebase, the
+root answers no replayed request, and the counters match. The run ends with
+the link still up, the endpoint locked and the timebases within one cycle.
+After a corruption the exchange is lost, so the request's ``t1`` is checked
+only in the third way, through the offset.
 
 .. list-table::
    :header-rows: 1
