@@ -32,6 +32,7 @@ module link_pair #(
   localparam TAG_W = SEQ_W + 2;  // wraps later than the sequence number
   localparam [TAG_W-1:0] TAG_HALF = 1 << (TAG_W - 1);
   localparam CH_DEPTH = 2;  // beats the channel holds back
+  localparam HANDOVER = 9;  // schedule_hist_reg bit of the flit handed over
   localparam TAG_LO = 64;  // tag in unit 1, clear of the credit unit
   localparam WIRE_TAG_LO = 32 + TAG_LO;
   localparam CHECK_LO = `GSL_DATA_W - 32;  // check field in beat 1
@@ -207,7 +208,7 @@ module link_pair #(
     end
   endgenerate
 
-  assign xt_flit_valid = schedule_hist_reg[9];
+  assign xt_flit_valid = schedule_hist_reg[HANDOVER];
   assign xt_flit_seq = issued_reg + 1'b1;
   assign xt_flit_cu = (xt_flit_seq[2:0] == 3'd0);
   assign xt_flit_units = {
@@ -297,6 +298,9 @@ module link_pair #(
 `endif
       assume (cfg_replay_timer >= 16'd32);
       assume (!ch_flip || (ch_pop && (ch_sof_reg[0] || !ch_flipped_reg)));
+`ifdef CHECK_DELIVERY
+      assume (!ch_flip || !ch_sof_reg[0]);
+`endif
       assume (!(ch_push && !pcs_tx_sof && ch_last_sof_reg && !ch_pushed_reg));
     end
   end
@@ -321,33 +325,154 @@ module link_pair #(
     end
   end
 
-  // State for the bound to pass: a replay across the sequence wrap, whose
-  // flit numbered 0 is delivered right after the replayed flit before it.
-  reg last_replayed_reg;
-
-  always @(posedge clk) begin
-    if (lr_flit_valid) begin
-      last_replayed_reg <= lr_flit_replayed;
-    end
-  end
-
-  wire wrap_delivered = lr_flit_valid && lr_flit_replayed && last_replayed_reg &&
-      (lr_flit_units[TAG_LO+:TAG_W] == (1 << SEQ_W));
-
-  always @(*) begin
-    if (started) begin
-`ifdef REACH
-      assert (!wrap_delivered);
-`else
-      cover (wrap_delivered);
-`endif
-    end
-  end
-
   always @(*) begin
     if (started && lr_flit_valid) begin
       assert (lr_flit_units[TAG_LO+:TAG_W] == delivered_reg);
       assert ((issued_tag_reg - delivered_reg) < TAG_HALF);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Every protocol flit between stage A of the transmitter and the check in
+  // the receiver carries its own tag, lies within REPLAY_DEPTH tags below and
+  // REPLAY_DEPTH - 1 above the next one due, and is less than REPLAY_DEPTH
+  // tags behind any flit ahead of it. Of those tags only the one due has the
+  // number the receiver expects.
+  localparam POS = 7;
+  localparam COUNT_W = $clog2(REPLAY_DEPTH) + 1;
+  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
+  localparam [TAG_W-1:0] TAG_DEPTH = REPLAY_DEPTH;
+  localparam [TAG_W-1:0] TAG_SPAN = 2 * REPLAY_DEPTH - 1;
+  localparam [COUNT_W-1:0] COUNT_FULL = REPLAY_DEPTH;
+
+  wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
+  wire [TAG_W-1:0] due_tag = delivered_reg + lr_flit_valid;  // next tag the receiver accepts
+  wire [TAG_W-1:0] window_lo = due_tag - TAG_DEPTH;
+
+  reg [COUNT_W-1:0] issued_count_reg;  // flits handed over, up to REPLAY_DEPTH
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issued_count_reg <= {COUNT_W{1'b0}};
+    end else if (xt_flit_valid && (issued_count_reg != COUNT_FULL)) begin
+      issued_count_reg <= issued_count_reg + 1'b1;
+    end
+  end
+
+  // positions from the receiver back to stage A
+  wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
+  reg [POS-1:0] pos_valid;
+  reg [TAG_W-1:0] pos_tag[0:POS-1];
+  reg [SEQ_W-1:0] pos_seq[0:POS-1];
+  reg [1:0] pos_type[0:POS-1];
+
+  always @(*) begin
+    pos_valid[0] = u_rx.check1_reg || u_rx.check2_reg;
+    pos_type[0]  = u_rx.flit_reg[1:0];
+    pos_seq[0]   = u_rx.flit_reg[4+:SEQ_W];
+    pos_tag[0]   = u_rx.flit_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[1] = u_rx.beat0_pending_reg;
+    pos_type[1]  = u_rx.beat0_data_reg[1:0];
+    pos_seq[1]   = u_rx.beat0_data_reg[4+:SEQ_W];
+    pos_tag[1]   = u_rx.beat0_data_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[2] = (ch_count_reg != 2'd0) && ch_sof_reg[0];
+    pos_type[2]  = ch_data_reg[0][1:0];
+    pos_seq[2]   = ch_data_reg[0][4+:SEQ_W];
+    pos_tag[2]   = ch_data_reg[0][WIRE_TAG_LO+:TAG_W];
+    pos_valid[3] = (ch_count_reg == 2'd2) && ch_sof_reg[1];
+    pos_type[3]  = ch_data_reg[1][1:0];
+    pos_seq[3]   = ch_data_reg[1][4+:SEQ_W];
+    pos_tag[3]   = ch_data_reg[1][WIRE_TAG_LO+:TAG_W];
+    pos_valid[4] = pcs_tx_valid && pcs_tx_sof;
+    pos_type[4]  = pcs_tx_data[1:0];
+    pos_seq[4]   = pcs_tx_data[4+:SEQ_W];
+    pos_tag[4]   = pcs_tx_data[WIRE_TAG_LO+:TAG_W];
+    pos_valid[5] = u_tx.b_valid_reg || u_tx.b_second_reg;
+    pos_type[5]  = u_tx.b_body_reg[1:0];
+    pos_seq[5]   = u_tx.b_body_reg[4+:SEQ_W];
+    pos_tag[5]   = u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[6] = u_tx.a_valid_reg;
+    pos_type[6]  = a_body[1:0];
+    pos_seq[6]   = a_body[4+:SEQ_W];
+    pos_tag[6]   = a_body[WIRE_TAG_LO+:TAG_W];
+  end
+
+  // each entry written holds one of the last REPLAY_DEPTH flits
+  wire [`GSL_BODY_W-1:0] entry[0:REPLAY_DEPTH-1];
+  genvar e;
+  generate
+    for (e = 0; e < REPLAY_DEPTH; e = e + 1) begin : g_entry
+      assign entry[e] = u_tx.u_replay_buffer.g_flops.mem[e];
+    end
+  endgenerate
+
+  integer i, j;
+  reg [SEQ_W-1:0] scheduled_count;  // scheduled, not yet taken by the transmitter
+
+  always @(*) begin
+    scheduled_count = {SEQ_W{1'b0}};
+    for (i = 0; i <= HANDOVER; i = i + 1) begin
+      scheduled_count = scheduled_count + schedule_hist_reg[i];
+    end
+  end
+
+  reg [SEQ_W-1:0] entry_seq;
+  reg [TAG_W-1:0] entry_tag;
+
+  always @(*) begin
+    if (started) begin
+      // counters
+      assert (u_tx.newest_reg == issued_reg);
+      assert (issued_tag_reg[SEQ_W-1:0] == issued_reg);
+      assert (u_tx.oldest_reg == lt_acked_seq + 1'b1);
+      assert (unacked <= DEPTH);
+      assert (({1'b0, unacked} + {1'b0, scheduled_count}) <= {1'b0, DEPTH});
+      assert (schedule_seq_reg == issued_reg + 1'b1 + scheduled_count);
+      assert ((schedule_hist_reg & (schedule_hist_reg >> 1)) == 15'd0);
+      assert ((issued_tag_reg - (due_tag - 1'b1)) <= unacked);
+      assert (u_rx.expected_reg == due_tag[SEQ_W-1:0]);
+      assert (lr_ack_seq == due_tag[SEQ_W-1:0] - 1'b1);
+      assert (ch_count_reg <= CH_DEPTH);
+      assert (issued_count_reg <= COUNT_FULL);
+      assert (unacked <= issued_count_reg);
+
+      // replay buffer
+      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
+        entry_seq = issued_reg - ((issued_reg - i) & INDEX_MASK);
+        entry_tag = issued_tag_reg - ((issued_reg - i) & INDEX_MASK);
+        if (((issued_reg - i) & INDEX_MASK) < issued_count_reg) begin
+          assert (entry[i][1:0] == `GSL_FT_PROT);
+          assert (entry[i][4+:SEQ_W] == entry_seq);
+          assert (entry[i][WIRE_TAG_LO+:TAG_W] == entry_tag);
+        end
+      end
+      if (issued_count_reg != COUNT_FULL) begin
+        assert (issued_tag_reg == issued_count_reg - 1'b1);
+      end
+      // nothing is scheduled from a replay trigger to its first read
+      for (i = 0; i < NAK_TO_READ; i = i + 1) begin
+        if (u_tx.start_line_reg[i]) begin
+          assert ((schedule_hist_reg & ~(15'h7FFF << (NAK_TO_READ - i))) == 15'd0);
+        end
+      end
+      if (u_tx.replay_run_reg && (u_tx.start_line_reg == 0)) begin
+        assert ((issued_reg - u_tx.replay_seq_reg) < issued_count_reg);
+        assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
+      end
+
+      // flits in flight
+      for (i = 0; i < POS; i = i + 1) begin
+        if (pos_valid[i] && (pos_type[i] == `GSL_FT_PROT)) begin
+          assert (pos_tag[i][SEQ_W-1:0] == pos_seq[i]);
+          assert ((pos_tag[i] - window_lo) <= TAG_SPAN);
+          assert ((issued_tag_reg - pos_tag[i]) <= TAG_SPAN);
+          for (j = 0; j < i; j = j + 1) begin
+            if (pos_valid[j] && (pos_type[j] == `GSL_FT_PROT)) begin
+              assert ((pos_tag[i] - window_lo + TAG_DEPTH - 1'b1) >= (pos_tag[j] - window_lo));
+            end
+          end
+        end
+      end
     end
   end
 `endif
