@@ -1,0 +1,239 @@
+// gsl_mgmt with free inputs, checked for the link reset and its causes.
+`include "gsl_defs.vh"
+module mgmt_reset (
+    input wire                      clk,
+    // CONFIG
+    input wire                      cfg_link_en,
+    input wire                      cfg_root,
+    input wire                      cfg_link_reset,
+    input wire                      cfg_rstprep,
+    input wire [  `GSL_AGENT_W-1:0] cfg_peer_agent,
+    input wire [              15:0] cfg_resp_lifetime,
+    input wire [              15:0] cfg_link_hold,
+    input wire                      pcs_link_up,
+    // LINK LAYER
+    input wire                      lr_init_valid,
+    input wire                      lr_init_seen,
+    input wire                      lr_init_root,
+    input wire                      lt_init_sent,
+    input wire                      lr_peer_ack_valid,
+    // LINK RESET CAUSES
+    input wire                      lt_retry_limit,
+    input wire                      xr_proto_err,
+    input wire                      cr_proto_err,
+    input wire                      cp_quar_limit,
+    // BOOTSTRAP
+    input wire                      xr_grant_valid,
+    input wire [             127:0] xr_grant,
+    input wire                      cr_grant_rx,
+    input wire [   `GSL_UNIT_W-1:0] cr_grant_cred,
+    input wire [  `GSL_AGENT_W-1:0] cr_agent_id,
+    input wire                      xr_empty,
+    input wire                      ex_drained,
+    input wire                      cp_outstanding,
+    // MGT PORTS
+    input wire                      xr_mgt_valid,
+    input wire [   `GSL_UNIT_W-1:0] xr_mgt_hdr,
+    input wire [             191:0] xr_mgt_pay,
+    input wire                      xr_mgt_replayed,
+    input wire                      mgt_res_grant,
+    input wire                      tm_req_valid,
+    input wire [   `GSL_UNIT_W-1:0] tm_req_hdr,
+    input wire [             191:0] tm_req_inl,
+    input wire [               1:0] tm_req_inl_units
+);
+
+  reg  started = 1'b0;
+  wire rst = !started;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // UNIT
+  wire                    link_rst;
+  wire [   `GSL_LS_W-1:0] ls_state;
+  wire                    mg_init_seen;
+  wire                    mg_init_echo;
+  wire                    mg_mgt_pop;
+  wire                    mgt_res_valid;
+  wire [           127:0] mgt_res_hdr;
+  wire [             1:0] mgt_res_hdr_units;
+  wire [           191:0] mgt_res_inl;
+  wire [             1:0] mgt_res_inl_units;
+  wire                    mgt_res_row_en;
+  wire                    mgt_res_row_be;
+  wire [             7:0] mgt_res_row;
+  wire [   `GSL_CH_W-1:0] mgt_res_chan;
+  wire [   `GSL_MC_W-1:0] mgt_res_class;
+  wire                    mgt_res_stamp;
+  wire                    mg_tm_grant;
+  wire                    mg_tsync_valid;
+  wire [ `GSL_UNIT_W-1:0] mg_tsync_hdr;
+  wire [           191:0] mg_tsync_pay;
+  wire [ `GSL_UNIT_W-1:0] mg_peer_cap0;
+  wire [ `GSL_UNIT_W-1:0] mg_peer_cap1;
+  wire                    mg_rstprep_rx;
+  wire                    mg_err_peer_reset;
+  wire                    mg_err_link_down;
+  wire                    mg_err_protocol;
+  wire                    mg_err_retry;
+  wire                    mg_err_quar;
+  wire                    mg_mgt_poison;
+  wire                    mg_mgt_unknown;
+
+  gsl_mgmt u_mgmt (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_link_en      (cfg_link_en),
+      .cfg_root         (cfg_root),
+      .cfg_link_reset   (cfg_link_reset),
+      .cfg_rstprep      (cfg_rstprep),
+      .cfg_peer_agent   (cfg_peer_agent),
+      .cfg_resp_lifetime(cfg_resp_lifetime),
+      .cfg_link_hold    (cfg_link_hold),
+      .pcs_link_up      (pcs_link_up),
+      .link_rst         (link_rst),
+      .ls_state         (ls_state),
+      .mg_init_seen     (mg_init_seen),
+      .mg_init_echo     (mg_init_echo),
+      .lr_init_valid    (lr_init_valid),
+      .lr_init_seen     (lr_init_seen),
+      .lr_init_root     (lr_init_root),
+      .lt_init_sent     (lt_init_sent),
+      .lr_peer_ack_valid(lr_peer_ack_valid),
+      .lt_retry_limit   (lt_retry_limit),
+      .xr_proto_err     (xr_proto_err),
+      .cr_proto_err     (cr_proto_err),
+      .cp_quar_limit    (cp_quar_limit),
+      .xr_grant_valid   (xr_grant_valid),
+      .xr_grant         (xr_grant),
+      .cr_grant_rx      (cr_grant_rx),
+      .cr_grant_cred    (cr_grant_cred),
+      .cr_agent_id      (cr_agent_id),
+      .xr_empty         (xr_empty),
+      .ex_drained       (ex_drained),
+      .cp_outstanding   (cp_outstanding),
+      .xr_mgt_valid     (xr_mgt_valid),
+      .xr_mgt_hdr       (xr_mgt_hdr),
+      .xr_mgt_pay       (xr_mgt_pay),
+      .xr_mgt_replayed  (xr_mgt_replayed),
+      .mg_mgt_pop       (mg_mgt_pop),
+      .mgt_res_valid    (mgt_res_valid),
+      .mgt_res_hdr      (mgt_res_hdr),
+      .mgt_res_hdr_units(mgt_res_hdr_units),
+      .mgt_res_inl      (mgt_res_inl),
+      .mgt_res_inl_units(mgt_res_inl_units),
+      .mgt_res_row_en   (mgt_res_row_en),
+      .mgt_res_row_be   (mgt_res_row_be),
+      .mgt_res_row      (mgt_res_row),
+      .mgt_res_chan     (mgt_res_chan),
+      .mgt_res_class    (mgt_res_class),
+      .mgt_res_grant    (mgt_res_grant),
+      .mgt_res_stamp    (mgt_res_stamp),
+      .tm_req_valid     (tm_req_valid),
+      .tm_req_hdr       (tm_req_hdr),
+      .tm_req_inl       (tm_req_inl),
+      .tm_req_inl_units (tm_req_inl_units),
+      .mg_tm_grant      (mg_tm_grant),
+      .mg_tsync_valid   (mg_tsync_valid),
+      .mg_tsync_hdr     (mg_tsync_hdr),
+      .mg_tsync_pay     (mg_tsync_pay),
+      .mg_peer_cap0     (mg_peer_cap0),
+      .mg_peer_cap1     (mg_peer_cap1),
+      .mg_rstprep_rx    (mg_rstprep_rx),
+      .mg_err_peer_reset(mg_err_peer_reset),
+      .mg_err_link_down (mg_err_link_down),
+      .mg_err_protocol  (mg_err_protocol),
+      .mg_err_retry     (mg_err_retry),
+      .mg_err_quar      (mg_err_quar),
+      .mg_mgt_poison    (mg_mgt_poison),
+      .mg_mgt_unknown   (mg_mgt_unknown)
+  );
+
+  // RESET-PREPARE HANDSHAKE
+  // This side started it in ACTIVE and has since taken RSTPREP_RSP.
+  wire [7:0] rx_type = xr_mgt_hdr[`GSL_MH_TYPE];
+  wire rx_rsp = mg_mgt_pop && !xr_mgt_hdr[`GSL_MH_POISON] && (rx_type == `GSL_MT_RSTPREP_RSP);
+
+  reg rp_started_reg;
+  reg rp_answered_reg;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      rp_started_reg  <= 1'b0;
+      rp_answered_reg <= 1'b0;
+    end else begin
+      if ((ls_state == `GSL_LS_ACTIVE) && cfg_rstprep) begin
+        rp_started_reg <= 1'b1;
+      end
+      if ((ls_state == `GSL_LS_RSTPREP) && rx_rsp) begin
+        rp_answered_reg <= 1'b1;
+      end
+    end
+  end
+
+  // CAUSES
+  wire linked = (ls_state != `GSL_LS_DOWN);
+  wire after_init = linked && (ls_state != `GSL_LS_INIT);
+  wire by_retry = linked && lt_retry_limit;
+  wire by_down = linked && !pcs_link_up;
+  wire by_disable = linked && !cfg_link_en;
+  wire by_peer = after_init && lr_init_valid && !lr_init_seen;
+  wire by_protocol = linked && (xr_proto_err || cr_proto_err ||
+      (xr_grant_valid && (ls_state != `GSL_LS_BOOT)));
+  wire by_quar = linked && cp_quar_limit;
+  wire by_rstprep = (ls_state == `GSL_LS_RSTPREP) && rp_started_reg && rp_answered_reg &&
+      !cp_outstanding;
+  wire by_any = by_retry || by_down || by_disable || by_peer || by_protocol || by_quar ||
+      by_rstprep || cfg_link_reset;
+
+  // A link reset may also come from a grant in BOOT, which only gsl_credit's
+  // bootstrap state tells apart from an expected one.
+  wire may_reset = by_any || (linked && xr_grant_valid);
+
+  reg [7:0] cause_reg;  // causes of the cycle before
+  reg may_reset_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cause_reg     <= 8'd0;
+      may_reset_reg <= 1'b0;
+    end else begin
+      cause_reg <= {
+        by_retry, by_down, by_disable, by_peer, by_protocol, by_quar, by_rstprep, cfg_link_reset
+      };
+      may_reset_reg <= may_reset;
+    end
+  end
+
+  wire retry_last = cause_reg[7];
+  wire down_last = cause_reg[6];
+  wire peer_last = cause_reg[4];
+  wire protocol_last = cause_reg[3];
+  wire quar_last = cause_reg[2];
+
+  // PROPERTIES
+  // Every cause raises the link reset in the next cycle, which returns the
+  // link to DOWN and records the cause's error. No link reset comes without
+  // a cause.
+  always @(*) begin
+    if (started) begin
+      if (cause_reg != 8'd0) begin
+        assert (link_rst);
+      end
+      if (link_rst) begin
+        assert (ls_state == `GSL_LS_DOWN);
+        assert (may_reset_reg);
+      end
+      assert (mg_err_retry == retry_last);
+      assert (mg_err_link_down == down_last);
+      assert (mg_err_peer_reset == peer_last);
+      assert (mg_err_quar == quar_last);
+      if (protocol_last) begin
+        assert (mg_err_protocol);
+      end
+    end
+  end
+
+endmodule
