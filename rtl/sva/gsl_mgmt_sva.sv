@@ -17,6 +17,9 @@ module gsl_mgmt_sva (
     input logic                   cr_proto_err,
     input logic                   cp_quar_limit,
     input logic                   xr_grant_valid,
+    input logic                   xr_grant_root,
+    input logic                   cr_grant_rx,
+    input logic                   cfg_root,
     input logic                   cp_outstanding,
     input logic                   mg_mgt_pop,
     input logic [`GSL_UNIT_W-1:0] xr_mgt_hdr,
@@ -30,18 +33,38 @@ module gsl_mgmt_sva (
   wire linked = (ls_state != `GSL_LS_DOWN);
   wire after_init = linked && (ls_state != `GSL_LS_INIT);
 
-  // RESET-PREPARE STARTED HERE AND ANSWERED
+  // STATE SINCE THE LAST LINK RESET
   wire [7:0] rx_type = xr_mgt_hdr[`GSL_MH_TYPE];
   wire rx_rsp = mg_mgt_pop && !xr_mgt_hdr[`GSL_MH_POISON] && (rx_type == `GSL_MT_RSTPREP_RSP);
 
   logic rp_started_reg;
   logic rp_answered_reg;
+  logic granted_reg;  // a grant was applied since the link reset
+
+  // CAUSES
+  wire by_retry = linked && lt_retry_limit;
+  wire by_down = linked && !pcs_link_up;
+  wire by_disable = linked && !cfg_link_en;
+  wire by_peer = after_init && lr_init_valid && !lr_init_seen;
+  wire grant_unexpected = (ls_state != `GSL_LS_BOOT) || granted_reg ||
+      (xr_grant_root == cfg_root);
+  wire by_protocol = linked && (xr_proto_err || cr_proto_err ||
+      (xr_grant_valid && grant_unexpected));
+  wire by_quar = linked && cp_quar_limit;
+  wire by_rstprep = (ls_state == `GSL_LS_RSTPREP) && rp_started_reg && rp_answered_reg &&
+      !cp_outstanding;
+  wire by_any = by_retry || by_down || by_disable || by_peer || by_protocol || by_quar ||
+      by_rstprep || cfg_link_reset;
 
   always_ff @(posedge clk) begin
-    if (rst || link_rst) begin
+    if (rst || by_any) begin
       rp_started_reg  <= 1'b0;
       rp_answered_reg <= 1'b0;
+      granted_reg     <= 1'b0;
     end else begin
+      if (cr_grant_rx) begin
+        granted_reg <= 1'b1;
+      end
       if ((ls_state == `GSL_LS_ACTIVE) && cfg_rstprep) begin
         rp_started_reg <= 1'b1;
       end
@@ -51,22 +74,6 @@ module gsl_mgmt_sva (
     end
   end
 
-  // CAUSES
-  wire by_retry = linked && lt_retry_limit;
-  wire by_down = linked && !pcs_link_up;
-  wire by_disable = linked && !cfg_link_en;
-  wire by_peer = after_init && lr_init_valid && !lr_init_seen;
-  wire by_protocol = linked && (xr_proto_err || cr_proto_err ||
-      (xr_grant_valid && (ls_state != `GSL_LS_BOOT)));
-  wire by_quar = linked && cp_quar_limit;
-  wire by_rstprep = (ls_state == `GSL_LS_RSTPREP) && rp_started_reg && rp_answered_reg &&
-      !cp_outstanding;
-  wire by_any = by_retry || by_down || by_disable || by_peer || by_protocol || by_quar ||
-      by_rstprep || cfg_link_reset;
-
-  // A grant in BOOT is unexpected only in a state gsl_credit holds.
-  wire may_reset = by_any || (linked && xr_grant_valid);
-
   // LINK RESET
   a_retry_link_reset :
   assert property (@(posedge clk) disable iff (rst) by_retry |=> link_rst && mg_err_retry);
@@ -75,7 +82,7 @@ module gsl_mgmt_sva (
   assert property (@(posedge clk) disable iff (rst) by_any |=> link_rst);
 
   a_link_reset_cause :
-  assert property (@(posedge clk) disable iff (rst) !may_reset |=> !link_rst);
+  assert property (@(posedge clk) disable iff (rst) !by_any |=> !link_rst);
 
   a_link_reset_down :
   assert property (@(posedge clk) disable iff (rst) link_rst |-> ls_state == `GSL_LS_DOWN);
@@ -97,6 +104,8 @@ module gsl_mgmt_sva (
   assert property (@(posedge clk) disable iff (rst) !by_quar |=> !mg_err_quar);
   a_err_protocol :
   assert property (@(posedge clk) disable iff (rst) by_protocol |=> mg_err_protocol);
+  a_err_protocol_only :
+  assert property (@(posedge clk) disable iff (rst) !by_protocol |=> !mg_err_protocol);
 
 endmodule
 
@@ -116,6 +125,9 @@ bind gsl_mgmt gsl_mgmt_sva u_mgmt_sva (
     .cr_proto_err     (cr_proto_err),
     .cp_quar_limit    (cp_quar_limit),
     .xr_grant_valid   (xr_grant_valid),
+    .xr_grant_root    (xr_grant[`GSL_GR_ROOT]),
+    .cr_grant_rx      (cr_grant_rx),
+    .cfg_root         (cfg_root),
     .cp_outstanding   (cp_outstanding),
     .mg_mgt_pop       (mg_mgt_pop),
     .xr_mgt_hdr       (xr_mgt_hdr),

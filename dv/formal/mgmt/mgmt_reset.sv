@@ -151,19 +151,40 @@ module mgmt_reset (
       .mg_mgt_unknown   (mg_mgt_unknown)
   );
 
-  // RESET-PREPARE HANDSHAKE
-  // This side started it in ACTIVE and has since taken RSTPREP_RSP.
+  // STATE SINCE THE LAST LINK RESET
   wire [7:0] rx_type = xr_mgt_hdr[`GSL_MH_TYPE];
   wire rx_rsp = mg_mgt_pop && !xr_mgt_hdr[`GSL_MH_POISON] && (rx_type == `GSL_MT_RSTPREP_RSP);
 
   reg rp_started_reg;
   reg rp_answered_reg;
+  reg granted_reg;  // a grant was applied since the link reset
+
+  // CAUSES
+  wire linked = (ls_state != `GSL_LS_DOWN);
+  wire after_init = linked && (ls_state != `GSL_LS_INIT);
+  wire by_retry = linked && lt_retry_limit;
+  wire by_down = linked && !pcs_link_up;
+  wire by_disable = linked && !cfg_link_en;
+  wire by_peer = after_init && lr_init_valid && !lr_init_seen;
+  wire grant_unexpected = (ls_state != `GSL_LS_BOOT) || granted_reg ||
+      (xr_grant[`GSL_GR_ROOT] == cfg_root);
+  wire by_protocol = linked && (xr_proto_err || cr_proto_err ||
+      (xr_grant_valid && grant_unexpected));
+  wire by_quar = linked && cp_quar_limit;
+  wire by_rstprep = (ls_state == `GSL_LS_RSTPREP) && rp_started_reg && rp_answered_reg &&
+      !cp_outstanding;
+  wire by_any = by_retry || by_down || by_disable || by_peer || by_protocol || by_quar ||
+      by_rstprep || cfg_link_reset;
 
   always @(posedge clk) begin
-    if (rst || link_rst) begin
+    if (rst || by_any) begin
       rp_started_reg  <= 1'b0;
       rp_answered_reg <= 1'b0;
+      granted_reg     <= 1'b0;
     end else begin
+      if (cr_grant_rx) begin
+        granted_reg <= 1'b1;
+      end
       if ((ls_state == `GSL_LS_ACTIVE) && cfg_rstprep) begin
         rp_started_reg <= 1'b1;
       end
@@ -173,66 +194,33 @@ module mgmt_reset (
     end
   end
 
-  // CAUSES
-  wire linked = (ls_state != `GSL_LS_DOWN);
-  wire after_init = linked && (ls_state != `GSL_LS_INIT);
-  wire by_retry = linked && lt_retry_limit;
-  wire by_down = linked && !pcs_link_up;
-  wire by_disable = linked && !cfg_link_en;
-  wire by_peer = after_init && lr_init_valid && !lr_init_seen;
-  wire by_protocol = linked && (xr_proto_err || cr_proto_err ||
-      (xr_grant_valid && (ls_state != `GSL_LS_BOOT)));
-  wire by_quar = linked && cp_quar_limit;
-  wire by_rstprep = (ls_state == `GSL_LS_RSTPREP) && rp_started_reg && rp_answered_reg &&
-      !cp_outstanding;
-  wire by_any = by_retry || by_down || by_disable || by_peer || by_protocol || by_quar ||
-      by_rstprep || cfg_link_reset;
-
-  // A link reset may also come from a grant in BOOT, which only gsl_credit's
-  // bootstrap state tells apart from an expected one.
-  wire may_reset = by_any || (linked && xr_grant_valid);
-
   reg [7:0] cause_reg;  // causes of the cycle before
-  reg may_reset_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      cause_reg     <= 8'd0;
-      may_reset_reg <= 1'b0;
+      cause_reg <= 8'd0;
     end else begin
       cause_reg <= {
         by_retry, by_down, by_disable, by_peer, by_protocol, by_quar, by_rstprep, cfg_link_reset
       };
-      may_reset_reg <= may_reset;
     end
   end
 
-  wire retry_last = cause_reg[7];
-  wire down_last = cause_reg[6];
-  wire peer_last = cause_reg[4];
-  wire protocol_last = cause_reg[3];
-  wire quar_last = cause_reg[2];
-
   // PROPERTIES
   // Every cause raises the link reset in the next cycle, which returns the
-  // link to DOWN and records the cause's error. No link reset comes without
-  // a cause.
+  // link to DOWN and records the cause's error, and no link reset comes
+  // without a cause.
   always @(*) begin
     if (started) begin
-      if (cause_reg != 8'd0) begin
-        assert (link_rst);
-      end
+      assert (link_rst == (cause_reg != 8'd0));
       if (link_rst) begin
         assert (ls_state == `GSL_LS_DOWN);
-        assert (may_reset_reg);
       end
-      assert (mg_err_retry == retry_last);
-      assert (mg_err_link_down == down_last);
-      assert (mg_err_peer_reset == peer_last);
-      assert (mg_err_quar == quar_last);
-      if (protocol_last) begin
-        assert (mg_err_protocol);
-      end
+      assert (mg_err_retry == cause_reg[7]);
+      assert (mg_err_link_down == cause_reg[6]);
+      assert (mg_err_peer_reset == cause_reg[4]);
+      assert (mg_err_protocol == cause_reg[3]);
+      assert (mg_err_quar == cause_reg[2]);
     end
   end
 
