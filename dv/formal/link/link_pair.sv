@@ -24,7 +24,9 @@ module link_pair #(
     input wire [      1:0] own_credit,
     // CONFIGURATION, TAKEN IN RESET
     input wire [     15:0] replay_timer,
-    input wire [      3:0] retry_limit
+    input wire [      3:0] retry_limit,
+    // LINK RESET
+    input wire             link_reset
 );
 
   localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
@@ -45,6 +47,13 @@ module link_pair #(
   reg [3:0] cfg_retry_limit;
 
   wire rst = !started;
+
+`ifdef CHECK_RESTART
+  wire link_rst = started && link_reset;
+`else
+  wire link_rst = 1'b0;
+  wire unused_link_reset = link_reset;
+`endif
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -103,7 +112,7 @@ module link_pair #(
   ) u_tx (
       .clk              (clk),
       .rst              (rst),
-      .link_rst         (1'b0),
+      .link_rst         (link_rst),
       .ls_state         (`GSL_LS_ACTIVE),
       .mg_init_seen     (1'b1),
       .mg_init_echo     (1'b0),
@@ -141,7 +150,7 @@ module link_pair #(
   ) u_rx (
       .clk              (clk),
       .rst              (rst),
-      .link_rst         (1'b0),
+      .link_rst         (link_rst),
       .ls_state         (`GSL_LS_ACTIVE),
       .pcs_rx_valid     (pcs_rx_valid),
       .pcs_rx_sof       (pcs_rx_sof),
@@ -189,6 +198,10 @@ module link_pair #(
       schedule_seq_reg  <= {SEQ_W{1'b0}};
       issued_reg        <= SEQ_LAST;
       issued_tag_reg    <= {TAG_W{1'b1}};
+    end else if (link_rst) begin
+      schedule_hist_reg <= 15'd0;
+      schedule_seq_reg  <= {SEQ_W{1'b0}};
+      issued_reg        <= SEQ_LAST;
     end else begin
       schedule_hist_reg <= {schedule_hist_reg[13:0], schedule};
       if (schedule) begin
@@ -491,7 +504,7 @@ module link_pair #(
     first_seq_reg[0] <= acked_last_reg + 1'b1;
     first_seq_reg[1] <= first_seq_reg[0];
     first_seq_reg[2] <= first_seq_reg[1];
-    if (rst) begin
+    if (rst || link_rst) begin
       wire_new_reg   <= {SEQ_W{1'b0}};
       first_line_reg <= 3'd0;
     end else begin
@@ -549,6 +562,162 @@ module link_pair #(
       assert (tx_seq == replay_due);
       assert (tx_tag[SEQ_W-1:0] == tx_seq);
       assert ((issued_tag_reg - tx_tag) < TAG_HALF);
+    end
+  end
+`endif
+
+`ifdef CHECK_RESTART
+  // RESTART AFTER A LINK RESET
+  // Only the flit whose first beat is on pcs_tx at the link reset finishes.
+  // Later protocol flits were all handed over after it, so new flits number
+  // from 0 again and no replay resends a flit from before.
+  reg [3:0] link_rst_line_reg;  // bit i: link reset i + 1 cycles ago
+  reg beat0_last_reg;  // a first beat left last cycle
+  reg [SEQ_W-1:0] since_reset_reg;  // flits handed over since, saturating
+
+  always @(posedge clk) begin
+    if (rst) begin
+      link_rst_line_reg <= 4'd0;
+      since_reset_reg   <= {SEQ_W{1'b0}};
+    end else begin
+      link_rst_line_reg <= {link_rst_line_reg[2:0], link_rst};
+      if (link_rst) begin
+        since_reset_reg <= {SEQ_W{1'b0}};
+      end else if (xt_flit_valid && (since_reset_reg != SEQ_LAST)) begin
+        since_reset_reg <= since_reset_reg + 1'b1;
+      end
+    end
+    beat0_last_reg <= tx_flit;
+  end
+
+  // State for the proof to reach: a replay after a link reset that found a
+  // flit unacknowledged.
+  reg reset_with_flit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_with_flit_reg <= 1'b0;
+    end else if (link_rst && (issued_reg != lt_acked_seq)) begin
+      reset_with_flit_reg <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+`ifdef REACH
+      assert (!(reset_with_flit_reg && tx_replayed));
+`else
+      cover (reset_with_flit_reg && tx_replayed);
+`endif
+    end
+  end
+
+  wire [SEQ_W-1:0] age = issued_reg - tx_seq;
+  wire [TAG_W-1:0] issued_tag = issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, age};
+
+  always @(*) begin
+    if (started) begin
+      if (link_rst_line_reg[0] && pcs_tx_valid) begin
+        assert (!pcs_tx_sof && beat0_last_reg);
+      end
+      if (link_rst_line_reg[3:1] != 3'd0) begin
+        assert (!pcs_tx_valid);
+      end
+      if (tx_protocol && !link_rst) begin
+        assert (age < since_reset_reg);
+        assert (tx_tag == issued_tag);
+        if (!tx_replayed) begin
+          assert (tx_seq == wire_new_reg);
+        end
+      end
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The packer model and the transmitter agree, every replay buffer entry
+  // written since the link reset holds one of the last REPLAY_DEPTH flits,
+  // and every protocol flit in stages A and B was handed over since.
+  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
+
+  wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
+  wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
+  wire [SEQ_W-1:0] a_age = issued_reg - a_body[4+:SEQ_W];
+  wire [SEQ_W-1:0] b_age = issued_reg - u_tx.b_body_reg[4+:SEQ_W];
+  wire [`GSL_BODY_W-1:0] entry[0:REPLAY_DEPTH-1];
+
+  genvar e;
+  generate
+    for (e = 0; e < REPLAY_DEPTH; e = e + 1) begin : g_entry
+      assign entry[e] = u_tx.u_replay_buffer.g_flops.mem[e];
+    end
+  endgenerate
+
+  // new flits past the packer and not yet counted on the wire
+  wire [SEQ_W-1:0] new_out = tx_protocol && !tx_replayed;
+  wire [SEQ_W-1:0] new_b = (u_tx.b_valid_reg || u_tx.b_second_reg) && u_tx.b_protocol_reg &&
+      !u_tx.b_replayed_reg;
+  wire [SEQ_W-1:0] new_a = u_tx.a_valid_reg && u_tx.a_protocol && !u_tx.a_replayed;
+
+  integer i;
+  reg [SEQ_W-1:0] scheduled_count;
+  reg [SEQ_W-1:0] entry_age;
+
+  always @(*) begin
+    scheduled_count = {SEQ_W{1'b0}};
+    for (i = 0; i <= HANDOVER; i = i + 1) begin
+      scheduled_count = scheduled_count + schedule_hist_reg[i];
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+      assert (u_tx.newest_reg == issued_reg);
+      assert (u_tx.oldest_reg == lt_acked_seq + 1'b1);
+      assert (unacked <= DEPTH);
+      assert (unacked <= since_reset_reg);
+      assert (({1'b0, unacked} + {1'b0, scheduled_count}) <= {1'b0, DEPTH});
+      assert (schedule_seq_reg == issued_reg + 1'b1 + scheduled_count);
+      assert ((schedule_hist_reg & (schedule_hist_reg >> 1)) == 15'd0);
+
+      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
+        entry_age = (issued_reg - i) & INDEX_MASK;
+        if (entry_age < since_reset_reg) begin
+          assert (entry[i][1:0] == `GSL_FT_PROT);
+          assert (entry[i][4+:SEQ_W] == issued_reg - entry_age);
+          assert (entry[i][WIRE_TAG_LO+:TAG_W] ==
+                  issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, entry_age});
+        end
+      end
+
+      for (i = 0; i < NAK_TO_READ; i = i + 1) begin
+        if (u_tx.start_line_reg[i]) begin
+          assert ((schedule_hist_reg & ~(15'h7FFF << (NAK_TO_READ - i))) == 15'd0);
+        end
+      end
+      if (u_tx.replay_run_reg && (u_tx.start_line_reg == 0)) begin
+        assert ((issued_reg - u_tx.replay_seq_reg) < since_reset_reg);
+        assert ((issued_reg - u_tx.replay_seq_reg) < DEPTH);
+        assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
+      end
+
+      assert (wire_new_reg == u_tx.wire_newest_reg + 1'b1);
+      assert (issued_reg == u_tx.wire_newest_reg + new_out + new_b + new_a);
+      if (new_b) begin
+        assert (u_tx.b_body_reg[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out);
+      end
+      if (new_a) begin
+        assert (a_body[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out + new_b);
+      end
+
+      if (u_tx.a_valid_reg && (a_body[1:0] == `GSL_FT_PROT)) begin
+        assert (a_age < since_reset_reg);
+        assert (a_body[WIRE_TAG_LO+:TAG_W] == issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, a_age});
+      end
+      if ((u_tx.b_valid_reg || u_tx.b_second_reg) && (u_tx.b_body_reg[1:0] == `GSL_FT_PROT)) begin
+        assert (b_age < since_reset_reg);
+        assert (u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W] ==
+                issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, b_age});
+      end
     end
   end
 `endif
