@@ -1,11 +1,11 @@
-# seconds 190
+# seconds 40
 [options]
 timeout 600
-mode bmc
-depth 56
+mode prove
+depth 10
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D CHECK_WINDOW -D CHECK_BUFFER gsl_link_tx.v gsl_link_rx.v gsl_ram_sp.v gsl_ram_1r1w.v gsl_crc32_header.v link_pair.sv -G REPLAY_DEPTH=4 -G SEQ_W=3 --top link_pair

@@ -48,7 +48,11 @@ module link_pair #(
 
   wire rst = !started;
 
+`ifdef CHECK_BUFFER
+`define TX_INVARIANTS
+`endif
 `ifdef CHECK_RESTART
+`define TX_INVARIANTS
   wire link_rst = started && link_reset;
 `else
   wire link_rst = 1'b0;
@@ -520,6 +524,110 @@ module link_pair #(
 
   wire [SEQ_W-1:0] replay_due = first_line_reg[2] ? first_seq_reg[2] : wire_replay_reg;
 
+`ifdef TX_INVARIANTS
+  // TRANSMITTER INVARIANTS
+  // The packer model and the transmitter agree, every replay buffer entry
+  // written since the last reset holds one of the last REPLAY_DEPTH flits,
+  // and every protocol flit in stages A and B was handed over since.
+  reg [SEQ_W-1:0] since_reset_reg;  // flits handed over since, saturating
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      since_reset_reg <= {SEQ_W{1'b0}};
+    end else if (xt_flit_valid && (since_reset_reg != SEQ_LAST)) begin
+      since_reset_reg <= since_reset_reg + 1'b1;
+    end
+  end
+
+  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
+
+  wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
+  wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
+  wire [SEQ_W-1:0] a_age = issued_reg - a_body[4+:SEQ_W];
+  wire [SEQ_W-1:0] b_age = issued_reg - u_tx.b_body_reg[4+:SEQ_W];
+  wire [`GSL_BODY_W-1:0] entry[0:REPLAY_DEPTH-1];
+
+  genvar e;
+  generate
+    for (e = 0; e < REPLAY_DEPTH; e = e + 1) begin : g_entry
+      assign entry[e] = u_tx.u_replay_buffer.g_flops.mem[e];
+    end
+  endgenerate
+
+  // new flits past the packer and not yet counted on the wire
+  wire [SEQ_W-1:0] new_out = tx_protocol && !tx_replayed;
+  wire [SEQ_W-1:0] new_b = (u_tx.b_valid_reg || u_tx.b_second_reg) && u_tx.b_protocol_reg &&
+      !u_tx.b_replayed_reg;
+  wire [SEQ_W-1:0] new_a = u_tx.a_valid_reg && u_tx.a_protocol && !u_tx.a_replayed;
+
+  integer i;
+  reg [SEQ_W-1:0] scheduled_count;
+  reg [SEQ_W-1:0] entry_age;
+
+  always @(*) begin
+    scheduled_count = {SEQ_W{1'b0}};
+    for (i = 0; i <= HANDOVER; i = i + 1) begin
+      scheduled_count = scheduled_count + schedule_hist_reg[i];
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+      assert (u_tx.newest_reg == issued_reg);
+      assert (u_tx.oldest_reg == lt_acked_seq + 1'b1);
+      assert (unacked <= DEPTH);
+      assert (unacked <= since_reset_reg);
+`ifndef CHECK_RESTART
+      assert (issued_tag_reg[SEQ_W-1:0] == issued_reg);
+`endif
+      assert (({1'b0, unacked} + {1'b0, scheduled_count}) <= {1'b0, DEPTH});
+      assert (schedule_seq_reg == issued_reg + 1'b1 + scheduled_count);
+      assert ((schedule_hist_reg & (schedule_hist_reg >> 1)) == 15'd0);
+
+      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
+        entry_age = (issued_reg - i) & INDEX_MASK;
+        if (entry_age < since_reset_reg) begin
+          assert (entry[i][1:0] == `GSL_FT_PROT);
+          assert (entry[i][4+:SEQ_W] == issued_reg - entry_age);
+          assert (entry[i][WIRE_TAG_LO+:TAG_W] ==
+                  issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, entry_age});
+        end
+      end
+
+      assert ((u_tx.start_line_reg & (u_tx.start_line_reg >> 1)) == 0);
+      for (i = 0; i < NAK_TO_READ; i = i + 1) begin
+        if (u_tx.start_line_reg[i]) begin
+          assert ((schedule_hist_reg & ~(15'h7FFF << (NAK_TO_READ - i))) == 15'd0);
+        end
+      end
+      if (u_tx.replay_run_reg && (u_tx.start_line_reg == 0)) begin
+        assert ((issued_reg - u_tx.replay_seq_reg) < since_reset_reg);
+        assert ((issued_reg - u_tx.replay_seq_reg) < DEPTH);
+        assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
+      end
+
+      assert (wire_new_reg == u_tx.wire_newest_reg + 1'b1);
+      assert (issued_reg == u_tx.wire_newest_reg + new_out + new_b + new_a);
+      if (new_b) begin
+        assert (u_tx.b_body_reg[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out);
+      end
+      if (new_a) begin
+        assert (a_body[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out + new_b);
+      end
+
+      if (u_tx.a_valid_reg && (a_body[1:0] == `GSL_FT_PROT)) begin
+        assert (a_age < since_reset_reg);
+        assert (a_body[WIRE_TAG_LO+:TAG_W] == issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, a_age});
+      end
+      if ((u_tx.b_valid_reg || u_tx.b_second_reg) && (u_tx.b_body_reg[1:0] == `GSL_FT_PROT)) begin
+        assert (b_age < since_reset_reg);
+        assert (u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W] ==
+                issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, b_age});
+      end
+    end
+  end
+`endif
+
 `ifdef CHECK_WINDOW
   always @(*) begin
     if (started) begin
@@ -573,19 +681,12 @@ module link_pair #(
   // from 0 again and no replay resends a flit from before.
   reg [3:0] link_rst_line_reg;  // bit i: link reset i + 1 cycles ago
   reg beat0_last_reg;  // a first beat left last cycle
-  reg [SEQ_W-1:0] since_reset_reg;  // flits handed over since, saturating
 
   always @(posedge clk) begin
     if (rst) begin
       link_rst_line_reg <= 4'd0;
-      since_reset_reg   <= {SEQ_W{1'b0}};
     end else begin
       link_rst_line_reg <= {link_rst_line_reg[2:0], link_rst};
-      if (link_rst) begin
-        since_reset_reg <= {SEQ_W{1'b0}};
-      end else if (xt_flit_valid && (since_reset_reg != SEQ_LAST)) begin
-        since_reset_reg <= since_reset_reg + 1'b1;
-      end
     end
     beat0_last_reg <= tx_flit;
   end
@@ -629,94 +730,6 @@ module link_pair #(
         if (!tx_replayed) begin
           assert (tx_seq == wire_new_reg);
         end
-      end
-    end
-  end
-
-  // INDUCTION INVARIANTS
-  // The packer model and the transmitter agree, every replay buffer entry
-  // written since the link reset holds one of the last REPLAY_DEPTH flits,
-  // and every protocol flit in stages A and B was handed over since.
-  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
-
-  wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
-  wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
-  wire [SEQ_W-1:0] a_age = issued_reg - a_body[4+:SEQ_W];
-  wire [SEQ_W-1:0] b_age = issued_reg - u_tx.b_body_reg[4+:SEQ_W];
-  wire [`GSL_BODY_W-1:0] entry[0:REPLAY_DEPTH-1];
-
-  genvar e;
-  generate
-    for (e = 0; e < REPLAY_DEPTH; e = e + 1) begin : g_entry
-      assign entry[e] = u_tx.u_replay_buffer.g_flops.mem[e];
-    end
-  endgenerate
-
-  // new flits past the packer and not yet counted on the wire
-  wire [SEQ_W-1:0] new_out = tx_protocol && !tx_replayed;
-  wire [SEQ_W-1:0] new_b = (u_tx.b_valid_reg || u_tx.b_second_reg) && u_tx.b_protocol_reg &&
-      !u_tx.b_replayed_reg;
-  wire [SEQ_W-1:0] new_a = u_tx.a_valid_reg && u_tx.a_protocol && !u_tx.a_replayed;
-
-  integer i;
-  reg [SEQ_W-1:0] scheduled_count;
-  reg [SEQ_W-1:0] entry_age;
-
-  always @(*) begin
-    scheduled_count = {SEQ_W{1'b0}};
-    for (i = 0; i <= HANDOVER; i = i + 1) begin
-      scheduled_count = scheduled_count + schedule_hist_reg[i];
-    end
-  end
-
-  always @(*) begin
-    if (started) begin
-      assert (u_tx.newest_reg == issued_reg);
-      assert (u_tx.oldest_reg == lt_acked_seq + 1'b1);
-      assert (unacked <= DEPTH);
-      assert (unacked <= since_reset_reg);
-      assert (({1'b0, unacked} + {1'b0, scheduled_count}) <= {1'b0, DEPTH});
-      assert (schedule_seq_reg == issued_reg + 1'b1 + scheduled_count);
-      assert ((schedule_hist_reg & (schedule_hist_reg >> 1)) == 15'd0);
-
-      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
-        entry_age = (issued_reg - i) & INDEX_MASK;
-        if (entry_age < since_reset_reg) begin
-          assert (entry[i][1:0] == `GSL_FT_PROT);
-          assert (entry[i][4+:SEQ_W] == issued_reg - entry_age);
-          assert (entry[i][WIRE_TAG_LO+:TAG_W] ==
-                  issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, entry_age});
-        end
-      end
-
-      for (i = 0; i < NAK_TO_READ; i = i + 1) begin
-        if (u_tx.start_line_reg[i]) begin
-          assert ((schedule_hist_reg & ~(15'h7FFF << (NAK_TO_READ - i))) == 15'd0);
-        end
-      end
-      if (u_tx.replay_run_reg && (u_tx.start_line_reg == 0)) begin
-        assert ((issued_reg - u_tx.replay_seq_reg) < since_reset_reg);
-        assert ((issued_reg - u_tx.replay_seq_reg) < DEPTH);
-        assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
-      end
-
-      assert (wire_new_reg == u_tx.wire_newest_reg + 1'b1);
-      assert (issued_reg == u_tx.wire_newest_reg + new_out + new_b + new_a);
-      if (new_b) begin
-        assert (u_tx.b_body_reg[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out);
-      end
-      if (new_a) begin
-        assert (a_body[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out + new_b);
-      end
-
-      if (u_tx.a_valid_reg && (a_body[1:0] == `GSL_FT_PROT)) begin
-        assert (a_age < since_reset_reg);
-        assert (a_body[WIRE_TAG_LO+:TAG_W] == issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, a_age});
-      end
-      if ((u_tx.b_valid_reg || u_tx.b_second_reg) && (u_tx.b_body_reg[1:0] == `GSL_FT_PROT)) begin
-        assert (b_age < since_reset_reg);
-        assert (u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W] ==
-                issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, b_age});
       end
     end
   end
