@@ -51,6 +51,9 @@ module link_pair #(
 `ifdef CHECK_BUFFER
 `define TX_INVARIANTS
 `endif
+`ifdef CHECK_DELIVERY
+`define TX_INVARIANTS
+`endif
 `ifdef CHECK_RESTART
 `define TX_INVARIANTS
   wire link_rst = started && link_reset;
@@ -329,171 +332,6 @@ module link_pair #(
   wire tx_protocol = tx_flit && (pcs_tx_data[`GSL_FH_TYPE] == `GSL_FT_PROT);
   wire tx_replayed = tx_protocol && pcs_tx_data[`GSL_FH_REPLAYED];
 
-`ifdef CHECK_DELIVERY
-  // DELIVERY
-  // The receiver passes on tags 0, 1, 2 and so on, each after it was issued.
-  reg [TAG_W-1:0] delivered_reg;  // tag of the next flit due
-
-  always @(posedge clk) begin
-    if (rst) begin
-      delivered_reg <= {TAG_W{1'b0}};
-    end else if (lr_flit_valid) begin
-      delivered_reg <= delivered_reg + 1'b1;
-    end
-  end
-
-  always @(*) begin
-    if (started && lr_flit_valid) begin
-      assert (lr_flit_units[TAG_LO+:TAG_W] == delivered_reg);
-      assert ((issued_tag_reg - delivered_reg) < TAG_HALF);
-    end
-  end
-
-  // INDUCTION INVARIANTS
-  // Every protocol flit between stage A of the transmitter and the check in
-  // the receiver carries its own tag, lies within REPLAY_DEPTH tags below and
-  // REPLAY_DEPTH - 1 above the next one due, and is less than REPLAY_DEPTH
-  // tags behind any flit ahead of it. Of those tags only the one due has the
-  // number the receiver expects.
-  localparam POS = 7;
-  localparam COUNT_W = $clog2(REPLAY_DEPTH) + 1;
-  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
-  localparam [TAG_W-1:0] TAG_DEPTH = REPLAY_DEPTH;
-  localparam [TAG_W-1:0] TAG_SPAN = 2 * REPLAY_DEPTH - 1;
-  localparam [COUNT_W-1:0] COUNT_FULL = REPLAY_DEPTH;
-
-  wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
-  wire [TAG_W-1:0] due_tag = delivered_reg + lr_flit_valid;  // next tag the receiver accepts
-  wire [TAG_W-1:0] window_lo = due_tag - TAG_DEPTH;
-
-  reg [COUNT_W-1:0] issued_count_reg;  // flits handed over, up to REPLAY_DEPTH
-
-  always @(posedge clk) begin
-    if (rst) begin
-      issued_count_reg <= {COUNT_W{1'b0}};
-    end else if (xt_flit_valid && (issued_count_reg != COUNT_FULL)) begin
-      issued_count_reg <= issued_count_reg + 1'b1;
-    end
-  end
-
-  // positions from the receiver back to stage A
-  wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
-  reg [POS-1:0] pos_valid;
-  reg [TAG_W-1:0] pos_tag[0:POS-1];
-  reg [SEQ_W-1:0] pos_seq[0:POS-1];
-  reg [1:0] pos_type[0:POS-1];
-
-  always @(*) begin
-    pos_valid[0] = u_rx.check1_reg || u_rx.check2_reg;
-    pos_type[0]  = u_rx.flit_reg[1:0];
-    pos_seq[0]   = u_rx.flit_reg[4+:SEQ_W];
-    pos_tag[0]   = u_rx.flit_reg[WIRE_TAG_LO+:TAG_W];
-    pos_valid[1] = u_rx.beat0_pending_reg;
-    pos_type[1]  = u_rx.beat0_data_reg[1:0];
-    pos_seq[1]   = u_rx.beat0_data_reg[4+:SEQ_W];
-    pos_tag[1]   = u_rx.beat0_data_reg[WIRE_TAG_LO+:TAG_W];
-    pos_valid[2] = (ch_count_reg != 2'd0) && ch_sof_reg[0];
-    pos_type[2]  = ch_data_reg[0][1:0];
-    pos_seq[2]   = ch_data_reg[0][4+:SEQ_W];
-    pos_tag[2]   = ch_data_reg[0][WIRE_TAG_LO+:TAG_W];
-    pos_valid[3] = (ch_count_reg == 2'd2) && ch_sof_reg[1];
-    pos_type[3]  = ch_data_reg[1][1:0];
-    pos_seq[3]   = ch_data_reg[1][4+:SEQ_W];
-    pos_tag[3]   = ch_data_reg[1][WIRE_TAG_LO+:TAG_W];
-    pos_valid[4] = pcs_tx_valid && pcs_tx_sof;
-    pos_type[4]  = pcs_tx_data[1:0];
-    pos_seq[4]   = pcs_tx_data[4+:SEQ_W];
-    pos_tag[4]   = pcs_tx_data[WIRE_TAG_LO+:TAG_W];
-    pos_valid[5] = u_tx.b_valid_reg || u_tx.b_second_reg;
-    pos_type[5]  = u_tx.b_body_reg[1:0];
-    pos_seq[5]   = u_tx.b_body_reg[4+:SEQ_W];
-    pos_tag[5]   = u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W];
-    pos_valid[6] = u_tx.a_valid_reg;
-    pos_type[6]  = a_body[1:0];
-    pos_seq[6]   = a_body[4+:SEQ_W];
-    pos_tag[6]   = a_body[WIRE_TAG_LO+:TAG_W];
-  end
-
-  // each entry written holds one of the last REPLAY_DEPTH flits
-  wire [`GSL_BODY_W-1:0] entry[0:REPLAY_DEPTH-1];
-  genvar e;
-  generate
-    for (e = 0; e < REPLAY_DEPTH; e = e + 1) begin : g_entry
-      assign entry[e] = u_tx.u_replay_buffer.g_flops.mem[e];
-    end
-  endgenerate
-
-  integer i, j;
-  reg [SEQ_W-1:0] scheduled_count;  // scheduled, not yet taken by the transmitter
-
-  always @(*) begin
-    scheduled_count = {SEQ_W{1'b0}};
-    for (i = 0; i <= HANDOVER; i = i + 1) begin
-      scheduled_count = scheduled_count + schedule_hist_reg[i];
-    end
-  end
-
-  reg [SEQ_W-1:0] entry_seq;
-  reg [TAG_W-1:0] entry_tag;
-
-  always @(*) begin
-    if (started) begin
-      // counters
-      assert (u_tx.newest_reg == issued_reg);
-      assert (issued_tag_reg[SEQ_W-1:0] == issued_reg);
-      assert (u_tx.oldest_reg == lt_acked_seq + 1'b1);
-      assert (unacked <= DEPTH);
-      assert (({1'b0, unacked} + {1'b0, scheduled_count}) <= {1'b0, DEPTH});
-      assert (schedule_seq_reg == issued_reg + 1'b1 + scheduled_count);
-      assert ((schedule_hist_reg & (schedule_hist_reg >> 1)) == 15'd0);
-      assert ((issued_tag_reg - (due_tag - 1'b1)) <= unacked);
-      assert (u_rx.expected_reg == due_tag[SEQ_W-1:0]);
-      assert (lr_ack_seq == due_tag[SEQ_W-1:0] - 1'b1);
-      assert (ch_count_reg <= CH_DEPTH);
-      assert (issued_count_reg <= COUNT_FULL);
-      assert (unacked <= issued_count_reg);
-
-      // replay buffer
-      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
-        entry_seq = issued_reg - ((issued_reg - i) & INDEX_MASK);
-        entry_tag = issued_tag_reg - ((issued_reg - i) & INDEX_MASK);
-        if (((issued_reg - i) & INDEX_MASK) < issued_count_reg) begin
-          assert (entry[i][1:0] == `GSL_FT_PROT);
-          assert (entry[i][4+:SEQ_W] == entry_seq);
-          assert (entry[i][WIRE_TAG_LO+:TAG_W] == entry_tag);
-        end
-      end
-      if (issued_count_reg != COUNT_FULL) begin
-        assert (issued_tag_reg == issued_count_reg - 1'b1);
-      end
-      // nothing is scheduled from a replay trigger to its first read
-      for (i = 0; i < NAK_TO_READ; i = i + 1) begin
-        if (u_tx.start_line_reg[i]) begin
-          assert ((schedule_hist_reg & ~(15'h7FFF << (NAK_TO_READ - i))) == 15'd0);
-        end
-      end
-      if (u_tx.replay_run_reg && (u_tx.start_line_reg == 0)) begin
-        assert ((issued_reg - u_tx.replay_seq_reg) < issued_count_reg);
-        assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
-      end
-
-      // flits in flight
-      for (i = 0; i < POS; i = i + 1) begin
-        if (pos_valid[i] && (pos_type[i] == `GSL_FT_PROT)) begin
-          assert (pos_tag[i][SEQ_W-1:0] == pos_seq[i]);
-          assert ((pos_tag[i] - window_lo) <= TAG_SPAN);
-          assert ((issued_tag_reg - pos_tag[i]) <= TAG_SPAN);
-          for (j = 0; j < i; j = j + 1) begin
-            if (pos_valid[j] && (pos_type[j] == `GSL_FT_PROT)) begin
-              assert ((pos_tag[i] - window_lo + TAG_DEPTH - 1'b1) >= (pos_tag[j] - window_lo));
-            end
-          end
-        end
-      end
-    end
-  end
-`endif
-
   // WIRE ORDER
   // New flits leave in order, replays run from the oldest unacknowledged flit
   // upward, and every flit carries the tag it was issued with.
@@ -623,6 +461,101 @@ module link_pair #(
         assert (b_age < since_reset_reg);
         assert (u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W] ==
                 issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, b_age});
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_DELIVERY
+  // DELIVERY
+  // The receiver passes on tags 0, 1, 2 and so on, each after it was issued.
+  reg [TAG_W-1:0] delivered_reg;  // tag of the next flit due
+
+  always @(posedge clk) begin
+    if (rst) begin
+      delivered_reg <= {TAG_W{1'b0}};
+    end else if (lr_flit_valid) begin
+      delivered_reg <= delivered_reg + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started && lr_flit_valid) begin
+      assert (lr_flit_units[TAG_LO+:TAG_W] == delivered_reg);
+      assert ((issued_tag_reg - delivered_reg) < TAG_HALF);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Besides those of the transmitter, every protocol flit between stage A and
+  // the check in the receiver carries its own tag, lies within REPLAY_DEPTH
+  // tags below and REPLAY_DEPTH - 1 above the next one due, and is less than
+  // REPLAY_DEPTH tags behind any flit ahead of it. Of those tags only the one
+  // due has the number the receiver expects.
+  localparam POS = 7;
+  localparam [TAG_W-1:0] TAG_DEPTH = REPLAY_DEPTH;
+  localparam [TAG_W-1:0] TAG_SPAN = 2 * REPLAY_DEPTH - 1;
+
+  wire [TAG_W-1:0] due_tag = delivered_reg + lr_flit_valid;  // next tag the receiver accepts
+  wire [TAG_W-1:0] window_lo = due_tag - TAG_DEPTH;
+
+  // positions from the receiver back to stage A
+  reg [POS-1:0] pos_valid;
+  reg [TAG_W-1:0] pos_tag[0:POS-1];
+  reg [SEQ_W-1:0] pos_seq[0:POS-1];
+  reg [1:0] pos_type[0:POS-1];
+
+  always @(*) begin
+    pos_valid[0] = u_rx.check1_reg || u_rx.check2_reg;
+    pos_type[0]  = u_rx.flit_reg[1:0];
+    pos_seq[0]   = u_rx.flit_reg[4+:SEQ_W];
+    pos_tag[0]   = u_rx.flit_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[1] = u_rx.beat0_pending_reg;
+    pos_type[1]  = u_rx.beat0_data_reg[1:0];
+    pos_seq[1]   = u_rx.beat0_data_reg[4+:SEQ_W];
+    pos_tag[1]   = u_rx.beat0_data_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[2] = (ch_count_reg != 2'd0) && ch_sof_reg[0];
+    pos_type[2]  = ch_data_reg[0][1:0];
+    pos_seq[2]   = ch_data_reg[0][4+:SEQ_W];
+    pos_tag[2]   = ch_data_reg[0][WIRE_TAG_LO+:TAG_W];
+    pos_valid[3] = (ch_count_reg == 2'd2) && ch_sof_reg[1];
+    pos_type[3]  = ch_data_reg[1][1:0];
+    pos_seq[3]   = ch_data_reg[1][4+:SEQ_W];
+    pos_tag[3]   = ch_data_reg[1][WIRE_TAG_LO+:TAG_W];
+    pos_valid[4] = pcs_tx_valid && pcs_tx_sof;
+    pos_type[4]  = pcs_tx_data[1:0];
+    pos_seq[4]   = pcs_tx_data[4+:SEQ_W];
+    pos_tag[4]   = pcs_tx_data[WIRE_TAG_LO+:TAG_W];
+    pos_valid[5] = u_tx.b_valid_reg || u_tx.b_second_reg;
+    pos_type[5]  = u_tx.b_body_reg[1:0];
+    pos_seq[5]   = u_tx.b_body_reg[4+:SEQ_W];
+    pos_tag[5]   = u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[6] = u_tx.a_valid_reg;
+    pos_type[6]  = a_body[1:0];
+    pos_seq[6]   = a_body[4+:SEQ_W];
+    pos_tag[6]   = a_body[WIRE_TAG_LO+:TAG_W];
+  end
+
+  integer j;
+
+  always @(*) begin
+    if (started) begin
+      assert ((issued_tag_reg - (due_tag - 1'b1)) <= unacked);
+      assert (u_rx.expected_reg == due_tag[SEQ_W-1:0]);
+      assert (lr_ack_seq == due_tag[SEQ_W-1:0] - 1'b1);
+      assert (ch_count_reg <= CH_DEPTH);
+
+      for (i = 0; i < POS; i = i + 1) begin
+        if (pos_valid[i] && (pos_type[i] == `GSL_FT_PROT)) begin
+          assert (pos_tag[i][SEQ_W-1:0] == pos_seq[i]);
+          assert ((pos_tag[i] - window_lo) <= TAG_SPAN);
+          assert ((issued_tag_reg - pos_tag[i]) <= TAG_SPAN);
+          for (j = 0; j < i; j = j + 1) begin
+            if (pos_valid[j] && (pos_type[j] == `GSL_FT_PROT)) begin
+              assert ((pos_tag[i] - window_lo + TAG_DEPTH - 1'b1) >= (pos_tag[j] - window_lo));
+            end
+          end
+        end
       end
     end
   end
