@@ -139,6 +139,35 @@ module gsl_link_tx_sva #(
       start_flits, LAT_LTX
   ) |-> tx_seq == replay_next_seq);
 
+  // RESTART AFTER A LINK RESET
+  // Only the flit whose first beat is on pcs_tx finishes, and every replayed
+  // flit was handed over after the link reset. A flit acknowledged during a
+  // replay is still resent, so its age can pass REPLAY_DEPTH.
+  localparam SINCE_W = $clog2(REPLAY_DEPTH) + 2;
+  localparam [SINCE_W-1:0] SINCE_FULL = 2 * REPLAY_DEPTH;
+
+  reg  [SINCE_W-1:0] since_reset;  // flits handed over since, saturating
+  wire [  SEQ_W-1:0] replay_age = newest_reg - tx_seq;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      since_reset <= {SINCE_W{1'b0}};
+    end else if (xt_flit_valid && (since_reset != SINCE_FULL)) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  reset_finishes_beat0 :
+  assert property (@(posedge clk) disable iff (rst)
+      link_rst |=> !(pcs_tx_valid && pcs_tx_sof) && (pcs_tx_valid == $past(tx_flit)));
+
+  reset_drops_pipeline :
+  assert property (@(posedge clk) disable iff (rst) link_rst |=> ##1 !pcs_tx_valid [* 3]);
+
+  replay_after_reset :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      tx_replayed |-> 32'(replay_age) < 32'(since_reset));
+
   // RETRY COUNT
   // A replay whose oldest flit is that of the previous replay is a retry, and
   // ack progress clears the count.

@@ -5,7 +5,7 @@ mode prove
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D CHECK_DELIVERY gsl_link_tx.v gsl_link_rx.v gsl_ram_sp.v gsl_ram_1r1w.v gsl_crc32_header.v link_pair.sv -G REPLAY_DEPTH=4 -G SEQ_W=3 --top link_pair

@@ -54,6 +54,9 @@ module link_pair #(
 `ifdef CHECK_DELIVERY
 `define TX_INVARIANTS
 `endif
+`ifdef CHECK_RETRY
+`define TX_INVARIANTS
+`endif
 `ifdef CHECK_RESTART
 `define TX_INVARIANTS
   wire link_rst = started && link_reset;
@@ -727,6 +730,20 @@ module link_pair #(
   always @(*) begin
     if (started) begin
       assert (lt_retry_limit == limit_due);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Between replay starts the count matches the transmitter's.
+  always @(*) begin
+    if (started && !u_tx.replay_start_reg) begin
+      assert (previous_valid_reg == u_tx.previous_valid_reg);
+      if (previous_valid_reg) begin
+        assert (previous_first_reg == u_tx.previous_first_reg);
+      end
+      if (!progress) begin
+        assert (retries_reg == u_tx.retry_count_reg);
+      end
     end
   end
 `endif
