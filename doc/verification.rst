@@ -1308,7 +1308,7 @@ the number in their low bits. A sequence space of twice ``REPLAY_DEPTH`` is
 the smallest in which the duplicate window of the receiver (the half of the
 space below the expected number) still covers every flit that a replay can
 resend, so the proofs use 8 flits with 16 numbers, or 4 flits with 8 numbers
-where the proof is bounded and has to reach a sequence wrap quickly.
+where the model has to stay small.
 ``SEQ_W`` must be at least 3, because the credit unit cadence and the replay
 release counts need three bits.
 
@@ -1325,8 +1325,10 @@ parts:
   or check field.
 * Acks and NAKs for the transmitter come from free inputs, and
   ``REPLAY_TIMER`` and ``RETRY_LIMIT`` are free values taken in reset.
-* The link stays in ``ACTIVE`` and no link reset is taken, because a link
-  reset drops every flit in flight by design.
+* The link stays in ``ACTIVE``. Only the restart proof takes a link reset,
+  from a free input, on both units and the packer model. The packer then
+  drops the flits it has scheduled and numbers from 0 again, and the link is
+  back in ``ACTIVE`` in the next cycle, sooner than any bring-up.
 
 The flit is 2,048 bits wide, so the proofs read ``gsl_crc32_header.v`` in place
 of ``gsl_crc32``. Its check value is the flit header itself, so the receiver
@@ -1360,42 +1362,113 @@ The proofs assume these rules on the inputs:
        beat of the next one
      - the receiver would join the two halves into one flit, which only the
        CRC-32 tells apart
+   * - in the delivery proof, the flipped bit is in the check field
+     - a flipped header bit fails the same compare, and the receiver uses no
+       field of a bad flit (Replay), so it takes the same flits either way.
+       Header flips are covered by ``rx_fields``
    * - the packer schedules only as above (built into the model)
      - scheduling against ``lt_stop`` and ``REPLAY_DEPTH``, and the 14-cycle
        calendar (Replay, Slot calendar and latencies)
 
 The replay start is proved from ``lr_peer_nak`` to the first replayed beat on
 ``pcs_tx`` (21 cycles) and the link fields from the last beat on ``pcs_rx`` to
-``lr_peer_nak`` (3 cycles), which together give ``T_REPLAY``. The retry proof
-covers ``lt_retry_limit``. ``gsl_mgmt`` turns it into the link reset, which no
-proof covers.
+``lr_peer_nak`` (3 cycles), which together give ``T_REPLAY``.
 
-The results and times below are from ``make formal`` with three proofs at a
-time on a shared 8-core machine under a load of about 20. The ``pdr`` proof
-times vary from run to run on the same model, because ``pdr`` is not
-deterministic. At ``REPLAY_DEPTH=8`` the retry proof took 20 s to 150 s and
-twice ran past its 600 s limit, so it runs at ``REPLAY_DEPTH=4`` with two
-``pdr`` engines at once, and the first to finish decides. A bounded proof
-states its depth in cycles from reset. Each bounded harness
-carries a cover of the state its depth has to pass, checked once with the cover
-turned into an assertion (``-D REACH``).
+The ``buffer``, ``restart``, ``retry_limit`` and ``delivery`` proofs are
+k-inductions at depth 10, so they hold for every number of replays and every
+sequence wrap. Their properties alone are not inductive, and the harness
+asserts these invariants with them, each proved with the property:
 
-* ``buffer`` must pass a replay that runs across the sequence wrap on
-  ``pcs_tx``, first reached at cycle 49, and the rest of a four-flit replay,
-  so its depth is 56.
-* ``delivery`` would have to pass the delivery of such a replay, which is not
-  reached within 67 cycles, and those took ``abc bmc3`` 14 minutes. Its depth
-  of 52 passes the delivery of a full four-flit replay after a NAK but not a
-  sequence wrap, and is listed in the known issues.
+* The packer model and the transmitter agree on the newest flit, the oldest
+  unacknowledged one and the flits scheduled but not yet handed over, and
+  unacknowledged plus scheduled flits stay within ``REPLAY_DEPTH``.
+* Every replay buffer entry written since the last reset holds one of the
+  last ``REPLAY_DEPTH`` flits handed over, with its number and tag.
+* Nothing is scheduled between a replay trigger and the first read of its
+  replay, replay starts are never in adjacent cycles, and a replay under way
+  ends at the newest flit.
+* Every protocol flit in stages A and B of the transmitter was handed over
+  since the last reset and carries its tag, and the new ones among them and
+  on ``pcs_tx`` follow the last new flit sent in order.
+
+The retry proof adds that between replay starts its retry count and the
+oldest flit of the previous replay match those of the transmitter. The
+delivery proof adds the receiver and the channel:
+
+* The receiver's expected number and ack follow the tag due (that of the
+  next flit to pass on), which lies between the last acknowledged flit and
+  the newest one.
+* Every protocol flit between stage A of the transmitter and the check stage
+  of the receiver (seven places, the channel's two beats among them) carries
+  its own tag, lies at most ``REPLAY_DEPTH`` tags below and
+  ``REPLAY_DEPTH - 1`` above the tag due, and is fewer than ``REPLAY_DEPTH``
+  tags behind any flit ahead of it.
+
+The last invariant carries the argument for the sequence space: of the
+``2 * REPLAY_DEPTH`` tags a flit in flight can have, only the tag due has the
+number the receiver expects. At depth 8 the delivery induction step fails on
+the replay invariant, and at depth 6 the restart one does, so all four run
+at depth 10.
+
+The restart proof follows the specification's rules for a link reset (Link
+state and link reset, Replay): the flit whose first beat is on ``pcs_tx`` in
+the cycle of the link reset is finished, nothing else leaves in the next
+four cycles, new flits
+are numbered from 0 again, and every protocol flit sent later, new or
+replayed, was handed over after the link reset and carries its own tag, so
+the replay buffer starts empty. Its harness carries a cover of a replay after
+a link reset that found a flit unacknowledged, which was reached at step 45
+with the cover turned into an assertion (``-D REACH``). The restart of the
+receiver is not proved, because in the pair it would need the ``DOWN`` hold
+that keeps flits of the old link out.
+
+The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
+``mgmt_reset.sv``), at full size and with every input free. The only
+assumption is ``rst`` high in the first cycle. The harness computes the
+causes of the specification's table (Link state and link reset) from the
+inputs and ``ls_state``, and keeps three bits of its own from the last link
+reset on: a reset-prepare started by this side in ``ACTIVE``, a
+``RSTPREP_RSP`` taken in ``RSTPREP``, and a grant applied, which makes a
+later ``GRANT`` unexpected like one outside ``BOOT`` or from a peer of the
+same role. A replay retry limit, a protocol error and the quarantine
+threshold count outside ``DOWN``, where the link is already reset. The
+specification gives no number of cycles from a cause to the link reset, and
+``gsl_mgmt`` registers ``link_rst``, so the proof fixes it at one. With the
+retry proof this gives the retry limit's link reset: ``lt_retry_limit``
+rises with the start of the replay that reaches ``RETRY_LIMIT`` retries, and
+``link_rst`` follows in the next cycle.
+
+The results and times below are from ``dv/formal/run.py``, the script of
+``make formal``, with two proofs at a time on a shared 8-core machine under a
+load of about 20 to 30, so the times are several times those of a quiet
+machine. ``replay_time`` and ``link_reset`` run on ``abc pdr``, whose time
+varies from run to run on the same model. The retry proof ran on two ``pdr``
+engines at once before it took the shared invariants, and took from 11 s to
+380 s. As a k-induction it takes the same steps every run. The delivery proof took 142 s on ``bitwuzla`` next to a
+``boolector`` run that did not finish in 600 s, and 425 s on ``yices`` in a
+run of all link proofs, so it runs on ``bitwuzla``.
+
+No link proof is bounded. The ``buffer`` harness still carries its cover of
+a replay that runs across the sequence wrap on ``pcs_tx``, which was reached
+at step 49 with the cover turned into an assertion (``-D REACH``).
 
 Each proof was also run once by hand against a planted fault, outside
 ``make formal``, and failed as it should:
 
-* ``delivery`` with the receiver accepting duplicates fails at cycle 38;
-* ``buffer`` with a replay that starts one flit late fails at cycle 33;
+* ``delivery`` with the receiver accepting duplicates no longer passes: the
+  base case holds to depth 10 and the induction step fails on the property
+  and on the tag due;
+* ``buffer`` with a replay that starts one flit late no longer passes: the
+  induction step fails on the replay invariant, and ``abc bmc3`` on the same
+  harness fails that invariant at cycle 30, in the first replay;
+* ``restart`` with the flit in stage B still sent after a link reset fails in
+  ``abc bmc3`` at cycle 5, where a first beat follows the link reset;
 * ``replay_time`` expecting the replayed beat one cycle late fails;
-* ``retry_limit`` expecting the limit one retry later fails;
-* ``rx_fields`` expecting the link fields one cycle early fails.
+* ``retry_limit`` expecting the limit one retry later no longer passes: the
+  induction step fails on the property;
+* ``rx_fields`` expecting the link fields one cycle early fails;
+* ``link_reset`` with the retry limit taken only in ``ACTIVE`` fails at step
+  3, where ``lt_retry_limit`` rises in ``INIT`` and no link reset follows.
 
 .. list-table::
    :header-rows: 1
@@ -1411,9 +1484,9 @@ Each proof was also run once by hand against a planted fault, outside
      - every flit reaches the unpacker exactly once and in order, across any
        number of replays (``delivery``, with ``delivery_in_order`` and the
        link testbench's scoreboard in simulation)
-     - abc bmc3
-     - bounded, depth 52
-     - pass, 138 s
+     - smtbmc bitwuzla, k-induction
+     - unbounded (induction depth 10)
+     - pass, 109 s
    * - ``gsl_link_tx``
      - ``REPLAY_DEPTH=4``, ``SEQ_W=3``
      - the replay buffer never overwrites an unacknowledged flit: every write
@@ -1421,9 +1494,19 @@ Each proof was also run once by hand against a planted fault, outside
        replay runs upward from the oldest unacknowledged flit, and every flit
        on ``pcs_tx`` carries its own tag (``buffer``, with ``replay_window``,
        ``new_in_order``, ``replay_from_oldest`` and ``replay_in_order``)
-     - abc bmc3
-     - bounded, depth 56
-     - pass, 155 s
+     - smtbmc yices, k-induction
+     - unbounded (induction depth 10)
+     - pass, 41 s
+   * - ``gsl_link_tx``
+     - ``REPLAY_DEPTH=4``, ``SEQ_W=3``, any link resets
+     - after a link reset only the flit whose first beat is on ``pcs_tx``
+       finishes, new flits number from 0, and every protocol flit sent later
+       was handed over after the link reset and carries its own tag
+       (``restart``, with ``reset_finishes_beat0``, ``reset_drops_pipeline``,
+       ``new_in_order`` and ``replay_after_reset``)
+     - smtbmc yices, k-induction
+     - unbounded (induction depth 10)
+     - pass, 29 s
    * - ``gsl_link_tx``
      - ``REPLAY_DEPTH=8``, ``SEQ_W=4``
      - the first replayed beat leaves ``T_REPLAY - 3`` cycles after a NAK that
@@ -1431,15 +1514,15 @@ Each proof was also run once by hand against a planted fault, outside
        replay buffer is read (``replay_time``, with ``nak_to_replayed_beat``)
      - abc pdr
      - unbounded
-     - pass, 19 s
+     - pass, 40 s
    * - ``gsl_link_tx``
      - ``REPLAY_DEPTH=4``, ``SEQ_W=3``, any ``RETRY_LIMIT``
      - ``lt_retry_limit`` rises with the replay start exactly when
        ``RETRY_LIMIT`` consecutive retries are reached (``retry_limit``, with
        ``retry_limit_exact``)
-     - abc pdr, two runs at once
-     - unbounded
-     - pass, 11 s to 81 s
+     - smtbmc yices, k-induction
+     - unbounded (induction depth 10)
+     - pass, 26 s
    * - ``gsl_link_rx``
      - ``SEQ_W=4``
      - ack and NAK of a good idle or protocol flit come exactly three cycles
@@ -1448,7 +1531,17 @@ Each proof was also run once by hand against a planted fault, outside
        ``link_fields_only_good``)
      - smtbmc yices, k-induction
      - unbounded (induction depth 8)
-     - pass, 4 s
+     - pass, 6 s
+   * - ``gsl_mgmt``
+     - full size, every input free
+     - every link reset cause of the specification raises ``link_rst`` in
+       the next cycle, with ``ls_state`` in ``DOWN`` and the cause's error
+       reported, and no link reset or error comes without its cause
+       (``link_reset``, with ``a_retry_link_reset``, ``a_cause_link_reset``,
+       ``a_link_reset_cause``, ``a_link_reset_down`` and ``a_err_*``)
+     - abc pdr
+     - unbounded
+     - pass, 7 s
 
 Credits and completion tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

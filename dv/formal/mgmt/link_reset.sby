@@ -1,4 +1,4 @@
-# seconds 20
+# seconds 10
 [options]
 timeout 600
 mode prove
