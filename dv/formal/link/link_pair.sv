@@ -370,6 +370,8 @@ module link_pair #(
   // The packer model and the transmitter agree, every replay buffer entry
   // written since the last reset holds one of the last REPLAY_DEPTH flits,
   // and every protocol flit in stages A and B was handed over since.
+  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
+
   reg [SEQ_W-1:0] since_reset_reg;  // flits handed over since, saturating
 
   always @(posedge clk) begin
@@ -379,8 +381,6 @@ module link_pair #(
       since_reset_reg <= since_reset_reg + 1'b1;
     end
   end
-
-  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
 
   wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
   wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
@@ -402,7 +402,7 @@ module link_pair #(
   wire [SEQ_W-1:0] new_a = u_tx.a_valid_reg && u_tx.a_protocol && !u_tx.a_replayed;
 
   integer i;
-  reg [SEQ_W-1:0] scheduled_count;
+  reg [SEQ_W-1:0] scheduled_count;  // scheduled, not yet handed over
   reg [SEQ_W-1:0] entry_age;
 
   always @(*) begin
