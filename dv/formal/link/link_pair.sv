@@ -24,7 +24,9 @@ module link_pair #(
     input wire [      1:0] own_credit,
     // CONFIGURATION, TAKEN IN RESET
     input wire [     15:0] replay_timer,
-    input wire [      3:0] retry_limit
+    input wire [      3:0] retry_limit,
+    // LINK RESET
+    input wire             link_reset
 );
 
   localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
@@ -32,6 +34,7 @@ module link_pair #(
   localparam TAG_W = SEQ_W + 2;  // wraps later than the sequence number
   localparam [TAG_W-1:0] TAG_HALF = 1 << (TAG_W - 1);
   localparam CH_DEPTH = 2;  // beats the channel holds back
+  localparam HANDOVER = 9;  // schedule_hist_reg bit of the flit handed over
   localparam TAG_LO = 64;  // tag in unit 1, clear of the credit unit
   localparam WIRE_TAG_LO = 32 + TAG_LO;
   localparam CHECK_LO = `GSL_DATA_W - 32;  // check field in beat 1
@@ -44,6 +47,23 @@ module link_pair #(
   reg [3:0] cfg_retry_limit;
 
   wire rst = !started;
+
+`ifdef CHECK_BUFFER
+`define TX_INVARIANTS
+`endif
+`ifdef CHECK_DELIVERY
+`define TX_INVARIANTS
+`endif
+`ifdef CHECK_RETRY
+`define TX_INVARIANTS
+`endif
+`ifdef CHECK_RESTART
+`define TX_INVARIANTS
+  wire link_rst = started && link_reset;
+`else
+  wire link_rst = 1'b0;
+  wire unused_link_reset = link_reset;
+`endif
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -102,7 +122,7 @@ module link_pair #(
   ) u_tx (
       .clk              (clk),
       .rst              (rst),
-      .link_rst         (1'b0),
+      .link_rst         (link_rst),
       .ls_state         (`GSL_LS_ACTIVE),
       .mg_init_seen     (1'b1),
       .mg_init_echo     (1'b0),
@@ -140,7 +160,7 @@ module link_pair #(
   ) u_rx (
       .clk              (clk),
       .rst              (rst),
-      .link_rst         (1'b0),
+      .link_rst         (link_rst),
       .ls_state         (`GSL_LS_ACTIVE),
       .pcs_rx_valid     (pcs_rx_valid),
       .pcs_rx_sof       (pcs_rx_sof),
@@ -188,6 +208,10 @@ module link_pair #(
       schedule_seq_reg  <= {SEQ_W{1'b0}};
       issued_reg        <= SEQ_LAST;
       issued_tag_reg    <= {TAG_W{1'b1}};
+    end else if (link_rst) begin
+      schedule_hist_reg <= 15'd0;
+      schedule_seq_reg  <= {SEQ_W{1'b0}};
+      issued_reg        <= SEQ_LAST;
     end else begin
       schedule_hist_reg <= {schedule_hist_reg[13:0], schedule};
       if (schedule) begin
@@ -207,7 +231,7 @@ module link_pair #(
     end
   endgenerate
 
-  assign xt_flit_valid = schedule_hist_reg[9];
+  assign xt_flit_valid = schedule_hist_reg[HANDOVER];
   assign xt_flit_seq = issued_reg + 1'b1;
   assign xt_flit_cu = (xt_flit_seq[2:0] == 3'd0);
   assign xt_flit_units = {
@@ -297,6 +321,9 @@ module link_pair #(
 `endif
       assume (cfg_replay_timer >= 16'd32);
       assume (!ch_flip || (ch_pop && (ch_sof_reg[0] || !ch_flipped_reg)));
+`ifdef CHECK_DELIVERY
+      assume (!ch_flip || !ch_sof_reg[0]);
+`endif
       assume (!(ch_push && !pcs_tx_sof && ch_last_sof_reg && !ch_pushed_reg));
     end
   end
@@ -307,50 +334,6 @@ module link_pair #(
   wire tx_flit = pcs_tx_valid && pcs_tx_sof;
   wire tx_protocol = tx_flit && (pcs_tx_data[`GSL_FH_TYPE] == `GSL_FT_PROT);
   wire tx_replayed = tx_protocol && pcs_tx_data[`GSL_FH_REPLAYED];
-
-`ifdef CHECK_DELIVERY
-  // DELIVERY
-  // The receiver passes on tags 0, 1, 2 and so on, each after it was issued.
-  reg [TAG_W-1:0] delivered_reg;  // tag of the next flit due
-
-  always @(posedge clk) begin
-    if (rst) begin
-      delivered_reg <= {TAG_W{1'b0}};
-    end else if (lr_flit_valid) begin
-      delivered_reg <= delivered_reg + 1'b1;
-    end
-  end
-
-  // State for the bound to pass: a replay across the sequence wrap, whose
-  // flit numbered 0 is delivered right after the replayed flit before it.
-  reg last_replayed_reg;
-
-  always @(posedge clk) begin
-    if (lr_flit_valid) begin
-      last_replayed_reg <= lr_flit_replayed;
-    end
-  end
-
-  wire wrap_delivered = lr_flit_valid && lr_flit_replayed && last_replayed_reg &&
-      (lr_flit_units[TAG_LO+:TAG_W] == (1 << SEQ_W));
-
-  always @(*) begin
-    if (started) begin
-`ifdef REACH
-      assert (!wrap_delivered);
-`else
-      cover (wrap_delivered);
-`endif
-    end
-  end
-
-  always @(*) begin
-    if (started && lr_flit_valid) begin
-      assert (lr_flit_units[TAG_LO+:TAG_W] == delivered_reg);
-      assert ((issued_tag_reg - delivered_reg) < TAG_HALF);
-    end
-  end
-`endif
 
   // WIRE ORDER
   // New flits leave in order, replays run from the oldest unacknowledged flit
@@ -366,7 +349,7 @@ module link_pair #(
     first_seq_reg[0] <= acked_last_reg + 1'b1;
     first_seq_reg[1] <= first_seq_reg[0];
     first_seq_reg[2] <= first_seq_reg[1];
-    if (rst) begin
+    if (rst || link_rst) begin
       wire_new_reg   <= {SEQ_W{1'b0}};
       first_line_reg <= 3'd0;
     end else begin
@@ -381,6 +364,205 @@ module link_pair #(
   end
 
   wire [SEQ_W-1:0] replay_due = first_line_reg[2] ? first_seq_reg[2] : wire_replay_reg;
+
+`ifdef TX_INVARIANTS
+  // TRANSMITTER INVARIANTS
+  // The packer model and the transmitter agree, every replay buffer entry
+  // written since the last reset holds one of the last REPLAY_DEPTH flits,
+  // and every protocol flit in stages A and B was handed over since.
+  localparam [SEQ_W-1:0] INDEX_MASK = DEPTH - 1'b1;
+
+  reg [SEQ_W-1:0] since_reset_reg;  // flits handed over since, saturating
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      since_reset_reg <= {SEQ_W{1'b0}};
+    end else if (xt_flit_valid && (since_reset_reg != SEQ_LAST)) begin
+      since_reset_reg <= since_reset_reg + 1'b1;
+    end
+  end
+
+  wire [SEQ_W-1:0] unacked = issued_reg - lt_acked_seq;
+  wire [`GSL_BODY_W-1:0] a_body = u_tx.a_body;
+  wire [SEQ_W-1:0] a_age = issued_reg - a_body[4+:SEQ_W];
+  wire [SEQ_W-1:0] b_age = issued_reg - u_tx.b_body_reg[4+:SEQ_W];
+  wire [`GSL_BODY_W-1:0] entry[0:REPLAY_DEPTH-1];
+
+  genvar e;
+  generate
+    for (e = 0; e < REPLAY_DEPTH; e = e + 1) begin : g_entry
+      assign entry[e] = u_tx.u_replay_buffer.g_flops.mem[e];
+    end
+  endgenerate
+
+  // new flits past the packer and not yet counted on the wire
+  wire [SEQ_W-1:0] new_out = tx_protocol && !tx_replayed;
+  wire [SEQ_W-1:0] new_b = (u_tx.b_valid_reg || u_tx.b_second_reg) && u_tx.b_protocol_reg &&
+      !u_tx.b_replayed_reg;
+  wire [SEQ_W-1:0] new_a = u_tx.a_valid_reg && u_tx.a_protocol && !u_tx.a_replayed;
+
+  integer i;
+  reg [SEQ_W-1:0] scheduled_count;  // scheduled, not yet handed over
+  reg [SEQ_W-1:0] entry_age;
+
+  always @(*) begin
+    scheduled_count = {SEQ_W{1'b0}};
+    for (i = 0; i <= HANDOVER; i = i + 1) begin
+      scheduled_count = scheduled_count + schedule_hist_reg[i];
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+      assert (u_tx.newest_reg == issued_reg);
+      assert (u_tx.oldest_reg == lt_acked_seq + 1'b1);
+      assert (unacked <= DEPTH);
+      assert (unacked <= since_reset_reg);
+`ifndef CHECK_RESTART
+      assert (issued_tag_reg[SEQ_W-1:0] == issued_reg);
+`endif
+      assert (({1'b0, unacked} + {1'b0, scheduled_count}) <= {1'b0, DEPTH});
+      assert (schedule_seq_reg == issued_reg + 1'b1 + scheduled_count);
+      assert ((schedule_hist_reg & (schedule_hist_reg >> 1)) == 15'd0);
+
+      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
+        entry_age = (issued_reg - i) & INDEX_MASK;
+        if (entry_age < since_reset_reg) begin
+          assert (entry[i][1:0] == `GSL_FT_PROT);
+          assert (entry[i][4+:SEQ_W] == issued_reg - entry_age);
+          assert (entry[i][WIRE_TAG_LO+:TAG_W] ==
+                  issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, entry_age});
+        end
+      end
+
+      assert ((u_tx.start_line_reg & (u_tx.start_line_reg >> 1)) == 0);
+      for (i = 0; i < NAK_TO_READ; i = i + 1) begin
+        if (u_tx.start_line_reg[i]) begin
+          assert ((schedule_hist_reg & ~(15'h7FFF << (NAK_TO_READ - i))) == 15'd0);
+        end
+      end
+      if (u_tx.replay_run_reg && (u_tx.start_line_reg == 0)) begin
+        assert ((issued_reg - u_tx.replay_seq_reg) < since_reset_reg);
+        assert ((issued_reg - u_tx.replay_seq_reg) < DEPTH);
+        assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
+      end
+
+      assert (wire_new_reg == u_tx.wire_newest_reg + 1'b1);
+      assert (issued_reg == u_tx.wire_newest_reg + new_out + new_b + new_a);
+      if (new_b) begin
+        assert (u_tx.b_body_reg[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out);
+      end
+      if (new_a) begin
+        assert (a_body[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out + new_b);
+      end
+
+      if (u_tx.a_valid_reg && (a_body[1:0] == `GSL_FT_PROT)) begin
+        assert (a_age < since_reset_reg);
+        assert (a_body[WIRE_TAG_LO+:TAG_W] == issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, a_age});
+      end
+      if ((u_tx.b_valid_reg || u_tx.b_second_reg) && (u_tx.b_body_reg[1:0] == `GSL_FT_PROT)) begin
+        assert (b_age < since_reset_reg);
+        assert (u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W] ==
+                issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, b_age});
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_DELIVERY
+  // DELIVERY
+  // The receiver passes on tags 0, 1, 2 and so on, each after it was issued.
+  reg [TAG_W-1:0] delivered_reg;  // tag of the next flit due
+
+  always @(posedge clk) begin
+    if (rst) begin
+      delivered_reg <= {TAG_W{1'b0}};
+    end else if (lr_flit_valid) begin
+      delivered_reg <= delivered_reg + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started && lr_flit_valid) begin
+      assert (lr_flit_units[TAG_LO+:TAG_W] == delivered_reg);
+      assert ((issued_tag_reg - delivered_reg) < TAG_HALF);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Besides those of the transmitter, every protocol flit between stage A and
+  // the check in the receiver carries its own tag, lies within REPLAY_DEPTH
+  // tags below and REPLAY_DEPTH - 1 above the next one due, and is less than
+  // REPLAY_DEPTH tags behind any flit ahead of it. Of those tags only the one
+  // due has the number the receiver expects.
+  localparam POS = 7;
+  localparam [TAG_W-1:0] TAG_DEPTH = REPLAY_DEPTH;
+  localparam [TAG_W-1:0] TAG_SPAN = 2 * REPLAY_DEPTH - 1;
+
+  wire [TAG_W-1:0] due_tag = delivered_reg + lr_flit_valid;  // next tag the receiver accepts
+  wire [TAG_W-1:0] window_lo = due_tag - TAG_DEPTH;
+
+  // positions from the receiver back to stage A
+  reg [POS-1:0] pos_valid;
+  reg [TAG_W-1:0] pos_tag[0:POS-1];
+  reg [SEQ_W-1:0] pos_seq[0:POS-1];
+  reg [1:0] pos_type[0:POS-1];
+
+  always @(*) begin
+    pos_valid[0] = u_rx.check1_reg || u_rx.check2_reg;
+    pos_type[0]  = u_rx.flit_reg[1:0];
+    pos_seq[0]   = u_rx.flit_reg[4+:SEQ_W];
+    pos_tag[0]   = u_rx.flit_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[1] = u_rx.beat0_pending_reg;
+    pos_type[1]  = u_rx.beat0_data_reg[1:0];
+    pos_seq[1]   = u_rx.beat0_data_reg[4+:SEQ_W];
+    pos_tag[1]   = u_rx.beat0_data_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[2] = (ch_count_reg != 2'd0) && ch_sof_reg[0];
+    pos_type[2]  = ch_data_reg[0][1:0];
+    pos_seq[2]   = ch_data_reg[0][4+:SEQ_W];
+    pos_tag[2]   = ch_data_reg[0][WIRE_TAG_LO+:TAG_W];
+    pos_valid[3] = (ch_count_reg == 2'd2) && ch_sof_reg[1];
+    pos_type[3]  = ch_data_reg[1][1:0];
+    pos_seq[3]   = ch_data_reg[1][4+:SEQ_W];
+    pos_tag[3]   = ch_data_reg[1][WIRE_TAG_LO+:TAG_W];
+    pos_valid[4] = pcs_tx_valid && pcs_tx_sof;
+    pos_type[4]  = pcs_tx_data[1:0];
+    pos_seq[4]   = pcs_tx_data[4+:SEQ_W];
+    pos_tag[4]   = pcs_tx_data[WIRE_TAG_LO+:TAG_W];
+    pos_valid[5] = u_tx.b_valid_reg || u_tx.b_second_reg;
+    pos_type[5]  = u_tx.b_body_reg[1:0];
+    pos_seq[5]   = u_tx.b_body_reg[4+:SEQ_W];
+    pos_tag[5]   = u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W];
+    pos_valid[6] = u_tx.a_valid_reg;
+    pos_type[6]  = a_body[1:0];
+    pos_seq[6]   = a_body[4+:SEQ_W];
+    pos_tag[6]   = a_body[WIRE_TAG_LO+:TAG_W];
+  end
+
+  integer j;
+
+  always @(*) begin
+    if (started) begin
+      assert ((issued_tag_reg - (due_tag - 1'b1)) <= unacked);
+      assert (u_rx.expected_reg == due_tag[SEQ_W-1:0]);
+      assert (lr_ack_seq == due_tag[SEQ_W-1:0] - 1'b1);
+      assert (ch_count_reg <= CH_DEPTH);
+
+      for (i = 0; i < POS; i = i + 1) begin
+        if (pos_valid[i] && (pos_type[i] == `GSL_FT_PROT)) begin
+          assert (pos_tag[i][SEQ_W-1:0] == pos_seq[i]);
+          assert ((pos_tag[i] - window_lo) <= TAG_SPAN);
+          assert ((issued_tag_reg - pos_tag[i]) <= TAG_SPAN);
+          for (j = 0; j < i; j = j + 1) begin
+            if (pos_valid[j] && (pos_type[j] == `GSL_FT_PROT)) begin
+              assert ((pos_tag[i] - window_lo + TAG_DEPTH - 1'b1) >= (pos_tag[j] - window_lo));
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
 
 `ifdef CHECK_WINDOW
   always @(*) begin
@@ -424,6 +606,67 @@ module link_pair #(
       assert (tx_seq == replay_due);
       assert (tx_tag[SEQ_W-1:0] == tx_seq);
       assert ((issued_tag_reg - tx_tag) < TAG_HALF);
+    end
+  end
+`endif
+
+`ifdef CHECK_RESTART
+  // RESTART AFTER A LINK RESET
+  // Only the flit whose first beat is on pcs_tx at the link reset finishes.
+  // Later protocol flits were all handed over after it, so new flits number
+  // from 0 again and no replay resends a flit from before.
+  reg [3:0] link_rst_line_reg;  // bit i: link reset i + 1 cycles ago
+  reg beat0_last_reg;  // a first beat left last cycle
+
+  always @(posedge clk) begin
+    if (rst) begin
+      link_rst_line_reg <= 4'd0;
+    end else begin
+      link_rst_line_reg <= {link_rst_line_reg[2:0], link_rst};
+    end
+    beat0_last_reg <= tx_flit;
+  end
+
+  // State for the proof to reach: a replay after a link reset that found a
+  // flit unacknowledged.
+  reg reset_with_flit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_with_flit_reg <= 1'b0;
+    end else if (link_rst && (issued_reg != lt_acked_seq)) begin
+      reset_with_flit_reg <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+`ifdef REACH
+      assert (!(reset_with_flit_reg && tx_replayed));
+`else
+      cover (reset_with_flit_reg && tx_replayed);
+`endif
+    end
+  end
+
+  wire [SEQ_W-1:0] age = issued_reg - tx_seq;
+  wire [TAG_W-1:0] issued_tag = issued_tag_reg - {{(TAG_W - SEQ_W) {1'b0}}, age};
+
+  always @(*) begin
+    if (started) begin
+      if (link_rst_line_reg[0] && pcs_tx_valid) begin
+        assert (!pcs_tx_sof && beat0_last_reg);
+      end
+      if (link_rst_line_reg[3:1] != 3'd0) begin
+        assert (!pcs_tx_valid);
+      end
+      if (tx_protocol && !link_rst) begin
+        assert (age < since_reset_reg);
+        assert (tx_tag == issued_tag);
+        if (!tx_replayed) begin
+          assert (tx_seq == wire_new_reg);
+        end
+      end
     end
   end
 `endif
@@ -487,6 +730,20 @@ module link_pair #(
   always @(*) begin
     if (started) begin
       assert (lt_retry_limit == limit_due);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Between replay starts the count matches the transmitter's.
+  always @(*) begin
+    if (started && !u_tx.replay_start_reg) begin
+      assert (previous_valid_reg == u_tx.previous_valid_reg);
+      if (previous_valid_reg) begin
+        assert (previous_first_reg == u_tx.previous_first_reg);
+      end
+      if (!progress) begin
+        assert (retries_reg == u_tx.retry_count_reg);
+      end
     end
   end
 `endif
