@@ -122,8 +122,11 @@ The memory build's file list is ``rtl/gsl_mem.f``. ``rtl/gsl_coh.f`` adds
 Link reset and link state
 -------------------------
 
-``link_rst`` from ``gsl_mgmt`` is high for exactly one cycle. Every unit
-clears its link-scoped state on it, as a synchronous reset. ``ls_state`` is
+``link_rst`` from ``gsl_mgmt`` is high for exactly one cycle, the cycle
+after its cause is seen at ``gsl_mgmt``. Every unit clears its link-scoped
+state on it, as a synchronous reset. The retry limit, protocol errors and the
+quarantine threshold are taken only outside ``DOWN``, so a cause that arrives
+while the link is already down records no error and raises no second reset. ``ls_state`` is
 the link state of the specification. Units use it as follows:
 
 * ``gsl_link_tx`` sends nothing in ``DOWN``, init flits in ``INIT``, and
