@@ -75,9 +75,10 @@ pnr:
 
 # GATES
 # Gate-level runs of gsl_top at the layout size in the memory build, outside CI:
-# the reset check from X in Icarus, then one pair test with u_a as the netlist.
+# the reset check from X, then one pair test with u_a as the netlist and u_b as
+# the RTL, both in Icarus.
 GATES_DIR := $(BUILD)/gates
-GATES_TEST ?= bring_up
+GATES_TEST ?= short_traffic
 
 .PHONY: gates
 gates:

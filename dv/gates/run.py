@@ -10,7 +10,6 @@ ROOT = HERE.parents[1]
 for folder in (HERE, ROOT / "dv" / "top", ROOT / "dv" / "model", ROOT / "dv" / "common"):
     sys.path.insert(0, str(folder))
 
-import cocotb_tools.runner  # noqa: E402
 from cocotb_tools.runner import get_results, get_runner  # noqa: E402
 
 import gsl_runner  # noqa: E402
@@ -56,32 +55,56 @@ def reset_check(gates, out):
     check(results)
 
 
+def random_macros(out):
+    """The RAM macro models with contents and read data at random from time zero, like the flip-flops."""
+    text = (ROOT / "dv" / "ram" / "fakeram_models.v").read_text()
+
+    def words(width):
+        return "{" + str((width + 31) // 32) + "{$random}}"
+
+    def fill(module):
+        read = re.search(r"output reg \[(\d+):0\] (\w+)", module)
+        memory = re.search(r"^(\s*)reg \[(\d+):0\] (\w+)\[0:(\d+)\];$", module, flags=re.M)
+        if not read or not memory:
+            raise SystemExit("unexpected RAM macro model: " + module.splitlines()[0])
+        indent, width, name, last = memory.group(1), int(memory.group(2)) + 1, memory.group(3), memory.group(4)
+        lines = [memory.group(0),
+                 f"{indent}integer word;",
+                 f"{indent}initial {read.group(2)} = {words(int(read.group(1)) + 1)};",
+                 f"{indent}initial for (word = 0; word <= {last}; word = word + 1) {name}[word] = {words(width)};"]
+        return module.replace(memory.group(0), "\n".join(lines))
+    body = re.sub(r"^module\b.*?^endmodule$", lambda match: fill(match.group(0)), text, flags=re.M | re.S)
+    path = out / "fakeram_random.v"
+    if not path.exists() or path.read_text() != body:
+        path.write_text(body)
+    return path
+
+
 def pair_test(gates, out, testcase):
-    # The library's flip-flops clock through the delayed nets of their timing
-    # checks, which Verilator leaves undriven, so a plain model replaces them.
+    # Plain flip-flops with a random start replace the library's, and only the
+    # netlist instance uses the cell and macro models.
     models = [path for path in sorted(STDCELL.glob("*RVT*.v")) if "_SEQ_" not in path.name]
-    models += cells(["empty.v"]) + [HERE / "cells.v"]
+    models += cells(["empty.v"]) + [HERE / "cells.v", random_macros(out)]
     bench = (ROOT / "dv" / "top" / "tb_pair.v").read_text()
     bench, count = re.subn(r"\bgsl_top(\s*#\((?:[^()]|\([^()]*\))*\)\s*u_a\b)", r"gates_gsl_top\1", bench)
     if count != 1:
         raise SystemExit("instance u_a not found in tb_pair")
     (out / "tb_pair.v").write_text(bench)
-    sources = gsl_runner.file_list("gsl_mem.f") + [out / "tb_pair.v"] + gsl_runner.sva_sources()
-    sources += models + [ROOT / "dv" / "ram" / "fakeram_models.v", gates, HERE / "gates_probes.vlt"]
-    gsl_runner.BUILD = out
-    # Two compile jobs, as each takes gigabytes on a netlist of this size
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
-    gsl_runner.run(
-        "pair",
-        "tb_pair",
-        sources,
-        "cocotb_top",
-        testcase=testcase,
+    sources = gsl_runner.file_list("gsl_mem.f") + [out / "tb_pair.v"] + models + [gates]
+    runner = get_runner("icarus")
+    runner.build(
+        sources=sources,
+        includes=[ROOT / "rtl"],
+        hdl_toplevel="tb_pair",
         parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=1,
-        test_dir=out / "pair" / f"run_{testcase}",
-        extra_env={"GSL_LAYOUT": "1"},
+        build_dir=out / "pair",
+        timescale=("1ps", "1ps"),
     )
+    results = out / "pair" / f"results_{testcase}.xml"
+    runner.test(test_module="cocotb_pair", hdl_toplevel="tb_pair", testcase=testcase, build_dir=out / "pair",
+                test_dir=out / "pair" / f"run_{testcase}", extra_env={"GSL_LAYOUT": "1"}, seed=1,
+                results_xml=str(results))
+    check(results)
 
 
 def check(results):
@@ -95,7 +118,7 @@ def main():
     parser.add_argument("synth", type=Path, help="make synth output of the memory build at LAYOUT=1")
     parser.add_argument("out", type=Path)
     parser.add_argument("step", choices=["reset", "pair"])
-    parser.add_argument("--testcase", default="bring_up")
+    parser.add_argument("--testcase", default="short_traffic")
     args = parser.parse_args()
     out = args.out.resolve()
     gates = netlist(args.synth.resolve(), out)

@@ -1,0 +1,203 @@
+import random
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from cocotb_top import LAYOUT, SEED, atomic_beat, full_row
+from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_SWAP
+from gsl_env import Env
+from gsl_model import ST_OKAY
+
+ROOT = Path(__file__).resolve().parents[2]
+INPUT = re.compile(r"^\s*input\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", re.M)
+OUTPUT = re.compile(r"^\s*output\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", re.M)
+CONTROL = re.compile(r"(valid|ready)$|^pcs_tx_sof$|^s_apb_pslverr$|^irq$|^err_(cor|uncor)$")
+REG = re.compile(r"\breg\b\s*(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)")
+PERIOD_PS = 2500
+RESET_CYCLES = 4
+WATCHDOG_CYCLES = 12000
+DRAIN_CYCLES = 2000
+
+# Fields that must be known while their valid is high
+PAYLOAD = {
+    "s_axi_bvalid": ("s_axi_bid", "s_axi_bresp"),
+    "s_axi_rvalid": ("s_axi_rid", "s_axi_rresp", "s_axi_rlast"),
+    "m_axi_awvalid": ("m_axi_awid", "m_axi_awaddr", "m_axi_awlen", "m_axi_awsize", "m_axi_awburst",
+                      "m_axi_awlock", "m_axi_awcache", "m_axi_awprot", "m_axi_awuser"),
+    "m_axi_wvalid": ("m_axi_wstrb", "m_axi_wlast"),
+    "m_axi_arvalid": ("m_axi_arid", "m_axi_araddr", "m_axi_arlen", "m_axi_arsize", "m_axi_arburst",
+                      "m_axi_arlock", "m_axi_arcache", "m_axi_arprot", "m_axi_aruser"),
+    "pcs_tx_valid": ("pcs_tx_sof", "pcs_tx_data"),
+}
+
+
+async def reset_from_x(dut):
+    """Clock both instances in reset before the environment starts.
+
+    Icarus starts every flip-flop at X, and the cocotbext-axi sinks sample their valid
+    inputs from the first clock edge on, so the outputs must be known by then. The clocks
+    are toggled here by hand because the environment starts its own clock drivers.
+    """
+    for name in INPUT.findall((ROOT / "dv" / "top" / "tb_pair.v").read_text()):
+        getattr(dut, name).value = 1 if name.endswith(("_rst", "_link_up")) else 0
+    for _ in range(RESET_CYCLES):
+        await Timer(PERIOD_PS // 2, unit="ps")
+        dut.a_clk.value = 1
+        dut.b_clk.value = 1
+        await Timer(PERIOD_PS // 2, unit="ps")
+        dut.a_clk.value = 0
+        dut.b_clk.value = 0
+
+
+def declared_regs():
+    """Names declared as reg in each RTL module."""
+    regs = {}
+    for path in (ROOT / "rtl").glob("*.v"):
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        for body in re.findall(r"\bmodule\s+\w+.*?\bendmodule\b", text, flags=re.S):
+            name = re.match(r"module\s+(\w+)", body).group(1)
+            regs[name] = set(REG.findall(body))
+    return regs
+
+
+def power_up(instance, rng):
+    """Give every unknown reg and memory word of an RTL instance a random value.
+
+    Verilator starts the RTL tests from random values, and Icarus from X. Tables
+    that need no reset (their entries are only trusted behind a reset valid bit)
+    read as X in Icarus and stall the pair, so the RTL instance is brought to the
+    same start as in Verilator. Nets are left alone, as their drivers set them.
+    """
+    regs = declared_regs()
+    count = 0
+
+    def visit(scope, module):
+        nonlocal count
+        for handle in scope:
+            kind = type(handle).__name__
+            if kind in ("HierarchyObject", "HierarchyArrayObject"):
+                definition = handle._def_name if kind == "HierarchyObject" else ""
+                visit(handle, definition if definition in regs else module)
+            elif handle._name not in regs.get(module, ()):
+                continue
+            elif kind == "ArrayObject":
+                for word in handle:
+                    if not word.value.is_resolvable:
+                        word.value = rng.getrandbits(len(word))
+                        count += 1
+            elif kind in ("LogicObject", "LogicArrayObject", "PackedObject"):
+                if not handle.value.is_resolvable:
+                    handle.value = rng.getrandbits(len(handle))
+                    count += 1
+    visit(instance, instance._def_name)
+    return count
+
+
+def unknown_bytes(data, strobe):
+    """Byte lanes written by a W beat that carry an X or Z bit."""
+    text = str(data)[::-1]
+    lanes = []
+    for lane in range(len(text) // 8):
+        if strobe >> lane & 1 and not set(text[8 * lane:8 * lane + 8]) <= {"0", "1"}:
+            lanes.append(lane)
+    return lanes
+
+
+async def watch_unknowns(dut, side):
+    """Fail at the first cycle with an unknown control output or an unknown field of a valid transfer.
+
+    The run resolves X to zero where the environment reads data, so only these checks see an X
+    that reaches the ports of either instance.
+    """
+    outputs = OUTPUT.findall((ROOT / "rtl" / "gsl_top.v").read_text())
+    tb_names = {handle._name for handle in dut}
+    control = [name for name in outputs if CONTROL.search(name) and f"{side}_{name}" in tb_names]
+
+    def sig(name):
+        return getattr(dut, f"{side}_{name}")
+    clk = sig("clk")
+    rst = sig("rst")
+    cycle = 0
+    while True:
+        await RisingEdge(clk)
+        await ReadOnly()
+        cycle += 1
+        if rst.value.is_resolvable and int(rst.value):
+            continue
+        bad = [name for name in control if not sig(name).value.is_resolvable]
+        for valid, fields in PAYLOAD.items():
+            if str(sig(valid).value) == "1":
+                bad += [name for name in fields if not sig(name).value.is_resolvable]
+        if str(sig("m_axi_wvalid").value) == "1" and sig("m_axi_wstrb").value.is_resolvable:
+            lanes = unknown_bytes(sig("m_axi_wdata").value, int(sig("m_axi_wstrb").value))
+            if lanes:
+                bad.append(f"m_axi_wdata lanes {lanes[0]}..{lanes[-1]}")
+        if bad:
+            raise AssertionError(f"{side}: unknown after reset in cycle {cycle}: {', '.join(bad)}")
+
+
+async def drain(env):
+    await env.drain(limit=DRAIN_CYCLES)
+    if env.errors:
+        raise AssertionError(f"{len(env.errors)} errors, first: {env.errors[0]}")
+
+
+# SHORT TRAFFIC
+# Reads, writes and atomics over the link after bring-up, one at a time so that the
+# model gives every expected value.
+
+@cocotb.test()
+async def short_traffic(dut):
+    await reset_from_x(dut)
+    rng = random.Random(SEED)
+    for side in ("a", "b"):
+        instance = getattr(dut, f"u_{side}")
+        if instance._def_name == "gsl_top":
+            dut._log.info(f"{side}: {power_up(instance, rng)} unknown regs and memory words set at random")
+    for side in ("a", "b"):
+        cocotb.start_soon(watch_unknowns(dut, side))
+    env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, watchdog=WATCHDOG_CYCLES)
+    await env.start()
+    await env.bring_up()
+    env.log.info(f"link up in both directions at cycle {env.now()}")
+    rng = random.Random(5)
+    base = 0x2000
+    for side in ("a", "b"):
+        req = env.req[side]
+
+        def at(raddr):
+            return env.remote(side, raddr)
+
+        # WRITES
+        req.write(at(base), full_row(rng), awid=1)
+        req.write(at(base + 0x108), [(rng.getrandbits(1024), ((1 << 128) - 1) & ~0xFF) for _ in range(3)], awid=2)
+        req.write(at(base + 0x2C4), [(rng.getrandbits(1024), 0xF << 0x44)], awid=3, size=2)
+        await drain(env)
+
+        # READS, the last of a row that only the fill at bring-up wrote
+        req.read(at(base), length=1, arid=1)
+        req.read(at(base + 0x108), length=2, arid=2)
+        req.read(at(base + 0x2C4), length=0, arid=3, size=2)
+        req.read(at(base + 0x400), length=1, arid=4)
+        await drain(env)
+
+        # ATOMICS
+        for raddr, atop, size, value, swap in (
+                (base + 0x10, ATOP_LOAD | 0, 3, rng.getrandbits(64), 0),
+                (base + 0x24, ATOP_SWAP, 2, rng.getrandbits(32), 0),
+                (base + 0x30, ATOP_COMPARE, 3, rng.getrandbits(32), rng.getrandbits(32))):
+            req.write(at(raddr), [atomic_beat(rng, raddr, atop, size, value, swap)], awid=0x40, size=size,
+                      atop=atop)
+            await drain(env)
+        req.read(at(base), length=0, arid=5)
+        await drain(env)
+        env.log.info(f"{side}: traffic done at cycle {env.now()}")
+    await env.finish()
+    for side in ("a", "b"):
+        atomics = sum(1 for txn in env.completed[side] if txn.atop and txn.status == ST_OKAY)
+        if atomics != 3:
+            raise AssertionError(f"{side}: {atomics} of 3 atomics completed OKAY")
+    if not env.checks["rows"]:
+        raise AssertionError("no memory row compared")
