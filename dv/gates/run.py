@@ -18,6 +18,13 @@ STDCELL = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "s
 MODULE = re.compile(r"^module\s+(\w+)", re.M)
 
 
+def write_changed(path, text):
+    """Write only a changed file, so that the Icarus build is reused when nothing changed."""
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+    return path
+
+
 def netlist(synth, out):
     """One file of the unit netlists and the glue of gsl_top, every module renamed gates_*."""
     units = (synth / "jobs").read_text().split()
@@ -30,10 +37,7 @@ def netlist(synth, out):
     text = re.sub(r"^(module gates_gsl_top\b)", r"\1 #(parameter COHERENT = 0, parameter LAYOUT = 1)", text,
                   flags=re.M)
     out.mkdir(parents=True, exist_ok=True)
-    path = out / "gsl_top_gates.v"
-    if not path.exists() or path.read_text() != text:
-        path.write_text(text)
-    return path
+    return write_changed(out / "gsl_top_gates.v", text)
 
 
 def cells(names):
@@ -74,10 +78,7 @@ def random_macros(out):
                  f"{indent}initial for (word = 0; word <= {last}; word = word + 1) {name}[word] = {words(width)};"]
         return module.replace(memory.group(0), "\n".join(lines))
     body = re.sub(r"^module\b.*?^endmodule$", lambda match: fill(match.group(0)), text, flags=re.M | re.S)
-    path = out / "fakeram_random.v"
-    if not path.exists() or path.read_text() != body:
-        path.write_text(body)
-    return path
+    return write_changed(out / "fakeram_random.v", body)
 
 
 def pair_test(gates, out, testcase):
@@ -89,7 +90,7 @@ def pair_test(gates, out, testcase):
     bench, count = re.subn(r"\bgsl_top(\s*#\((?:[^()]|\([^()]*\))*\)\s*u_a\b)", r"gates_gsl_top\1", bench)
     if count != 1:
         raise SystemExit("instance u_a not found in tb_pair")
-    (out / "tb_pair.v").write_text(bench)
+    write_changed(out / "tb_pair.v", bench)
     sources = gsl_runner.file_list("gsl_mem.f") + [out / "tb_pair.v"] + models + [gates]
     runner = get_runner("icarus")
     runner.build(
