@@ -84,7 +84,7 @@ These run outside `make ci`:
 | `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
-| `make gates` | synthesizes `gsl_top` at the layout size, checks in Icarus that the netlist leaves reset from X with every control output known, and runs one pair test with instance A as the netlist |
+| `make gates` | synthesizes `gsl_top` at the layout size, then in Icarus checks that the netlist leaves reset from X with every control output known and runs the pair test `short_traffic` with instance A as the netlist and instance B as the RTL |
 | `make model` | the Murphi models with rumur |
 | `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill |
 
@@ -126,7 +126,7 @@ rate seeds of `make perf` and one long time-sync case.
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,143 in all (memory build) | `make synth LAYOUT=1` |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
-| the same netlist as instance A of one pair test | test passes | not run: Verilator had not finished building the model after 78 minutes | `make gates` |
+| the same netlist as instance A of one pair test | test passes | `short_traffic` passes: bring-up, then from each side three writes, four reads and three atomics, checked against the model; 3,471 cycles, run in 8.5 minutes after a 23-minute Icarus compile | `make gates` |
 
 ## Coverage
 
@@ -208,9 +208,19 @@ Targets missed and checks not yet in place:
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
   `u_credit`, 131 to 149 ps in `u_mgmt`), so the chip's clock tree has to
   balance them to within the 20 ps hold budget.
-- The gate-level pair test of `make gates` has not run: Verilator had not
-  finished building the 450,143-cell netlist after 78 minutes. The reset
-  check looks at the outputs after `rst` falls, not while it is held.
+- The gate-level pair test of `make gates` is one short test in Icarus,
+  because Verilator had not finished building the netlist pair after 78
+  minutes. Its netlist flip-flops and RAM models and the unknown registers of
+  its RTL instance start from random values, as in the Verilator tests, so
+  only the reset check starts from X. The reset check looks at the outputs
+  after `rst` falls, not while it is held.
+- With the RTL starting from X in Icarus, the first remote write never gets
+  its B. The B-order table of `gsl_rx_exec_bord` needs no reset, so the
+  first append reads an unknown tail slot, `linked_reg[tail]` gives X rather
+  than 0, the list head is written as X and the B completes an unknown write
+  slot. In hardware and in Verilator the tail is a definite slot that is not
+  linked, and the write completes. The pair test of `make gates` sets such
+  state at random to get past it.
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
 - Bounded proofs (`make formal`, depths and reasons in
