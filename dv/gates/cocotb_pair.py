@@ -106,11 +106,7 @@ def unknown_bytes(data, strobe):
 
 
 async def watch_unknowns(dut, side):
-    """Fail at the first cycle with an unknown control output or an unknown field of a valid transfer.
-
-    The run resolves X to zero where the environment reads data, so only these checks see an X
-    that reaches the ports of either instance.
-    """
+    """Fail at the first cycle with an unknown control output or an unknown field of a valid transfer."""
     outputs = OUTPUT.findall((ROOT / "rtl" / "gsl_top.v").read_text())
     tb_names = {handle._name for handle in dut}
     control = [name for name in outputs if CONTROL.search(name) and f"{side}_{name}" in tb_names]
