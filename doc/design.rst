@@ -1014,6 +1014,11 @@ Changes:
   ``gsl_ram_1r1w`` read a cycle ahead of the send pointer, so W sees no
   added delay.
 
+The latest ``make synth LAYOUT=1`` gives 450,105 cells in all. Of the units
+above, ``gsl_axi_tx``, ``gsl_credit``, ``gsl_link_rx`` and ``gsl_link_tx``
+have moved by fewer than 70 cells since the table was taken, and the others
+are unchanged.
+
 Three units stay above 60,000 cells, so ``make pnr`` has to lay out their
 parts as separate blocks. The part figures come from syntheses of the parts
 with hierarchy kept, made during the changes above, and some predate the
@@ -1221,7 +1226,7 @@ Gate level
 ~~~~~~~~~~
 
 ``make gates`` synthesizes ``gsl_top`` at ``LAYOUT=1`` in the memory build
-with ``make synth``'s script (450,143 cells with 166 macros), then runs two
+with ``make synth``'s script (450,105 cells with 166 macros), then runs two
 checks on that netlist outside CI. The netlist modules are renamed
 ``gates_*`` so that a netlist instance and an RTL instance can share one
 simulation. The standard cells are the flow's ``verilog/stdcell`` models and
@@ -1233,11 +1238,16 @@ the macros are the models of RAMs.
   (every valid and ready, ``pcs_tx_valid``, ``pcs_tx_sof``, the APB
   outputs, ``irq``, ``err_cor`` and ``err_uncor``) must be known at every
   edge of the next 32 cycles.
-* Pair test (Verilator). ``tb_pair`` runs one test of ``test_top.py``
-  (``GATES_TEST``, ``bring_up`` by default) with ``u_a`` as the netlist and
-  ``u_b`` as RTL. The library's flip-flop clocks through the delayed nets of
-  its timing checks, which Verilator leaves undriven, so
-  ``dv/gates/cells.v`` gives it a plain model for this run.
+* Pair test (Icarus, ``dv/gates/cocotb_pair.py``). ``tb_pair`` runs
+  ``short_traffic`` (``GATES_TEST``) with ``u_a`` as the netlist and ``u_b``
+  as the RTL, without the bound checkers. After bring-up each side sends
+  three writes, four reads and three atomics, one at a time, checked against
+  the model. The netlist's flip-flops (``dv/gates/cells.v``) and RAM models
+  start from random values, and the unknown registers and memory words of
+  ``u_b`` are set at random before reset, as Verilator does for the RTL
+  tests. An unknown control output, or an unknown field of a transfer whose
+  valid is high, fails the test. The pair runs in Icarus because Verilator
+  had not finished elaborating the netlist pair after 78 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1247,10 +1257,9 @@ the macros are the models of RAMs.
    * - reset from X
      - passed: all 24 control outputs known for 32 cycles after reset (4.7 min, 1.7 GB
        with the compiled netlist reused; the Icarus compile takes about 7 min and 4.5 GB)
-   * - pair test ``bring_up``
-     - not run: Verilator was still elaborating the model after 78 min
-       (26 min of CPU on the shared machine, 4.4 GB) and was stopped, so
-       no C++ was compiled and the test did not start
+   * - pair test ``short_traffic``
+     - passed: 3,471 cycles in 6.6 min; ``make gates`` took 24 min with the
+       Icarus builds reused, and the first build of the pair takes 23 min
 
 After reset the data outputs of the AXI ports (IDs, addresses, data,
 strobes, responses and ``s_axi_rlast``) and ``pcs_tx_data`` are still

@@ -130,7 +130,7 @@ rate seeds of `make perf` and one long time-sync case.
 | formal proofs | every proof PASS | 27 of 27 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
-| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,143 in all (memory build) | `make synth LAYOUT=1` |
+| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build) | `make synth LAYOUT=1` |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
 | the same netlist as instance A of one pair test | test passes | `short_traffic` passes: bring-up, then from each side three writes, four reads and three atomics, checked against the model; 3,471 cycles in 6.6 minutes. `make gates` took 24 minutes with both Icarus builds reused, and the first build of the pair takes 23 minutes | `make gates` |
 
