@@ -5,7 +5,10 @@ import filecmp
 import hashlib
 import os
 import re
+import resource
 import shutil
+import subprocess
+import time
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator, get_results, get_runner
@@ -27,14 +30,21 @@ VERILATOR_ARGS = [
     "unique",
     "--x-initial",
     "unique",
-    "-CFLAGS",
-    "-O1",
     # COVERAGE
     # Line points (each statement block and each arm of an if or case) and the
     # user points of the bound checkers. make coverage merges one file per run.
     "--coverage-line",
     "--coverage-user",
 ]
+
+# The model's fast path and the Verilator runtime compile at -O1. The slow path
+# (constructors, coverage point set-up, initial values) runs once per simulation,
+# so it keeps Verilator's default of no optimization. At -O1 the coverage set-up
+# of one gsl_top alone took three CPU-minutes to compile.
+MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+
+# CPU seconds this process and its children spent in model builds (dv/conftest.py)
+build_seconds = 0.0
 
 
 # The pair testbenches read only their own signals and a few internal probes.
@@ -108,11 +118,28 @@ def coverage_config(build_dir):
 
 
 def _build(runner, build_dir, toplevel, sources, parameters, includes):
+    global build_seconds
     sources = list(sources) + [coverage_config(build_dir)]
+    reference = None
     if REFERENCE and not (build_dir / "Vtop.mk").exists():
-        reference = Path(REFERENCE).resolve() / build_dir.name
-        if _finished(reference, toplevel):
-            _seed(runner, reference, build_dir)
+        candidate = Path(REFERENCE).resolve() / build_dir.name
+        if _finished(candidate, toplevel):
+            reference = candidate
+            _seed(reference, build_dir)
+    execute = runner._execute
+
+    def verilate_and_make(commands, cwd):
+        verilate, make = commands
+        execute([verilate], cwd)
+        if reference:
+            _restore_stamps(reference, build_dir)
+        runtime = RuntimeObjects(build_dir, make + MAKE_ARGS)
+        runtime.fetch()
+        execute([make + MAKE_ARGS], cwd)
+        runtime.store()
+
+    start = _cpu_seconds()
+    runner._execute = verilate_and_make
     try:
         runner.build(
             sources=[str(s) for s in sources],
@@ -125,6 +152,73 @@ def _build(runner, build_dir, toplevel, sources, parameters, includes):
         )
     finally:
         runner.__dict__.pop("_execute", None)
+        build_seconds += _cpu_seconds() - start
+
+
+def _cpu_seconds():
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+# RUNTIME OBJECTS
+class RuntimeObjects:
+    """The Verilator runtime objects (verilated.o and the like), compiled once per build folder.
+
+    They do not depend on the model, so a build whose compile line for one of them
+    matches a stored copy takes that copy rather than compiling it again.
+    """
+
+    def __init__(self, build_dir, make):
+        self.build_dir = build_dir
+        self.make = [arg for arg in make if not arg.startswith("-j") and not arg.isdigit()]
+        self.store_dir = build_dir.parent / ".runtime"
+        self.missing = {}
+
+    def _names(self):
+        names = []
+        listing = False
+        for line in (self.build_dir / "Vtop_classes.mk").read_text().splitlines():
+            if line.startswith(("VM_GLOBAL_FAST +=", "VM_GLOBAL_SLOW +=")):
+                listing = True
+            elif listing and line.strip():
+                names.append(line.strip(" \\"))
+            else:
+                listing = False
+        return names
+
+    def _key(self, name):
+        result = subprocess.run(self.make + ["--no-print-directory", "-n", "-B", f"{name}.o"],
+                                cwd=self.build_dir, capture_output=True, text=True)
+        if result.returncode != 0 or f"{name}.o" not in result.stdout:
+            return None
+        return hashlib.sha1(result.stdout.encode()).hexdigest()[:16]
+
+    def fetch(self):
+        stamp = (self.build_dir / "Vtop.mk").stat().st_mtime
+        for name in self._names():
+            target = self.build_dir / f"{name}.o"
+            if target.is_file() and target.stat().st_mtime >= stamp:
+                continue
+            key = self._key(name)
+            if key is None:
+                continue
+            stored = self.store_dir / key / f"{name}.o"
+            if stored.is_file():
+                shutil.copyfile(stored, target)
+                now = time.time()
+                os.utime(target, (now, now))
+            else:
+                self.missing[name] = key
+
+    def store(self):
+        for name, key in self.missing.items():
+            built = self.build_dir / f"{name}.o"
+            folder = self.store_dir / key
+            folder.mkdir(parents=True, exist_ok=True)
+            partial = folder / f".{name}.{os.getpid()}"
+            shutil.copyfile(built, partial)
+            os.replace(partial, folder / f"{name}.o")
 
 
 # OBJECT REUSE
@@ -136,28 +230,25 @@ def _finished(reference, toplevel):
     return all(obj.stat().st_mtime <= built for obj in reference.glob("*.o"))
 
 
-def _seed(runner, reference, build_dir):
-    """Start from a copy of the reference build and keep the objects whose C++ comes out the same.
-
-    Verilator rewrites every output file, so after it runs, each file equal to the reference's
-    gets the reference's time stamp back and make compiles only the C++ that changed.
-    """
+def _seed(reference, build_dir):
+    """Start from a copy of the reference build; _restore_stamps then keeps its objects."""
     shutil.copytree(reference, build_dir, symlinks=True, dirs_exist_ok=True,
                     ignore=shutil.ignore_patterns("run_*", "results_*", "sim_build"))
-    execute = runner._execute
 
-    def execute_and_restore(commands, cwd):
-        execute(commands[:1], cwd)
-        for path in build_dir.iterdir():
-            original = reference / path.name
-            if not path.is_file() or not original.is_file():
-                continue
-            stamp = original.stat()
-            if path.stat().st_mtime_ns != stamp.st_mtime_ns and _same_output(path, original):
-                os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
-        execute(commands[1:], cwd)
 
-    runner._execute = execute_and_restore
+def _restore_stamps(reference, build_dir):
+    """Give each file that Verilator wrote equal to the reference's the reference's time stamp.
+
+    Verilator rewrites every output file, so without this make would compile all of the
+    model again rather than only the C++ that changed.
+    """
+    for path in build_dir.iterdir():
+        original = reference / path.name
+        if not path.is_file() or not original.is_file():
+            continue
+        stamp = original.stat()
+        if path.stat().st_mtime_ns != stamp.st_mtime_ns and _same_output(path, original):
+            os.utime(path, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
 
 
 def _same_output(path, original):
@@ -197,8 +288,10 @@ def coverage_file(build_dir, test_module, tag, seed):
 
 def _test(runner, build_dir, toplevel, test_module, testcase, seed, test_dir, extra_env):
     tag = testcase if isinstance(testcase, str) else "all"
-    results = build_dir / f"results_{test_module}_{tag}_{seed}.xml"
     coverage = coverage_file(build_dir, test_module, tag, seed)
+    # Two pytest cases can run one case and seed on one build at once, so the
+    # results file carries the node digest too.
+    results = build_dir / f"results_{coverage.stem}.xml"
     coverage.parent.mkdir(parents=True, exist_ok=True)
     coverage.unlink(missing_ok=True)
     runner.test(
