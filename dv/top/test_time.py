@@ -1,4 +1,3 @@
-import fcntl
 import os
 import sys
 from pathlib import Path
@@ -10,25 +9,12 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from cocotb_tools.runner import Verilator  # noqa: E402
-
 import gsl_runner  # noqa: E402
 
-SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v", HERE / "tb_pair_public.vlt"]
+# The build is shared with the other top-level tests of the layout size.
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_time"
-BUILD_NAME = "top_time_layout1"
-
-
-class PortsOnlyVerilator(Verilator):
-    """Verilator build with only the testbench ports public. The runner's --public-flat-rw keeps
-    every internal signal and runs the pair about ten times slower, too slow for the long
-    exchange intervals."""
-
-    def _build_command(self):
-        commands = super()._build_command()
-        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-        return commands
-
+BUILD_NAME = "top_layout1"
 
 # smallest K whose interval exceeds the round trip of each delay
 K_FOR_DELAY = {8: 7, 100: 9, 1000: 12, 5000: 14}
@@ -37,23 +23,17 @@ K_FOR_DELAY = {8: 7, 100: 9, 1000: 12, 5000: 14}
 def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b"):
     k = K_FOR_DELAY[delay] if k is None else k
     tag = f"{testcase}_{delay}_{ppm:+d}_{side}"
-    runner = PortsOnlyVerilator()
-    build_dir = gsl_runner.BUILD / BUILD_NAME
-    build_dir.mkdir(parents=True, exist_ok=True)
-    with open(build_dir.parent / f".{BUILD_NAME}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        gsl_runner._build(runner, build_dir, "tb_pair", SOURCES + gsl_runner.sva_sources(),
-                          {"COHERENT": 0, "LAYOUT": 1}, None)
-    gsl_runner._test(
-        runner,
-        build_dir,
+    gsl_runner.run(
+        BUILD_NAME,
         "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase,
-        seed,
-        build_dir / f"run_{tag}_{seed}",
-        {"GSL_LAYOUT": "1", "GSL_DELAY": str(delay), "GSL_PPM": str(ppm), "GSL_K": str(k), "GSL_SIDE": side,
-         "GSL_TRACE": os.environ.get("GSL_TRACE", "0")},
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": 1},
+        seed=seed,
+        test_dir=gsl_runner.BUILD / BUILD_NAME / f"run_time_{tag}_{seed}",
+        extra_env={"GSL_LAYOUT": "1", "GSL_DELAY": str(delay), "GSL_PPM": str(ppm), "GSL_K": str(k),
+                   "GSL_SIDE": side, "GSL_TRACE": os.environ.get("GSL_TRACE", "0")},
     )
 
 
