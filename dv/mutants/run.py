@@ -13,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+DURATIONS = ROOT / "dv" / "durations.tsv"
 MAX_WAIVERS = 2
 PAIR_TESTS = ("dv/time/", "dv/top/", "dv/coh/", "dv/switch/")
 
@@ -46,6 +47,23 @@ def write_status(path, results):
             if row["id"] in results:
                 row["status"] = results[row["id"]][0]
             table.write("\t".join(row[column] for column in header) + "\n")
+
+
+def read_durations(path=DURATIONS):
+    seconds = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            if line and not line.startswith("#"):
+                node, value = line.rsplit("\t", 1)
+                seconds[node] = float(value)
+    return seconds
+
+
+def expected_seconds(row, durations):
+    """Simulation seconds of the row's test if it survives: its cases in dv/durations.tsv."""
+    test = row["test"]
+    return sum(value for node, value in durations.items()
+               if node == test or node.startswith(test + "::") or node.startswith(test + "["))
 
 
 def accepted(row):
@@ -201,8 +219,12 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
     results = {}
-    # Rows on the pair testbenches build both gsl_top instances and run longest, so they go first.
-    order = sorted(selected, key=lambda row: 0 if row["test"].startswith(PAIR_TESTS) else 1)
+    # LONGEST FIRST
+    # Rows on the pair testbenches build both gsl_top instances, so they go ahead of
+    # the unit rows, and within each group the rows with the longest tests go first.
+    durations = read_durations()
+    order = sorted(selected, key=lambda row: (0 if row["test"].startswith(PAIR_TESTS) else 1,
+                                              -expected_seconds(row, durations)))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict, args.reference.resolve()): row for row in order}
         for future in as_completed(futures):
