@@ -44,6 +44,8 @@ lint:
 
 # TEST
 # Each run writes its coverage under $(BUILD)/coverage; a fresh run starts it empty.
+# The longest cases start first, by dv/durations.tsv, which
+# "dv/common/durations.py $(BUILD)/pytest.xml" writes from a run.
 test:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --dist load --maxschedchunk 1 --junitxml=$(BUILD)/pytest.xml

@@ -5,7 +5,6 @@ import filecmp
 import hashlib
 import os
 import re
-import resource
 import shutil
 import subprocess
 import time
@@ -42,9 +41,6 @@ VERILATOR_ARGS = [
 # so it keeps Verilator's default of no optimization. At -O1 the coverage set-up
 # of one gsl_top alone took three CPU-minutes to compile.
 MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
-
-# CPU seconds this process and its children spent in model builds (dv/conftest.py)
-build_seconds = 0.0
 
 
 # The pair testbenches read only their own signals and a few internal probes.
@@ -118,7 +114,6 @@ def coverage_config(build_dir):
 
 
 def _build(runner, build_dir, toplevel, sources, parameters, includes):
-    global build_seconds
     sources = list(sources) + [coverage_config(build_dir)]
     reference = None
     if REFERENCE and not (build_dir / "Vtop.mk").exists():
@@ -138,7 +133,6 @@ def _build(runner, build_dir, toplevel, sources, parameters, includes):
         execute([make + MAKE_ARGS], cwd)
         runtime.store()
 
-    start = _cpu_seconds()
     runner._execute = verilate_and_make
     try:
         runner.build(
@@ -152,13 +146,6 @@ def _build(runner, build_dir, toplevel, sources, parameters, includes):
         )
     finally:
         runner.__dict__.pop("_execute", None)
-        build_seconds += _cpu_seconds() - start
-
-
-def _cpu_seconds():
-    own = resource.getrusage(resource.RUSAGE_SELF)
-    children = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
 
 
 # RUNTIME OBJECTS
