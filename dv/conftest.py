@@ -1,32 +1,11 @@
 import resource
+import sys
 from pathlib import Path
 
 import pytest
 
-DURATIONS = Path(__file__).resolve().parent / "durations.tsv"
-# Rough single-core seconds, matched as node id prefixes, of long cases that the
-# table lacks. Any other case missing from it (new, or not yet measured) is placed
-# ahead of the short ones, so it cannot end up alone at the tail of the run.
-ROUGH_SECONDS = {
-    "dv/time/test_tsync.py::test_agreement": 400,
-    "dv/coh/test_coh.py": 150,
-    "dv/top/test_completer.py::test_read_rate": 200,
-    "dv/top/test_completer.py::test_write_rate": 200,
-    "dv/top/test_perf.py": 150,
-    "dv/top/test_time.py::test_sync_agreement": 120,
-    "dv/switch/test_switch.py": 60,
-}
-UNKNOWN_SECONDS = 60
-
-
-def read_durations(path=DURATIONS):
-    seconds = {}
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            if line and not line.startswith("#"):
-                node, value = line.rsplit("\t", 1)
-                seconds[node] = float(value)
-    return seconds
+sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
+from durations import case_seconds, read_table  # noqa: E402
 
 
 def expected_seconds(item, table):
@@ -34,10 +13,7 @@ def expected_seconds(item, table):
         return 0
     if any(mark.args and mark.args[0] is True for mark in item.iter_markers("skipif")):
         return 0
-    if item.nodeid in table:
-        return table[item.nodeid]
-    prefixes = [prefix for prefix in ROUGH_SECONDS if item.nodeid.startswith(prefix)]
-    return ROUGH_SECONDS[max(prefixes, key=len)] if prefixes else UNKNOWN_SECONDS
+    return case_seconds(item.nodeid, table)
 
 
 def pytest_collection_modifyitems(session, config, items):
@@ -50,7 +26,7 @@ def pytest_collection_modifyitems(session, config, items):
     workers = config.getoption("numprocesses", default=None) or 0
     if not isinstance(workers, int) or workers < 2:
         return
-    table = read_durations()
+    table = read_table()
     ordered = sorted(items, key=lambda item: -expected_seconds(item, table))
     if len(ordered) >= 2 * workers:
         longest, shortest = ordered[:workers], ordered[-workers:]

@@ -13,9 +13,11 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
-DURATIONS = ROOT / "dv" / "durations.tsv"
 MAX_WAIVERS = 2
 PAIR_TESTS = ("dv/time/", "dv/top/", "dv/coh/", "dv/switch/")
+
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+import durations  # noqa: E402
 
 
 # TABLE
@@ -49,21 +51,11 @@ def write_status(path, results):
             table.write("\t".join(row[column] for column in header) + "\n")
 
 
-def read_durations(path=DURATIONS):
-    seconds = {}
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            if line and not line.startswith("#"):
-                node, value = line.rsplit("\t", 1)
-                seconds[node] = float(value)
-    return seconds
-
-
-def expected_seconds(row, durations):
-    """Simulation seconds of the row's test if it survives: its cases in dv/durations.tsv."""
+def expected_seconds(row, table):
+    """Simulation seconds of the row's test if it survives, from the case times of make test."""
     test = row["test"]
-    return sum(value for node, value in durations.items()
-               if node == test or node.startswith(test + "::") or node.startswith(test + "["))
+    cases = [node for node in table if node == test or node.startswith((test + "::", test + "["))]
+    return sum(table[node] for node in cases) if cases else durations.case_seconds(test, table)
 
 
 def accepted(row):
@@ -222,9 +214,9 @@ def main():
     # LONGEST FIRST
     # Rows on the pair testbenches build both gsl_top instances, so they go ahead of
     # the unit rows, and within each group the rows with the longest tests go first.
-    durations = read_durations()
+    times = durations.read_table()
     order = sorted(selected, key=lambda row: (0 if row["test"].startswith(PAIR_TESTS) else 1,
-                                              -expected_seconds(row, durations)))
+                                              -expected_seconds(row, times)))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict, args.reference.resolve()): row for row in order}
         for future in as_completed(futures):
