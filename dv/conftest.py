@@ -39,7 +39,7 @@ def pytest_collection_modifyitems(session, config, items):
 
 # CASE TIME
 # Each case reports the CPU seconds it used as the junit property cpu_seconds, from
-# which dv/common/durations.py writes the table above. They include the model build
+# which dv/common/durations.py writes dv/durations.tsv. They include the model build
 # when the case was the first to need it, so in the next run that case starts early
 # and the build is not left to the end.
 def cpu_seconds():

@@ -46,7 +46,7 @@ def case_seconds(node, table):
 def node_id(case):
     module, _, klass = case.get("classname", "").partition("::")
     parts = module.split(".")
-    # pytest writes a class-less case as dotted path; a class follows the module name
+    # the class name is the dotted module path, with any test class after it
     for index in range(len(parts), 0, -1):
         path = "/".join(parts[:index]) + ".py"
         if (ROOT / path).is_file():
