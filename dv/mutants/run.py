@@ -16,6 +16,9 @@ TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 MAX_WAIVERS = 2
 PAIR_TESTS = ("dv/time/", "dv/top/", "dv/coh/", "dv/switch/")
 
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+import durations  # noqa: E402
+
 
 # TABLE
 def read_table(path):
@@ -46,6 +49,13 @@ def write_status(path, results):
             if row["id"] in results:
                 row["status"] = results[row["id"]][0]
             table.write("\t".join(row[column] for column in header) + "\n")
+
+
+def expected_seconds(row, table):
+    """Simulation seconds of the row's test if it survives, from the case times of make test."""
+    test = row["test"]
+    cases = [node for node in table if node == test or node.startswith((test + "::", test + "["))]
+    return sum(table[node] for node in cases) if cases else durations.case_seconds(test, table)
 
 
 def accepted(row):
@@ -201,8 +211,12 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
     results = {}
-    # Rows on the pair testbenches build both gsl_top instances and run longest, so they go first.
-    order = sorted(selected, key=lambda row: 0 if row["test"].startswith(PAIR_TESTS) else 1)
+    # LONGEST FIRST
+    # Rows on the pair testbenches build both gsl_top instances, so they go ahead of
+    # the unit rows, and within each group the rows with the longest tests go first.
+    times = durations.read_table()
+    order = sorted(selected, key=lambda row: (0 if row["test"].startswith(PAIR_TESTS) else 1,
+                                              -expected_seconds(row, times)))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict, args.reference.resolve()): row for row in order}
         for future in as_completed(futures):
