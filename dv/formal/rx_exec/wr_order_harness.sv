@@ -218,4 +218,107 @@ module wr_order_harness #(
     end
   end
 
+  // INDUCTION INVARIANTS
+  // The stage pointers keep their order within the live tokens, a token ahead
+  // of a stage carries none of that stage's state, and each watch mark sits
+  // where the watch state says. These close the induction at any TOKENS.
+  localparam PW = TW + 1;
+  localparam [PW:0] TOKEN_COUNT = TOKENS;
+  localparam [1:0] AW_NONE = 2'd0;
+
+  wire [PW-1:0] live_count = dut.tail_reg - dut.head_reg;
+  wire [PW-1:0] dat_offset = dut.dat_ptr_reg - dut.head_reg;
+  wire [PW-1:0] aw_offset = dut.aw_ptr_reg - dut.head_reg;
+  wire [PW-1:0] w_offset = dut.w_ptr_reg - dut.head_reg;
+  wire [PW-1:0] first_offset = first_tok_reg - dut.head_reg;
+  wire [PW-1:0] second_offset = second_tok_reg - dut.head_reg;
+  wire [TW-1:0] head_tok = dut.head_reg[TW-1:0];
+  wire [1:0] pend_count = dut.pend_wr_reg - dut.pend_rd_reg;
+  wire issued_first = dut.aw_valid_reg && dut.aw_addr_reg[0];
+  wire issued_second = dut.aw_valid_reg && dut.aw_addr_reg[1];
+
+  // accepted tokens between the W and DAT stages each hold a row
+  reg [PW:0] rows_held;
+  reg [PW-1:0] scan_offset;
+  integer scan;
+
+  always @(*) begin
+    rows_held = {(PW + 1) {1'b0}};
+    for (scan = 0; scan < TOKENS; scan = scan + 1) begin
+      scan_offset = {1'b0, scan[TW-1:0] - head_tok};
+      if ((scan_offset >= w_offset) && (scan_offset < dat_offset) && dut.tok_accept_reg[scan]) begin
+        rows_held = rows_held + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (started && !rst) begin
+      assert ({1'b0, live_count} <= TOKEN_COUNT);
+      assert ({1'b0, tokens_reg} == {{(5 - PW) {1'b0}}, live_count});
+      assert (w_offset <= aw_offset);
+      assert (aw_offset <= dat_offset);
+      assert (dat_offset <= live_count);
+      assert (dut.rows_used_reg <= ROWS);
+      assert (dut.rows_used_reg == rows_held);
+      assert (dat_owed_reg == {2'd0, pend_count});
+      assert (dat_owed_reg <= dut.rows_used_reg);
+      assert (!(dut.aw_valid_reg && dut.aw_addr_reg[2]));
+
+      // watch states
+      assert ((first_reg == W_ISSUED) == issued_first);
+      assert ((second_reg == W_ISSUED) == issued_second);
+      if (first_reg == W_HELD) begin
+        assert ((first_offset >= aw_offset) && (first_offset < live_count));
+        assert (dut.tok_accept_reg[first_tok_reg[TW-1:0]]);
+        assert (dut.tok_addr_reg[first_tok_reg[TW-1:0]][0]);
+      end
+      if (second_reg == W_HELD) begin
+        assert ((second_offset >= aw_offset) && (second_offset < live_count));
+        assert (dut.tok_accept_reg[second_tok_reg[TW-1:0]]);
+        assert (dut.tok_addr_reg[second_tok_reg[TW-1:0]][1]);
+      end
+      if (second_reg != W_NONE) assert (first_reg != W_NONE);
+      if ((second_reg == W_HELD) && (first_reg == W_HELD)) assert (first_offset < second_offset);
+      if (second_reg == W_ISSUED) assert (first_reg == W_DONE);
+      if (second_reg == W_DONE) assert (first_reg != W_HELD);
+    end
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < TOKENS; k = k + 1) begin : g_token
+      wire [TW-1:0] token = k;
+      wire [PW-1:0] offset = {1'b0, token - head_tok};
+      wire live = offset < live_count;
+      wire ahead_of_aw = live && (offset >= aw_offset);
+      wire [1:0] pend_slot = dut.pend_rd_reg + k[1:0];
+      wire [PW-1:0] pend_offset = {1'b0, dut.pend_tok_reg[pend_slot] - head_tok};
+      wire [PW-1:0] pend_next_offset = {1'b0, dut.pend_tok_reg[pend_slot+2'd1] - head_tok};
+
+      always @(*) begin
+        if (started && !rst) begin
+          if (live && (offset >= dat_offset)) assert (!dut.tok_data_reg[k]);
+          if (ahead_of_aw) assert (dut.tok_aw_reg[k] == AW_NONE);
+          if (live && dut.tok_addr_reg[k][2]) assert (!dut.tok_accept_reg[k]);
+          if (ahead_of_aw && dut.tok_addr_reg[k][0]) begin
+            assert ((first_reg == W_HELD) && (first_tok_reg[TW-1:0] == token));
+          end
+          if (ahead_of_aw && dut.tok_addr_reg[k][1]) begin
+            assert ((second_reg == W_HELD) && (second_tok_reg[TW-1:0] == token));
+          end
+          // reads in flight, oldest first, are for accepted tokens without
+          // data between the AW and DAT stages
+          if ((k < 4) && (k < pend_count)) begin
+            assert (pend_offset >= aw_offset);
+            assert (pend_offset < dat_offset);
+            assert (dut.tok_accept_reg[dut.pend_tok_reg[pend_slot]]);
+            assert (!dut.tok_data_reg[dut.pend_tok_reg[pend_slot]]);
+            if (k + 1 < pend_count) assert (pend_offset < pend_next_offset);
+          end
+        end
+      end
+    end
+  endgenerate
+
 endmodule
