@@ -7,7 +7,7 @@ depth 20
 abc bmc3
 
 [script]
-read_slang exec_miss_harness.sv gsl_rx_exec.v gsl_rx_exec_bord.v gsl_rx_exec_ffs.v gsl_rx_exec_rsp.v gsl_rx_exec_slot.v gsl_rx_exec_wr.v gsl_win_table.v gsl_atomic.v gsl_atomic_alu.v gsl_ram_1r1w.v --top exec_miss_harness
+read_slang exec_miss_harness.sv gsl_rx_exec.v gsl_rx_exec_bord.v gsl_rx_exec_ffs.v gsl_rx_exec_rsp.v gsl_rx_exec_slot.v gsl_rx_exec_wr.v gsl_win_table.v gsl_atomic.v gsl_atomic_alu.v gsl_ram_1r1w.v --top exec_miss_harness -G RETURNS=0
 prep -top exec_miss_harness
 
 [files]

@@ -1,8 +1,11 @@
 // Formal harness of the whole completer: nothing issued on m_axi lies outside the windows.
 `include "gsl_defs.vh"
-module exec_miss_harness (
+module exec_miss_harness #(
+    parameter RETURNS = 1  // R, B and link_rst free, or held low
+) (
     input wire                    clk,
     input wire                    rst,
+    input wire                    link_rst,
     input wire                    win_we,
     input wire                    win_idx,
     input wire [             1:0] win_base,
@@ -21,6 +24,14 @@ module exec_miss_harness (
     input wire                    awready,
     input wire                    wready,
     input wire                    arready,
+    input wire                    bvalid,
+    input wire [  `GSL_MID_W-1:0] bid,
+    input wire [             1:0] bresp,
+    input wire                    rvalid,
+    input wire [  `GSL_MID_W-1:0] rid,
+    input wire                    rdata,
+    input wire [             1:0] rresp,
+    input wire                    rlast,
     input wire                    rsp0_grant,
     input wire                    rsp1_grant,
     input wire                    rrow_req
@@ -118,7 +129,7 @@ module exec_miss_harness (
   ) dut (
       .clk               (clk),
       .rst               (rst),
-      .link_rst          (1'b0),
+      .link_rst          (RETURNS && link_rst),
       .ls_state          (`GSL_LS_ACTIVE),
       .cr_agent_id       ({`GSL_AGENT_W{1'b0}}),
       .cfg_resp_lifetime (16'd0),
@@ -157,9 +168,9 @@ module exec_miss_harness (
       .m_axi_wlast       (wlast),
       .m_axi_wvalid      (wvalid),
       .m_axi_wready      (wready),
-      .m_axi_bid         ({`GSL_MID_W{1'b0}}),
-      .m_axi_bresp       (2'b00),
-      .m_axi_bvalid      (1'b0),
+      .m_axi_bid         (bid),
+      .m_axi_bresp       (bresp),
+      .m_axi_bvalid      (RETURNS && bvalid),
       .m_axi_bready      (bready),
       .m_axi_arid        (arid),
       .m_axi_araddr      (araddr),
@@ -172,11 +183,11 @@ module exec_miss_harness (
       .m_axi_aruser      (aruser),
       .m_axi_arvalid     (arvalid),
       .m_axi_arready     (arready),
-      .m_axi_rid         ({`GSL_MID_W{1'b0}}),
-      .m_axi_rdata       ({`GSL_DATA_W{1'b0}}),
-      .m_axi_rresp       (2'b00),
-      .m_axi_rlast       (1'b0),
-      .m_axi_rvalid      (1'b0),
+      .m_axi_rid         (rid),
+      .m_axi_rdata       ({{(`GSL_DATA_W - 1) {1'b0}}, rdata}),
+      .m_axi_rresp       (rresp),
+      .m_axi_rlast       (rlast),
+      .m_axi_rvalid      (RETURNS && rvalid),
       .m_axi_rready      (rready),
       .rsp0_res_valid    (rsp0_valid),
       .rsp0_res_hdr      (rsp0_hdr),
@@ -234,8 +245,9 @@ module exec_miss_harness (
 
   // NEIGHBOURS
   // The windows are written before the first request, DAT ingress answers
-  // each row read once, the calendar grants only what is offered and RSP1
-  // only with RSP0, and m_axi holds every response back.
+  // each row read once, and the calendar grants only what is offered and RSP1
+  // only with RSP0. With RETURNS set, R, B and link_rst are free in every
+  // cycle, with any ID, response and RLAST.
   reg       traffic_reg;
   reg [3:0] dat_owed_reg;
 
@@ -301,6 +313,56 @@ module exec_miss_harness (
   // PROPERTIES
   wire atomic_ar = arid[`GSL_MID_W-1];
   wire atomic_aw = awid[`GSL_MID_W-1];
+
+  // STATES THE BOUND MUST PASS
+  // An atomic write, which follows the R of its read, a read slot issued
+  // again after an R burst of its ID, and a read that left REQ ingress after
+  // a link reset reaching AR.
+  localparam SLOT_BITS = $clog2(EXEC_OPS);
+  wire [SLOT_BITS-1:0] ar_slot = arid[SLOT_BITS-1:0];
+  wire [SLOT_BITS-1:0] r_slot = rid[SLOT_BITS-1:0];
+  reg [EXEC_OPS-1:0] ar_seen_reg;
+  reg [EXEC_OPS-1:0] answered_reg;
+  reg link_reset_seen_reg;
+  reg fresh_valid_reg;
+  reg [SLOT_BITS-1:0] fresh_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_seen_reg         <= {EXEC_OPS{1'b0}};
+      answered_reg        <= {EXEC_OPS{1'b0}};
+      link_reset_seen_reg <= 1'b0;
+      fresh_valid_reg     <= 1'b0;
+    end else begin
+      if (arvalid && arready && !atomic_ar) ar_seen_reg[ar_slot] <= 1'b1;
+      if (RETURNS && rvalid && rready && rlast && !rid[`GSL_MID_W-1] && ar_seen_reg[r_slot]) begin
+        answered_reg[r_slot] <= 1'b1;
+      end
+      if (RETURNS && link_rst) link_reset_seen_reg <= 1'b1;
+      if (link_reset_seen_reg && !fresh_valid_reg && dut.pop_rd) begin
+        fresh_valid_reg <= 1'b1;
+        fresh_slot_reg  <= dut.rd_free_slot;
+      end
+    end
+  end
+
+  wire atomic_written = awvalid && atomic_aw;
+  wire slot_reused = arvalid && !atomic_ar && answered_reg[ar_slot];
+  wire read_after_reset = arvalid && !atomic_ar && fresh_valid_reg && (ar_slot == fresh_slot_reg);
+
+  always @(*) begin
+    if (live) begin
+`ifdef REACH
+      if (`REACH == 1) assert (!atomic_written);
+      if (`REACH == 2) assert (!slot_reused);
+      if (`REACH == 3) assert (!read_after_reset);
+`else
+      cover (atomic_written);
+      cover (slot_reused);
+      cover (read_after_reset);
+`endif
+    end
+  end
 
   always @(posedge clk) begin
     if (live) begin
