@@ -436,6 +436,57 @@ module cpl_check #(
     end
   endgenerate
 
+  // STATES THE BOUND MUST PASS
+  // A flush of all four tags after one link reset, a tag quarantined by a
+  // timeout that is back in the free list, and the last R beat of a watched
+  // read burst with a flushed piece. Each is checked once as a failing
+  // assertion with -D REACH=1, 2 or 3 and CHECK=4, outside make formal.
+  wire flush_completion = complete_now && u_cpl.complete_sweep && u_cpl.completion_held;
+  wire timeout_completion = u_cpl.complete_timeout;
+  reg [2:0] flushed_reg;
+  reg [TAGS-1:0] timed_out_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flushed_reg   <= 3'd0;
+      timed_out_reg <= {TAGS{1'b0}};
+    end else begin
+      if (link_rst) begin
+        flushed_reg <= 3'd0;
+      end else if (flush_completion && (flushed_reg != 3'd7)) begin
+        flushed_reg <= flushed_reg + 3'd1;
+      end
+      if (timeout_completion) timed_out_reg[complete_tag] <= 1'b1;
+      if (return_s) timed_out_reg[return_s_tag] <= 1'b0;
+    end
+  end
+
+  // the watched read burst had a piece flushed
+  reg read_flushed_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_flushed_reg <= 1'b0;
+    end else if (flush_completion && read_waiting_reg[complete_tag]) begin
+      read_flushed_reg <= 1'b1;
+    end
+  end
+
+  wire four_flushed = flush_completion && (flushed_reg == 3'd3);
+  wire flushed_read_answered = r_watched_id && s_axi_rlast && read_flushed_reg &&
+                               (read_answered_reg == watch_read);
+  wire quarantine_returned = return_s && timed_out_reg[return_s_tag];
+
+`ifdef REACH
+  always @(*) begin
+    if (live) begin
+      if (`REACH == 1) assert (!four_flushed);
+      if (`REACH == 2) assert (!quarantine_returned);
+      if (`REACH == 3) assert (!flushed_read_answered);
+    end
+  end
+`endif
+
   // LINK-RESET FLUSH
   // The watched tag completes exactly once for each take, and when a link
   // reset finds it outstanding, within FLUSH_BOUND cycles of the reset.
