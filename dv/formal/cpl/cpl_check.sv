@@ -440,7 +440,9 @@ module cpl_check #(
   // A flush of all four tags after one link reset, a tag quarantined by a
   // timeout that is back in the free list, and the last R beat of a watched
   // read burst with a flushed piece. Each is checked once as a failing
-  // assertion with -D REACH=1, 2 or 3 and CHECK=4, outside make formal.
+  // assertion with -D REACH=1, 2 or 3, outside make formal, the first two
+  // with CHECK=4. The watched ID's R bursts are counted by RLAST, and an
+  // atomic of that ID also ends one, so the third runs with CHECK=2.
   wire flush_completion = complete_now && u_cpl.complete_sweep && u_cpl.completion_held;
   wire timeout_completion = u_cpl.complete_timeout;
   reg [2:0] flushed_reg;
