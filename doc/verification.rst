@@ -1511,21 +1511,30 @@ top-level tests (Results).
        taken in one cycle differ.
      - smtbmc yices, k-induction
      - unbounded (k = 3)
-     - PASS
+     - PASS, 20 s
    * - ``gsl_cpl_fifo`` (``fifo``), ``gsl_cpl_regq`` (``regq``, ``regq2``)
      - 2-bit entries, 4 deep (``gsl_cpl_regq`` also 2 deep)
      - An entry leaves the head in push order with its data unchanged, and
        the head is valid only while an entry is held.
      - abc pdr
      - unbounded
-     - PASS
+     - PASS, 3 s, 4 s and 2 s
    * - ``gsl_cpl_sweep`` (``sweep4``, ``sweep8``)
      - 4 and 8 tags, 6-bit stamps
      - Every tag outstanding at a link reset completes within ``TAGS + 5``
        cycles of ``hold_restart``, which follows the link reset by one cycle.
      - smtbmc yices, k-induction
      - unbounded (k = 12 and 16)
-     - PASS
+     - PASS, 2 s and 2 s
+   * - ``gsl_cpl_rdata`` (``rdata``)
+     - 4 tags, pieces of 1 to 4 beats, atomics of 1 or 2 beats
+     - Pieces and atomics leave R in the order they are taken, each with its
+       own ID and exactly its own number of beats, and RLAST comes exactly on
+       the last beat of an item that ends a burst. This holds for the
+       zero-filled pieces of a flush as for any other.
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - PASS, 7 s
    * - ``gsl_cpl`` (``tag_use``)
      - 4 tags, 4 local entries, IDs 0 and 1, up to 3 beats a piece, 6-bit stamps
      - A tag is never taken while in use, and the two tags taken in one cycle
@@ -1533,7 +1542,7 @@ top-level tests (Results).
        response is still owed, unless a link reset came after its take.
      - abc bmc3
      - bounded, 11 cycles
-     - PASS
+     - PASS, 149 s
    * - ``gsl_cpl`` (``write_order``)
      - as above
      - The n-th B of the watched ID answers its n-th write burst, after every
@@ -1541,7 +1550,7 @@ top-level tests (Results).
        B comes without an issued burst.
      - abc bmc3
      - bounded, 11 cycles
-     - PASS
+     - PASS, 93 s
    * - ``gsl_cpl`` (``read_order``)
      - as above
      - The n-th R burst of the watched ID answers its n-th read burst, with
@@ -1549,39 +1558,95 @@ top-level tests (Results).
        by then. No R beat comes before its burst's last piece is issued.
      - abc bmc3
      - bounded, 12 cycles
-     - PASS
+     - PASS, 58 s
    * - ``gsl_cpl`` (``flush``)
      - as above
      - The watched tag completes once for each take, and within ``TAGS + 6``
        cycles when a link reset finds it taken.
      - abc bmc3
      - bounded, 14 cycles
-     - PASS
+     - PASS, 64 s
    * - ``gsl_cpl`` (``reach``)
      - as above
      - Covers. The second B and the second R burst of the watched ID, and a
        flush completion of the watched tag, are reached.
      - smtbmc yices, cover
      - 10 cycles
-     - PASS
+     - PASS, 54 s
 
-These 13 proofs take 2 minutes 46 seconds of ``make formal`` with ``JOBS=2``
-on the shared build machine (about 4 minutes of processor time), the longest
-(``tag_use``) 105 seconds.
+The times are from ``make formal`` run on the ``dv/formal/cpl`` and
+``dv/formal/rx_exec`` proofs alone (``FORMAL_SBY`` set to their 16 files,
+``JOBS=2``) on an 8-core build machine under a load of about 26. The 16
+proofs took 7 minutes 8 seconds (6 minutes 45 seconds of processor time),
+the longest ``exec_miss`` with 269 s and ``tag_use`` with 149 s. A run of the
+15 proofs without ``rdata`` an hour earlier, at the same load, took 9 minutes
+12 seconds, with ``exec_miss`` at 321 s and ``tag_use`` at 217 s. Earlier
+runs at a lower load took about half these times.
 
 The ``gsl_cpl`` proofs are bounded because induction does not close on the
 whole tracker, and BMC slows sharply with depth. Each depth is the largest
 that stays within about a minute and a half on one core of the shared build
-machine. The next cycle took from 1 to over 3 minutes more. The ``reach``
-cover proof shows what 10 cycles from reset contain: the second B of the
-watched ID (cycle 8), its second R burst (cycle 9) and a flush completion of
-the watched tag (cycle 6). The ``flush`` proof at 14 cycles reaches a flush
-completion 8 cycles after the link reset, since a bound of ``TAGS + 4`` fails
-there. The depths do not contain the flush of four tags, a burst reordered
-behind one that completes late after a timeout, or a quarantined tag coming
-back. The flush bound is proved unbounded on ``gsl_cpl_sweep``, and the tag
-rule on ``gsl_cpl_pool``, so the bounded proofs add what the whole tracker
-joins.
+machine. The ``reach`` cover proof shows what 10 cycles from reset contain:
+the second B of the watched ID (cycle 8), its second R burst (cycle 9) and a
+flush completion of the watched tag (cycle 6). The ``flush`` proof at 14
+cycles reaches a flush completion 8 cycles after the link reset, since a
+bound of ``TAGS + 4`` fails there.
+
+Three deeper states are checked once, outside ``make formal``, each turned
+into an assertion (``-D REACH=1`` to ``3``) under abc bmc3. The first two use
+the harness built for the covers (``CHECK=4``). The third uses the read-order
+rules (``CHECK=2``), because the harness counts the watched ID's R bursts by
+RLAST and an atomic of that ID also ends one. Without that rule it is
+reached at step 8 by an atomic's R beat, which is not the state wanted.
+The four-tag flush is reached at step 11 under both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - first step
+     - proofs whose depth passes it
+   * - all four tags flushed after one link reset (reads taken in cycles 1
+       to 3, a write in cycle 3, the link reset in cycle 4, flush completions
+       in steps 8 to 11)
+     - 11
+     - ``flush``, ``read_order``
+   * - the last R beat of the watched read burst after one of its pieces was
+       flushed
+     - not by step 11 (step 12 stopped unfinished after 12 minutes)
+     - none
+   * - a tag quarantined by a timeout back in the free list (timeout
+       completion at step 10, the entry released, a link reset, the tag
+       returned by the sweep at step 17)
+     - 17
+     - none
+
+So ``tag_use`` and ``write_order`` stop one step short of the four-tag
+flush, ``read_order`` does not see a flushed read burst answered, and no
+proof sees a quarantined tag come back. The first timeout completion is at
+step 10, and we did not check whether any depth reaches a burst held behind
+one that completes late after a timeout. We tried to go
+deeper on ``tag_use``:
+
+* abc bmc3 took 6 s up to step 9 and 58 s more for step 10, and step 11 was
+  stopped unfinished after 90 s;
+* smtbmc with yices or bitwuzla, with the RAMs kept as arrays, took over a
+  minute for step 10 as well;
+* ABC's ``scorr`` and ``dc2`` before bmc3 removed 3 of 1,460 latches and did
+  not speed it up, and neither did narrowing read pieces and atomics to one
+  R beat;
+* abc pdr was stopped undecided after 600 s at frame 8, and on ``flush``
+  after a minute at frame 6.
+
+An unbounded proof of the whole tracker needs invariants that place every
+tag in exactly one of the pool, the registration stages, the ID lists with
+their links in RAM, the release queues, the read data slots and the held or
+parked flags. We have not written them. The flush bound is proved unbounded
+on ``gsl_cpl_sweep``, the tag rule on ``gsl_cpl_pool``, and the beat count
+of every piece, flushed or not, on ``gsl_cpl_rdata``, so the bounded proofs
+add what the whole tracker joins. In simulation ``a_r_issued`` checks the
+beat count of every R burst of an ID that has carried no atomic, across link
+resets too.
 
 Each proof was checked against a planted fault in a copy of ``rtl/`` (a credit
 return off by one, a pool that offers one entry to both kinds, a stuck queue
@@ -1589,7 +1654,18 @@ pointer, a FIFO that drops its second prefetch entry, a B status that ignores
 earlier pieces, an R burst one beat short, a flush that needs a timeout, and
 a completion stage that no longer checks the tag again). Each made its proof
 fail, with a counterexample or with an induction that no longer closes. The last one is caught by ``flush`` at 11 cycles and deeper, and
-not by the ``dv/cpl`` tests.
+not by the ``dv/cpl`` tests. A read data stage whose beat counter ends each
+piece of two or more beats one beat early fails the ``rdata`` harness at
+step 3 of a bounded run.
+
+The ``rdata`` harness keeps the pieces and atomics taken, in order, and
+checks each R beat against the oldest. ``abc pdr`` passed it once in 85 s and
+was stopped undecided after five minutes in the next run, so the harness
+carries invariants that close the induction in one step: the items in the
+two slots, from the emitting one on, follow the oldest item or the item
+whose last beat waits in the R register, the next slot to fill is the one
+after them, and the beats of the oldest item taken on R and waiting in the
+register add up to the slot's beat index.
 
 Input rules assumed, each from the specification:
 
@@ -1609,6 +1685,9 @@ Input rules assumed, each from the specification:
   Responses), so the read-order proof gives atomics another ID.
 * ``gsl_cpl_pool``: only a taken entry is returned, once; this is what the
   ``tag_use`` proof checks on the whole tracker.
+* ``gsl_cpl_rdata``: a piece or atomic is the head of its release queue and
+  is held unchanged until it is taken, and a read piece has at least one
+  beat, as a burst is split into pieces of its beats (Requester).
 * ``gsl_cpl_fifo`` and ``gsl_cpl_regq``: the users pop only a valid head and
   never push into a full queue, which ``a_pop_valid``, ``a_prefetch_bound``
   and ``a_no_overflow`` check in simulation.
@@ -1629,6 +1708,10 @@ message, the proof covers every pair.
 
 Each property is also written as a concurrent assertion in the unit's bound
 checker, so it runs in Verilator in every test that builds the unit.
+
+The times in the completer rows come from the ``make formal`` run described
+under Credits and completion tracker. The coherence and atomic proofs were
+not run again with it.
 
 .. list-table::
    :header-rows: 1
@@ -1665,19 +1748,15 @@ checker, so it runs in Verilator in every test that builds the unit.
      - unbounded (k = 4)
      - PASS
    * - ``gsl_rx_exec_wr``
-     - ``TOKENS=4``, ``ROWS=3``, ``SLOTS=4``
+     - ``TOKENS=8``, ``ROWS=3``, ``SLOTS=8``
      - accepted writes reach the AW channel in arrival order
-       (``a_arrival_order``; ``a_lane_in_order``, ``a_aw_in_order``)
-     - abc pdr
-     - unbounded
-     - PASS
-   * - ``gsl_rx_exec_wr``
-     - as above
-     - a write refused at the window check never reaches the AW channel
-       (``a_refused_not_issued``; ``a_write_miss_not_issued``)
-     - abc pdr
-     - unbounded
-     - PASS
+       (``a_arrival_order``, ``a_first_own_aw``; ``a_lane_in_order``,
+       ``a_aw_in_order``), and a write refused at the window check never
+       reaches the AW channel (``a_refused_not_issued``;
+       ``a_write_miss_not_issued``)
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - PASS, 23 s
    * - ``gsl_win_table``
      - ``WINDOWS=4``, bounds and rows on three free bits
      - the result in the cycle after a lookup equals a reference lookup of the
@@ -1686,7 +1765,7 @@ checker, so it runs in Verilator in every test that builds the unit.
        ``a_accept_hit``, ``a_read_miss_not_issued``)
      - abc pdr
      - unbounded
-     - PASS
+     - PASS, 6 s
    * - ``gsl_rx_exec``
      - ``EXEC_OPS=4``, ``WINDOWS=2``, ``ATOM_ENTRIES=2``, rows on two free
        bits
@@ -1696,8 +1775,14 @@ checker, so it runs in Verilator in every test that builds the unit.
        ``a_write_in_window``; ``a_read_miss_not_issued``,
        ``a_write_miss_not_issued``)
      - abc bmc3
-     - bounded, 20 cycles
-     - PASS
+     - bounded, 20 cycles, no R or B, ``link_rst`` low (``exec_miss``)
+     - PASS, 269 s
+   * - ``gsl_rx_exec``
+     - as above
+     - the same, with R, B and ``link_rst`` free (``exec_miss_returns``)
+     - abc bmc3
+     - bounded, 18 cycles
+     - PASS, 100 s
    * - ``gsl_atomic``
      - ``ENTRIES=4``, ``SLOTS=4``, rows differ in one bit
      - no two entries hold one row from the pass of the write lane until the
@@ -1736,13 +1821,16 @@ Assumptions, each a rule of the specification or of the neighbouring unit:
   the latency of SNP ingress are free stalls.
 * ``gsl_rx_exec_wr``: at most ``TOKENS`` writes whose rows are not freed are
   pushed, and DAT ingress answers each row read once. Strobes, ``hold``,
-  ``dead``, ``AWREADY`` and ``WREADY`` are free.
+  ``dead``, ``push_skew``, ``AWREADY`` and ``WREADY`` are free.
 * ``gsl_win_table``: a lookup asks for one kind of access.
 * ``gsl_rx_exec``: the windows are written before the first request, a second
   REQ ingress head is offered only with the first, DAT ingress answers each
   row read once, and the calendar grants only what is offered (RSP1 only
-  with RSP0). ``m_axi`` returns no R or B, so no slot or hazard entry is
-  reused within the bound. ``link_rst`` is low.
+  with RSP0). In ``exec_miss`` ``m_axi`` returns no R or B, so no slot or
+  hazard entry is reused within the bound, and ``link_rst`` is low. In
+  ``exec_miss_returns`` R and B (valid, ID, response, RLAST and one data
+  bit) and ``link_rst`` are free in every cycle. This includes every
+  response a slave may give, and some it may not.
 * ``gsl_atomic``: an atomic is reserved only with ``room`` and decided once.
   The write lane passes each allocated entry once, never in the cycle after
   another pass, and only when the probe of the entry's row in the cycle
@@ -1753,24 +1841,42 @@ Assumptions, each a rule of the specification or of the neighbouring unit:
 Write order is proved on the write lane (``gsl_rx_exec_wr``) and the lookup
 on the window table, both unbounded. The lookup pipeline of ``gsl_rx_exec``
 between them is three registers in arrival order, which is covered by the
-checker assertions in simulation. The write lane is proved at four tokens,
-where ``gsl_rx_exec`` has eight. The window rule is also proved on the whole
-completer, to a bound. We did not attempt an unbounded proof of it, and
-with smtbmc the bounded run took over a minute a step beyond step 11, where
-abc bmc3 reaches 20 steps in under two minutes.
+checker assertions in simulation. The write lane is proved at eight tokens,
+as in ``gsl_rx_exec``, and eight slots. ``abc pdr`` left it undecided after
+600 s at that size, so the harness carries invariants that close the
+induction in one step: the DAT, AW and W pointers stay in that order within
+the live tokens, no token ahead of a stage carries that stage's state, row
+reads in flight are for accepted tokens between the AW and DAT stages, the
+rows in use equal the accepted tokens between the W and DAT stages, and each
+watch mark sits where the watch state says. A copy of the RTL whose AW
+pointer steps two tokens at a time fails an invariant at step 3, and fails
+``a_arrival_order`` at step 9 with the invariants removed.
+
+The window rule is also proved on the whole completer, to a bound. We did
+not attempt an unbounded proof of it, as it needs invariants for the hazard
+table and for the write lane's atomic tokens, which the lane skips. With
+smtbmc the bounded run took over a minute a step beyond step 11, where abc
+bmc3 reaches 20 steps in under two minutes with no R or B. With R, B and
+``link_rst`` free, step 18 took 72 s and step 19 was stopped unfinished
+after two minutes, so ``exec_miss_returns`` stops at 18 cycles (steps 0 to
+17) and ``exec_miss`` stays at 20.
 A read reaches ``ARVALID`` eight cycles after it leaves REQ ingress, and
 with the windows written in the first cycles the first read, write and
 atomic read reach ``m_axi`` by step 11 to 13 of the proof, so 20 cycles cover
-them with more requests behind. As a check of the bound, copies of the RTL
-with the W or A permission bit of the lookup replaced by another bit failed
-the proof at steps 11 and 13. Atomic writes are not reached, because no R
-returns, and they carry the address of the atomic read.
+them with more requests behind. With free returns, checked once with the
+covers turned into assertions (``-D REACH=1`` to ``3``), a read that left REQ
+ingress after a link reset reaches ``ARVALID`` at step 10, a read slot is
+issued again after an R burst of its ID at step 13, and an atomic write,
+which needs the R of its read, reaches ``AWVALID`` at step 15. As a check of
+the bound, copies of the RTL with the W or A permission bit of the lookup
+replaced by another bit failed ``exec_miss`` at steps 11 and 13, and a copy
+whose atomic write takes the address of the other hazard entry fails
+``exec_miss_returns`` at step 16.
 
 Larger sizes were run once outside ``make formal``, on an 8-core machine
 shared with other jobs. The atomic proof at ``ENTRIES=8`` (the layout size)
-passed in 478 s, and the snoop proof at ``GO_DEPTH=8`` in 393 s. The write
-lane at ``TOKENS=8`` and ``SLOTS=8`` was stopped undecided after 600 s. These
-runs are too long for ``make ci`` and are not part of the target.
+passed in 478 s, and the snoop proof at ``GO_DEPTH=8`` in 393 s. These runs
+are too long for ``make ci`` and are not part of the target.
 
 Mutants
 -------
