@@ -1,4 +1,4 @@
-# seconds 90
+# seconds 65
 [options]
 mode bmc
 depth 14

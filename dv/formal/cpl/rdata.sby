@@ -1,4 +1,4 @@
-# seconds 15
+# seconds 7
 [options]
 mode prove
 depth 1

@@ -1,4 +1,4 @@
-# seconds 40
+# seconds 55
 [options]
 mode cover
 depth 10

@@ -1,4 +1,4 @@
-# seconds 90
+# seconds 150
 [options]
 mode bmc
 depth 11

@@ -1,4 +1,4 @@
-# seconds 60
+# seconds 95
 [options]
 mode bmc
 depth 11

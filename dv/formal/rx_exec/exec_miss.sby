@@ -1,4 +1,4 @@
-# seconds 100
+# seconds 270
 [options]
 mode bmc
 depth 20

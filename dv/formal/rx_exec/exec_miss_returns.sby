@@ -1,4 +1,4 @@
-# seconds 120
+# seconds 100
 [options]
 mode bmc
 depth 18

@@ -1,4 +1,4 @@
-# seconds 40
+# seconds 25
 [options]
 mode prove
 depth 1
