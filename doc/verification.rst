@@ -1610,7 +1610,7 @@ The four-tag flush is reached at step 11 under both.
        to 3, a write in cycle 3, the link reset in cycle 4, flush completions
        in steps 8 to 11)
      - 11
-     - ``flush``, ``read_order``
+     - ``flush``, ``read_order``, and ``write_order`` run once at 12 cycles
    * - the last R beat of the watched read burst after one of its pieces was
        flushed
      - not by step 11 (step 12 stopped unfinished after 12 minutes)
@@ -1622,14 +1622,16 @@ The four-tag flush is reached at step 11 under both.
      - none
 
 So ``tag_use`` and ``write_order`` stop one step short of the four-tag
-flush, ``read_order`` does not see a flushed read burst answered, and no
-proof sees a quarantined tag come back. The first timeout completion is at
+flush in ``make formal``, ``read_order`` does not see a flushed read burst
+answered, and no proof sees a quarantined tag come back. ``write_order`` at
+12 cycles passed once outside ``make formal`` in 27.5 minutes, of which
+step 11 took 26, which is too long for the target. The first timeout completion is at
 step 10, and we did not check whether any depth reaches a burst held behind
 one that completes late after a timeout. We tried to go
 deeper on ``tag_use``:
 
 * abc bmc3 took 6 s up to step 9 and 58 s more for step 10, and step 11 was
-  stopped unfinished after 90 s;
+  stopped unfinished after 41 minutes;
 * smtbmc with yices or bitwuzla, with the RAMs kept as arrays, took over a
   minute for step 10 as well;
 * ABC's ``scorr`` and ``dc2`` before bmc3 removed 3 of 1,460 latches and did
