@@ -43,6 +43,19 @@ perf:
 	GSL_PERF=1 $(PYTHON) -m pytest dv/top/test_perf.py dv/top/test_completer.py::test_read_rate \
 	    dv/top/test_completer.py::test_write_rate -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
 
+# SOAK
+# Random mixes of traffic, link faults, resets and timeouts in both builds, outside CI:
+# one run per seed and build, SOAK_EPOCHS epochs each.
+SOAK_SEEDS ?= 1-8
+SOAK_EPOCHS ?= 10
+SOAK_BUILDS ?= mem,coh
+SOAK_JOBS ?= 2
+
+.PHONY: soak
+soak:
+	GSL_SOAK=1 GSL_SOAK_SEEDS=$(SOAK_SEEDS) GSL_SOAK_EPOCHS=$(SOAK_EPOCHS) GSL_SOAK_BUILDS=$(SOAK_BUILDS) \
+	    $(PYTHON) -m pytest dv/top/test_soak.py -q -rA -n $(SOAK_JOBS) --dist load --junitxml=$(BUILD)/soak.xml
+
 # COVERAGE
 # Merges the coverage that make test left in $(BUILD)/coverage and checks it per unit.
 coverage:

@@ -373,6 +373,7 @@ class Env:
         self.write_check = True
         self.replay_check = True
         self.last_new_seq = {"a": None, "b": None}
+        self.new_flits = {"a": deque(maxlen=64), "b": deque(maxlen=64)}
         self.new_flit_cycle = {"a": {}, "b": {}}
         self.recent_reads = {"a": [], "b": []}
         self.m_outstanding = {"a": {"aw": 0, "ar": 0}, "b": {"aw": 0, "ar": 0}}
@@ -975,11 +976,13 @@ class Env:
                 self._link_rst(side, record.cycle)
             self.nak_pending[side] = []
             self.last_new_seq[side] = None
+            self.new_flits[side].clear()
             self.last_ack[side] = codec.SEQ_MOD - 1
             self._check_hold(side, record.cycle)
             return
         if flit.ftype == codec.FT_PROT and not flit.replayed:
             self.last_new_seq[side] = flit.seq
+            self.new_flits[side].append((record.cycle, flit.seq))
             self._match_requests(side, record)
             for message in record.messages:
                 if message.op in codec.COMPLETIONS:
@@ -1111,12 +1114,18 @@ class Env:
     def _nak_expired(self, side, entry):
         # the replay set is fixed 17 cycles after the NAK, so acks up to then count
         nak_cycle, nak_ack = entry
-        if self.last_new_seq[side] is None or self.last_new_seq[side] in (nak_ack, self.last_ack[side]):
+        # A flit that starts after nak_cycle + 16 was scheduled after the NAK was checked, so a NAK
+        # that found nothing unacknowledged is ignored even when such a flit follows it.
+        scheduled = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + T_REPLAY - 8]
+        last = scheduled[-1] if scheduled else None
+        needed = None if last is None else (last - nak_ack) % codec.SEQ_MOD
+        acked = (self.last_ack[side] - nak_ack) % codec.SEQ_MOD
+        if not needed or needed <= acked < codec.SEQ_MOD // 2:
             self.checks["nak_nothing_to_replay"] += 1
             return
         if self.replay_check:
             self.error(f"{side}: NAK received at cycle {nak_cycle} (ack {nak_ack}, last sent "
-                       f"{self.last_new_seq[side]}) has no replay starting at {nak_cycle + T_REPLAY}")
+                       f"{last}) has no replay starting at {nak_cycle + T_REPLAY}")
 
     # CREDIT RETURN
 
