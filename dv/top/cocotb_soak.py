@@ -16,7 +16,7 @@ from gsl_cohagent import CohEnv, TRACKER
 from gsl_cohmodel import GslCohModelOwnReset
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, MAP, R_AGENT, R_CNT, R_CTRL, R_ERR_UNCOR_STATUS, R_LINK_HOLD,
-    R_STATUS, R_TAG_TIMEOUT, Env,
+    R_STATUS, R_TAG_TIMEOUT, T_REPLAY, Env,
 )
 from gsl_linkmodel import PEER
 from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_SLVERR
@@ -42,14 +42,29 @@ SLOW_ROWS = 16
 FIRST_READ = 0x60000
 FIRST_WRITE = 0x60800
 FIRST_ID = 0x77
+EPOCH_LIMIT = 100000
 LINES = [row_line(0xA000 + 0x40 * k) for k in range(6)]
 
 
 class SoakEnv(CohEnv):
     """The coherence pair environment with atomics scored exactly, as the memory has an exclusive monitor."""
 
+    # The soak counts the known replay issue below instead of failing on it, so that a run goes on to
+    # find others; the directed regression keeps it strict.
+    tolerate_nak_before_send = True
+
     def _allowed(self, txn, status, expected):
         return Env._allowed(self, txn, status, expected)
+
+    def _nak_expired(self, side, entry):
+        nak_cycle, nak_ack = entry
+        sent = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + 2]
+        if self.tolerate_nak_before_send and (not sent or sent[-1] == nak_ack):
+            scheduled = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + T_REPLAY - 8]
+            if scheduled and scheduled[-1] != nak_ack:
+                self.checks["known_nak_before_send"] += 1
+                return
+        super()._nak_expired(side, entry)
 
 
 class Soak:
@@ -515,7 +530,7 @@ async def epoch_timeout(soak, index):
     env = soak.env
     rng = soak.rng
     knobs = soak.pick_knobs(no_drops=True)
-    timeout = rng.choice([3000, 5000])
+    timeout = rng.choice([2000, 3000])
     slow_latency = timeout + env.tags + rng.randrange(200, 1500)
     slow_rows = {(SLOW_BASE >> 8) + k for k in range(SLOW_ROWS)}
     soak.log.info(f"epoch {index} timeout: TAG_TIMEOUT {timeout}, slow reads answered after {slow_latency}, "
@@ -560,7 +575,21 @@ async def epoch_timeout(soak, index):
                       f"the late responses")
 
 
-def dump_wire(env, text, before=120, after=60):
+async def dump_hang(env):
+    for side in ("a", "b"):
+        state = await env.link_state_of(side)
+        env.log.info(f"{side}: link state {state}, outstanding {env.outstanding[side]}, s_axi sources idle "
+                     f"{env.req[side].idle()}, m_axi outstanding {env.m_outstanding[side]}")
+        for kind, queues in (("B", env.b_expect[side]), ("R", env.r_expect[side])):
+            for axid, queue in queues.items():
+                if queue:
+                    txn = queue[0]
+                    env.log.info(f"{side}: {kind} of ID {axid:#x} waits for {txn.kind} {txn.addr:#x} len "
+                                 f"{txn.length} size {txn.size} atop {txn.atop:#x} from cycle {txn.cycle}, "
+                                 f"{len(queue)} queued")
+
+
+def dump_wire(env, text, before=400, after=100):
     """Flits on both ends of the wire around the first cycle named in a failure, for its reduction."""
     found = re.search(r"cycle (\d+)", text)
     if found is None:
@@ -568,9 +597,16 @@ def dump_wire(env, text, before=120, after=60):
     cycle = int(found.group(1))
     for side in ("a", "b"):
         for name, log in (("tx", env.link.tx_log[side]), ("rx", env.link.rx_log[side])):
+            inits = 0
             for record in log:
                 if cycle - before <= record.cycle <= cycle + after:
                     flit = record.flit
+                    if flit.ftype == codec.FT_INIT:
+                        inits += 1
+                        continue
+                    if inits:
+                        env.log.info(f"wire {side} {name} {inits} init flits")
+                        inits = 0
                     extra = f" fate {record.fate}" if name == "tx" else \
                         f" good {record.good} accepted {record.accepted}"
                     env.log.info(f"wire {side} {name} cycle {record.cycle} type {flit.ftype} seq {flit.seq} "
@@ -616,19 +652,36 @@ async def soak_env(dut, rng):
     return env
 
 
+async def heartbeat(env, period=20000):
+    while True:
+        await env.cycles(period)
+        env.log.info(f"cycle {env.now()}: outstanding {dict(env.outstanding)}, completed "
+                     f"{len(env.completed['a'])} and {len(env.completed['b'])}, link resets "
+                     f"{len(env.link_resets['a'])} and {len(env.link_resets['b'])}")
+
+
 @cocotb.test()
 async def soak(dut):
     rng = random.Random(SEED * 7919 + COHERENT)
     env = await soak_env(dut, rng)
     soak = Soak(env, random.Random(rng.getrandbits(32)))
     soak.install_rx_gaps()
+    cocotb.start_soon(heartbeat(env))
     await env.bring_up()
     kinds = []
     for index in range(len(KINDS) if KINDS else EPOCHS):
         kind = KINDS[index] if KINDS else pick_kind(soak.rng)
         kinds.append(kind)
         start = env.now()
-        await EPOCHS_BY_NAME[kind](soak, index)
+        task = cocotb.start_soon(EPOCHS_BY_NAME[kind](soak, index))
+        while not task.done() and env.now() - start < EPOCH_LIMIT:
+            await env.cycles(64)
+        if not task.done():
+            task.cancel()
+            env.error(f"epoch {index} ({kind}) did not finish within {EPOCH_LIMIT} cycles")
+            await dump_hang(env)
+        else:
+            task.result()
         env.log.info(f"epoch {index} {kind} ended at cycle {env.now()} after {env.now() - start} cycles, "
                      f"completed {len(env.completed['a'])} and {len(env.completed['b'])} bursts")
         if env.errors:
@@ -637,4 +690,78 @@ async def soak(dut):
             break
     soak.quiet()
     env.log.info(f"soak seed {SEED} coherent {COHERENT}: epochs {kinds}, {env.now()} cycles of a")
+    if env.errors:
+        await env.finish(drain=False, memory=False, balanced=False)
+    await env.finish()
+
+
+# REGRESSIONS
+
+async def at_cycle(env, side, cycle):
+    """Return just after the rising edge that starts the given cycle of side."""
+    port = env.ports[side]
+    while True:
+        await RisingEdge(port.clk)
+        await ReadOnly()
+        if env.now(side) >= cycle - 1:
+            break
+    await RisingEdge(port.clk)
+
+
+def header_start(env, side, after):
+    """Start on pcs_tx of the first new protocol flit of side at or after a cycle."""
+    for record in env.link.tx_log[side]:
+        if record.cycle >= after and record.flit.ftype == codec.FT_PROT and not record.flit.replayed:
+            return record.cycle
+    return None
+
+
+@cocotb.test()
+async def regress_nak_before_send(dut):
+    """A NAK that reaches a when its only unacknowledged flit is scheduled but not yet on pcs_tx."""
+    delay = 100
+    env = SoakEnv(dut, coherent=False, seed=SEED, layout=LAYOUT, exclusive=True, delay=delay, watchdog=60000)
+    env.tolerate_nak_before_send = False
+    await env.start()
+    await env.bring_up()
+    await env.cycles(600)
+    rng = random.Random(SEED)
+
+    # cycles from offering a write on an idle link to the start of its flit
+    await at_cycle(env, "a", env.now("a") + 4)
+    offered = env.now("a")
+    await first_cycle_write(env, "a", 0x1000, 1, rng)
+    await env.cycles(60)
+    lead = header_start(env, "a", offered) - offered
+    env.log.info(f"a write offered in cycle {offered} starts its flit {lead} cycles later")
+    await env.drain()
+    await env.cycles(400)
+
+    naks = []
+    env.link.tx_listeners.append(lambda record: naks.append(record.cycle)
+                                 if record.side == "b" and record.flit.nak else None)
+    for trial, target in enumerate((4, 8, 12)):
+        # one corrupted idle flit of a makes b send a NAK, which takes delay cycles to reach a
+        armed = {"left": 1}
+
+        def corrupt_one(record, armed=armed):
+            if armed["left"] and record.flit.ftype == codec.FT_IDLE:
+                armed["left"] = 0
+                return True
+            return False
+        naks.clear()
+        env.link.corrupt_when("a", corrupt_one)
+        await wait_until(env, lambda: naks, 1000, "b's NAK", "b")
+        env.link.corrupt_when("a", None)
+        # beat 1 of the NAK-carrying flit reaches a's pcs_rx delay + 1 cycles after beat 0 left b
+        arrival = naks[0] + delay + 1
+        await at_cycle(env, "a", arrival + target - lead)
+        await first_cycle_write(env, "a", 0x2000 + 0x100 * trial, 2, rng)
+        await env.cycles(300)
+        nak = [r.cycle for r in env.link.rx_log["a"] if r.flit.nak and r.cycle >= naks[0]]
+        start = header_start(env, "a", arrival - 20)
+        env.log.info(f"trial {trial}: NAK last beat on a's pcs_rx in cycle {nak[:1]}, a's new flit starts in "
+                     f"cycle {start}, replays at {[c for c in env.replay_starts['a'] if c >= arrival - 20]}")
+        await env.drain()
+        await env.cycles(400)
     await env.finish()
