@@ -530,7 +530,14 @@ async def epoch_timeout(soak, index):
     env = soak.env
     rng = soak.rng
     knobs = soak.pick_knobs(no_drops=True)
-    timeout = rng.choice([2000, 3000])
+    # pcs_rx gaps under a full sender and a widely spread memory latency stretch ordinary requests
+    # towards the timeout, so this epoch keeps both small
+    soak.rx_gap = 0.0
+    for side in ("a", "b"):
+        env.slave[side].spread = min(env.slave[side].spread, 40)
+        knobs[side]["spread"] = env.slave[side].spread
+    knobs["rx_gap"] = 0.0
+    timeout = rng.choice([4000, 6000])
     slow_latency = timeout + env.tags + rng.randrange(200, 1500)
     slow_rows = {(SLOW_BASE >> 8) + k for k in range(SLOW_ROWS)}
     soak.log.info(f"epoch {index} timeout: TAG_TIMEOUT {timeout}, slow reads answered after {slow_latency}, "
