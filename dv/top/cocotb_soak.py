@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import gsl_codec as codec
 import gsl_env
-from cocotb_coh import coherent_load, row_line
+from cocotb_coh import LAT_COH_RX, LAT_COH_TX, coherent_load, row_line
 from cocotb_coh_mixed import stall_ports
 from cocotb_packing import AtomicTraffic, ReadMix, ReorderRam, gated
 from cocotb_top import AtomicIds, atomic_beat, atomic_errors, first_cycle_read, first_cycle_write, start_serial
@@ -697,6 +697,17 @@ async def soak(dut):
             break
     soak.quiet()
     env.log.info(f"soak seed {SEED} coherent {COHERENT}: epochs {kinds}, {env.now()} cycles of a")
+    if COHERENT:
+        # the coherence latencies are exact only with nothing ahead, and never shorter
+        for way, table, floor in (("send", env.coh.tx_latency, LAT_COH_TX), ("delivery", env.coh.rx_latency,
+                                                                             None)):
+            for channel, values in table.items():
+                low = floor[channel] if floor else LAT_COH_RX
+                short = [cycles for cycles, _ in values if cycles < low]
+                env.log.info(f"coherence {way} latency {channel}: n={len(values)} "
+                             f"min={min((c for c, _ in values), default=None)}")
+                if short:
+                    env.error(f"coherence {channel} {way} latency {min(short)} cycles, below {low}")
     if env.errors:
         await env.finish(drain=False, memory=False, balanced=False)
     await env.finish()
