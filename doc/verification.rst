@@ -530,6 +530,49 @@ the same after ``rst``, which the specification allows there.
 ``link_reset_one_side`` queues its reads before the link reset and sees one
 taken in the first cycle after it.
 
+Random soak
+-----------
+
+``make soak`` runs ``dv/top/test_soak.py`` outside CI, on the coherence pair
+testbench in both builds at ``LAYOUT=1``, with the environment, link model
+and reference models of the tests above. Each seed picks the wire delay (2,
+8, 40 or 150 cycles), the memory latency, and in a quarter of the runs clocks
+100 ppm apart with a two-beat elastic buffer. A run is a chain of epochs
+(``SOAK_EPOCHS``, 10 by default), each of one kind with its own random
+backpressure on every ``s_axi`` and ``m_axi`` channel, failed exclusive
+writes, spread memory latency, CRC errors, ``pcs_rx_err``, dropped flits and
+``pcs_rx`` gaps:
+
+* mixed: random bursts of every size, alignment, length and burst type over
+  every window kind (misses, each permission, the non-coherent window),
+  full-row streams and every legal atomic, with a few memory rows answering
+  SLVERR, and at times the requester's atomic refusals;
+* race: atomics, several compare-and-swaps on one word expecting its
+  current value, and reads and writes over six shared rows, scored in arrival
+  order at each completer;
+* link reset and rst: ``CTRL.LINK_RESET`` or ``rst`` of one side in
+  mid-traffic, with a read and a write offered in the first cycle after it,
+  which must be taken then (the AR also one cycle later) and complete with
+  SLVERR;
+* timeout: reads of rows the memory answers after ``TAG_TIMEOUT`` plus
+  ``TAGS``, with ``CNT_TIMEOUT`` and ``CNT_LATE_RSP`` equal to their count and
+  no tag left quarantined;
+* tag exhaustion: twice as many reads as tags while the side's R and B are
+  held back.
+
+The coherent build adds GO, snoop and snoop-response traffic to a few lines
+with port backpressure and held ``coh_*_rx`` channels, stopped across each
+reset. Every check of every test applies, and the coherence send and
+delivery latencies must never fall below their figures. An epoch that does
+not finish in 100,000 cycles fails the run. Two agents racing on one address
+need the switch testbench, so ``make soak`` also runs ``cas_race`` at the same
+seeds.
+
+The soak counts one known replay issue instead of failing on it, so that a
+run goes on: a NAK that reaches the sender while its only unacknowledged
+flit is scheduled but not yet on ``pcs_tx`` starts no replay. The strict
+expected failure ``test_nak_before_send`` reproduces it in ``make test``.
+
 Switch environment
 ------------------
 

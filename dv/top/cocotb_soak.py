@@ -16,7 +16,7 @@ from gsl_cohagent import CohEnv, TRACKER
 from gsl_cohmodel import GslCohModelOwnReset
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, MAP, R_AGENT, R_CNT, R_CTRL, R_ERR_UNCOR_STATUS, R_LINK_HOLD,
-    R_STATUS, R_TAG_TIMEOUT, T_REPLAY, Env,
+    R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT, T_REPLAY, Env,
 )
 from gsl_linkmodel import PEER
 from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_SLVERR
@@ -42,7 +42,13 @@ SLOW_ROWS = 16
 FIRST_READ = 0x60000
 FIRST_WRITE = 0x60800
 FIRST_ID = 0x77
-EPOCH_LIMIT = 100000
+# Tags outstanding at a link reset stay out of use for RESET_QUAR x 256 cycles, 524,288 at reset,
+# which stalls a requester that had every tag out. Both are cut so that a run goes on, keeping
+# RESET_QUAR above the peer's RESP_LIFETIME plus one and the lifetime above the slow reads of the
+# timeout epoch.
+RESP_LIFETIME = 40
+RESET_QUAR = 48
+EPOCH_LIMIT = int(os.environ.get("GSL_SOAK_EPOCH_LIMIT", "100000"))
 LINES = [row_line(0xA000 + 0x40 * k) for k in range(6)]
 
 
@@ -507,6 +513,7 @@ async def epoch_rst(soak, index):
 
     # software brings the side back
     await env.program_windows(side)
+    await program_lifetimes(env, side)
     if side == "a":
         await env.csr_write(side, R_AGENT, AGENT["a"] | AGENT["b"] << 16)
     if env.link_hold is not None:
@@ -539,6 +546,7 @@ async def epoch_timeout(soak, index):
     knobs["rx_gap"] = 0.0
     timeout = rng.choice([4000, 6000])
     slow_latency = timeout + env.tags + rng.randrange(200, 1500)
+    assert slow_latency < RESP_LIFETIME * 256 - 1000
     slow_rows = {(SLOW_BASE >> 8) + k for k in range(SLOW_ROWS)}
     soak.log.info(f"epoch {index} timeout: TAG_TIMEOUT {timeout}, slow reads answered after {slow_latency}, "
                   f"{knobs}")
@@ -583,6 +591,19 @@ async def epoch_timeout(soak, index):
 
 
 async def dump_hang(env):
+    for side in ("a", "b"):
+        requester = env.req[side]
+        env.log.info(f"{side}: queued on s_axi AW {requester.aw.count()}, W {requester.w.count()}, AR "
+                     f"{requester.ar.count()}, open AWs {[(t.axid, len(t.wbeats), t.length + 1) for t in env.aw_open[side]]}")
+        names = ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready", "bvalid", "bready", "rvalid", "rready")
+        for _ in range(4):
+            await RisingEdge(env.ports[side].clk)
+            await ReadOnly()
+            env.log.info(f"{side}: s_axi " + " ".join(f"{n} {int(env.ports[side].sig('s_axi_' + n).value)}"
+                                                       for n in names))
+        await RisingEdge(env.ports[side].clk)
+        status = await env.csr_read(side, R_STATUS)
+        env.log.info(f"{side}: STATUS {status:#x}, quarantined {status >> 16 & 0x3FF}")
     for side in ("a", "b"):
         state = await env.link_state_of(side)
         env.log.info(f"{side}: link state {state}, outstanding {env.outstanding[side]}, s_axi sources idle "
@@ -659,6 +680,11 @@ async def soak_env(dut, rng):
     return env
 
 
+async def program_lifetimes(env, side):
+    await env.csr_write(side, R_RESP_LIFETIME, RESP_LIFETIME)
+    await env.csr_write(side, R_RESET_QUAR, RESET_QUAR)
+
+
 async def heartbeat(env, period=20000):
     while True:
         await env.cycles(period)
@@ -674,6 +700,8 @@ async def soak(dut):
     soak = Soak(env, random.Random(rng.getrandbits(32)))
     soak.install_rx_gaps()
     cocotb.start_soon(heartbeat(env))
+    for side in ("a", "b"):
+        await program_lifetimes(env, side)
     await env.bring_up()
     kinds = []
     for index in range(len(KINDS) if KINDS else EPOCHS):
