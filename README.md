@@ -85,6 +85,7 @@ These run outside `make ci`:
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
 | `make gates` | synthesizes `gsl_top` at the layout size, checks in Icarus that the netlist leaves reset from X with every control output known, and runs one pair test with instance A as the netlist |
+| `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
 | `make model` | the Murphi models with rumur |
 | `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill |
 
@@ -175,6 +176,15 @@ hold slack at the slow (WC) and fast (BC) corners.
 ## Known issues
 
 Targets missed and checks not yet in place:
+
+- Replay after a NAK. A NAK that reaches the sender while its only
+  unacknowledged flit has been scheduled but is not yet on `pcs_tx` starts no
+  replay, where the specification (Replay) replays from the oldest
+  unacknowledged flit to the newest scheduled one `T_REPLAY` cycles later.
+  The flit itself is accepted when it arrives, so nothing is lost, but a
+  second error on it waits for `NAK_TIMER`. `test_soak.py`
+  `test_nak_before_send` is a strict expected failure in `make test`; the
+  soak found it after link resets and with responses held back.
 
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
