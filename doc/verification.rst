@@ -568,6 +568,20 @@ not finish in 100,000 cycles fails the run. Two agents racing on one address
 need the switch testbench, so ``make soak`` also runs ``cas_race`` at the same
 seeds.
 
+We ran the soak with six epochs a run (``SOAK_EPOCHS=6``, two runs at a
+time): seeds 2 to 13 of the memory build (962,620 cycles of A, 72 epochs)
+and seeds 2 to 6 of the coherent build (596,784 cycles, 30 epochs) passed,
+and ``cas_race`` passed at seeds 201, 202, 204, 205 and 206. At seed 203 its
+compare-and-swap results matched the arrival order, but the case failed its
+own stimulus check, because no exclusive write drew a forced failure. Seeds 1
+and 7 onwards of the coherent build and 1 and 14 onwards of the memory build
+were not run to the end.
+
+The soak also found that ``RESET_QUAR`` and ``RESP_LIFETIME`` at their reset
+values keep every tag out at a link reset unused for 524,288 cycles, which
+stalls a busy requester as the specification says. The soak therefore sets
+them to 48 and 40.
+
 The soak counts one known replay issue instead of failing on it, so that a
 run goes on: a NAK that reaches the sender while its only unacknowledged
 flit is scheduled but not yet on ``pcs_tx`` starts no replay. The strict
