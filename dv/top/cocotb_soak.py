@@ -593,8 +593,9 @@ async def epoch_timeout(soak, index):
 async def dump_hang(env):
     for side in ("a", "b"):
         requester = env.req[side]
+        open_aws = [(t.axid, len(t.wbeats), t.length + 1) for t in env.aw_open[side]]
         env.log.info(f"{side}: queued on s_axi AW {requester.aw.count()}, W {requester.w.count()}, AR "
-                     f"{requester.ar.count()}, open AWs {[(t.axid, len(t.wbeats), t.length + 1) for t in env.aw_open[side]]}")
+                     f"{requester.ar.count()}, open AWs {open_aws}")
         names = ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready", "bvalid", "bready", "rvalid", "rready")
         for _ in range(4):
             await RisingEdge(env.ports[side].clk)
