@@ -1076,7 +1076,12 @@ Further link-layer rules:
 * Ack, NAK and credit unit are taken from good idle and protocol flits only,
   never from init flits.
 * A NAK is ignored when, after its own ack is applied, no flit is
-  unacknowledged.
+  unacknowledged. A flit is unacknowledged from the cycle its first beat is
+  on ``pcs_tx``, and the NAK is checked three cycles after the last beat of
+  the NAK-carrying flit on ``pcs_rx``. A flit that is scheduled but not yet
+  begun at that check is therefore not replayed for an ignored NAK. It leaves
+  once, at its time, and the receiver accepts it, because it carries the
+  sequence number the receiver expects.
 * The flits to replay are fixed when the first of them is read from the replay
   buffer, 17 cycles after the NAK is checked: from the oldest unacknowledged
   flit to the newest flit scheduled. If none is left then, nothing is sent and

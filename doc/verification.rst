@@ -582,10 +582,15 @@ values keep every tag out at a link reset unused for 524,288 cycles, which
 stalls a busy requester as the specification says. The soak therefore sets
 them to 48 and 40.
 
-The soak counts one known replay issue instead of failing on it, so that a
-run goes on: a NAK that reaches the sender while its only unacknowledged
-flit is scheduled but not yet on ``pcs_tx`` starts no replay. The strict
-expected failure ``test_nak_before_send`` reproduces it in ``make test``.
+The soak first stopped on a NAK that reached the sender while its only
+flit past the NAK's ack was scheduled but not yet on ``pcs_tx``. No replay
+followed. The specification did not say whether such a flit counts as
+unacknowledged. It now says that a flit is unacknowledged from its first
+beat, so the NAK is ignored and the flit leaves once and is accepted.
+``test_soak.py::test_nak_before_send`` in ``make test`` aims the NAK at three
+points around the check and requires both outcomes: a replay exactly
+``T_REPLAY`` cycles after the NAK when the flit began by the check, and none
+when it began later.
 
 Switch environment
 ------------------

@@ -55,22 +55,8 @@ LINES = [row_line(0xA000 + 0x40 * k) for k in range(6)]
 class SoakEnv(CohEnv):
     """The coherence pair environment with atomics scored exactly, as the memory has an exclusive monitor."""
 
-    # The soak counts the known replay issue below instead of failing on it, so that a run goes on to
-    # find others; the directed regression keeps it strict.
-    tolerate_nak_before_send = True
-
     def _allowed(self, txn, status, expected):
         return Env._allowed(self, txn, status, expected)
-
-    def _nak_expired(self, side, entry):
-        nak_cycle, nak_ack = entry
-        sent = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + 2]
-        if self.tolerate_nak_before_send and (not sent or sent[-1] == nak_ack):
-            scheduled = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + T_REPLAY - 8]
-            if scheduled and scheduled[-1] != nak_ack:
-                self.checks["known_nak_before_send"] += 1
-                return
-        super()._nak_expired(side, entry)
 
 
 class Soak:
@@ -768,7 +754,6 @@ async def regress_nak_before_send(dut):
     """A NAK that reaches a when its only unacknowledged flit is scheduled but not yet on pcs_tx."""
     delay = 100
     env = SoakEnv(dut, coherent=False, seed=SEED, layout=LAYOUT, exclusive=True, delay=delay, watchdog=60000)
-    env.tolerate_nak_before_send = False
     await env.start()
     await env.bring_up()
     await env.cycles(600)
@@ -787,6 +772,7 @@ async def regress_nak_before_send(dut):
     naks = []
     env.link.tx_listeners.append(lambda record: naks.append(record.cycle)
                                  if record.side == "b" and record.flit.nak else None)
+    outcomes = set()
     for trial, target in enumerate((4, 8, 12)):
         # one corrupted idle flit of a makes b send a NAK, which takes delay cycles to reach a
         armed = {"left": 1}
@@ -807,8 +793,19 @@ async def regress_nak_before_send(dut):
         await env.cycles(300)
         nak = [r.cycle for r in env.link.rx_log["a"] if r.flit.nak and r.cycle >= naks[0]]
         start = header_start(env, "a", arrival - 20)
+        replays = [c for c in env.replay_starts["a"] if c >= arrival - 20]
         env.log.info(f"trial {trial}: NAK last beat on a's pcs_rx in cycle {nak[:1]}, a's new flit starts in "
-                     f"cycle {start}, replays at {[c for c in env.replay_starts['a'] if c >= arrival - 20]}")
+                     f"cycle {start}, replays at {replays}")
+        # The NAK is checked 3 cycles after its last beat. A flit whose first beat is on pcs_tx by then
+        # is unacknowledged and replayed; a later one leaves once and the NAK is ignored.
+        checked = nak[0] + 3
+        assert start <= checked + 13, f"trial {trial}: a's flit started in cycle {start}, after the replay set"
+        if start <= checked:
+            assert replays[:1] == [nak[0] + gsl_env.T_REPLAY], f"trial {trial}: expected a replay at {nak[0] + gsl_env.T_REPLAY}"
+        else:
+            assert not replays, f"trial {trial}: a NAK that found nothing sent started a replay at {replays}"
+        outcomes.add(start <= checked)
         await env.drain()
         await env.cycles(400)
+    assert outcomes == {True, False}, "the trials did not reach both a flit sent before the check and one after it"
     await env.finish()

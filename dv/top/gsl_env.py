@@ -1114,6 +1114,12 @@ class Env:
     def _nak_expired(self, side, entry):
         # the replay set is fixed 17 cycles after the NAK, so acks up to then count
         nak_cycle, nak_ack = entry
+        # A flit counts as unacknowledged from its first beat on pcs_tx, so a NAK checked before any
+        # flit past its ack has started is ignored, and the flits scheduled then leave once.
+        sent = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + 2]
+        if not sent or sent[-1] == nak_ack:
+            self.checks["nak_nothing_sent"] += 1
+            return
         # A flit that starts after nak_cycle + 16 was scheduled after the NAK was checked, so a NAK
         # that found nothing unacknowledged is ignored even when such a flit follows it.
         scheduled = [seq for cycle, seq in self.new_flits[side] if cycle <= nak_cycle + T_REPLAY - 8]

@@ -82,7 +82,5 @@ def test_soak_cas_race(seed):
 
 # REGRESSIONS FROM THE SOAK
 
-@pytest.mark.xfail(strict=True, reason="a NAK that arrives while the only unacknowledged flit is scheduled but "
-                   "not yet sent is ignored, so no replay starts T_REPLAY cycles after it")
 def test_nak_before_send():
     run("cocotb_soak", "regress_nak_before_send", 0, 1)

@@ -183,15 +183,6 @@ hold slack at the slow (WC) and fast (BC) corners.
 
 Targets missed and checks not yet in place:
 
-- Replay after a NAK. A NAK that reaches the sender while its only
-  unacknowledged flit has been scheduled but is not yet on `pcs_tx` starts no
-  replay, where the specification (Replay) replays from the oldest
-  unacknowledged flit to the newest scheduled one `T_REPLAY` cycles later.
-  The flit itself is accepted when it arrives, so nothing is lost, but a
-  second error on it waits for `NAK_TIMER`. `test_soak.py`
-  `test_nak_before_send` is a strict expected failure in `make test`; the
-  soak found it after link resets and with responses held back.
-
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
   two-way 256-byte throughput falls just under 90% on one side at some seeds:
