@@ -1,13 +1,14 @@
-# One config for every unit of gsl_top at the layout size. GSL_UNIT names the
-# instance, GSL_ROOT the repository and WORK_HOME the build folder.
+# One config for every block of gsl_top at the layout size. GSL_UNIT names the
+# instance by its path (u_credit, u_xfr_tx.u_row), GSL_ROOT the repository and
+# WORK_HOME the build folder.
 GSL_UNIT ?= u_credit
 GSL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 # UNITS
-# Module and parameters of each instance are read from gsl_top as elaborated
-# with LAYOUT=1 in the memory build (u_coh from the coherent build), so the
-# layout follows gsl_top without a second copy here. pnr.sh writes the table
-# afresh at the start of every run.
+# Module and parameters of each instance, down to the instances inside units,
+# are read from gsl_top as elaborated with LAYOUT=1 in the memory build (u_coh
+# from the coherent build), so the layout follows gsl_top without a second
+# copy here. pnr.sh writes the table afresh at the start of every run.
 unit_table := $(WORK_HOME)/units.mk
 ifeq ($(wildcard $(unit_table)),)
 $(shell mkdir -p $(WORK_HOME) && python3 $(GSL_ROOT)/syn/pnr/units.py $(GSL_ROOT) $(unit_table))
@@ -16,6 +17,22 @@ include $(unit_table)
 
 ifeq ($(gsl_module_$(GSL_UNIT)),)
 $(error unknown unit $(GSL_UNIT))
+endif
+
+# BLOCKS
+# A unit above 60,000 cells is laid out as several blocks. gsl_cut_<block>
+# lists the children that are taken out of a block and laid out as blocks of
+# their own. Their ports become ports of the block.
+gsl_cut_u_xfr_tx := u_row
+gsl_cut_u_xfr_rx := u_msg
+gsl_cut_u_xfr_rx.u_msg := u_row
+gsl_cut_u_rx_exec := u_atomic
+
+ifneq ($(gsl_cut_$(GSL_UNIT)),)
+export GSL_CUT = $(gsl_cut_$(GSL_UNIT))
+export GSL_CUT_FEEDS = $(foreach child,$(GSL_CUT),$(addprefix $(child)_,$(gsl_feeds_$(GSL_UNIT).$(child))))
+export GSL_CUT_DRIVES = $(foreach child,$(GSL_CUT),$(gsl_drives_$(GSL_UNIT).$(child)))
+export SYNTH_CANONICALIZE_TCL = $(GSL_ROOT)/syn/pnr/cut.tcl
 endif
 
 # DESIGN

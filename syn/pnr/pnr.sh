@@ -76,7 +76,7 @@ peak = int(re.search(r"Maximum resident set size \(kbytes\): (\d+)", times).grou
 drc = route["detailedroute__route__drc_errors"]
 passed = drc == 0 and routed and set(corners) == {"WC", "BC"} and \
     min(min(pair) for pair in corners.values()) >= 0
-print(f"{unit:<10} {final['finish__design__instance__count']:>8} "
+print(f"{unit:<22} {final['finish__design__instance__count']:>8} "
       f"{final['finish__design__instance__area']:>9.0f} "
       f"{corners['WC'][0]:>8.1f} {corners['WC'][1]:>8.1f} "
       f"{corners['BC'][0]:>8.1f} {corners['BC'][1]:>8.1f} "
@@ -109,7 +109,7 @@ done
 
 # SUMMARY
 # One line for every unit laid out in this folder, from its latest run.
-printf '%-10s %8s %9s %8s %8s %8s %8s %4s %6s %6s %7s %s\n' unit cells area_um2 \
+printf '%-22s %8s %9s %8s %8s %8s %8s %4s %6s %6s %7s %s\n' unit cells area_um2 \
   wc_setup wc_hold bc_setup bc_hold drc routed min peak_gb result > "$build/summary.txt"
 cat "$build"/*.summary >> "$build/summary.txt"
 

@@ -8,16 +8,40 @@ import tempfile
 root, table = sys.argv[1:3]
 
 
-def instances(node):
+def find(node, kind):
     if isinstance(node, dict):
-        if node.get("kind") == "Instance":
+        if node.get("kind") == kind:
             yield node
-            return
         for value in node.values():
-            yield from instances(value)
+            yield from find(value, kind)
     elif isinstance(node, list):
         for value in node:
-            yield from instances(value)
+            yield from find(value, kind)
+
+
+def instances(node, bodies, path):
+    if isinstance(node, dict):
+        kind = node.get("kind")
+        if kind == "Instance":
+            # A body shared by equal instances is given once and then by address
+            body = node["body"]
+            if not isinstance(body, dict):
+                body = bodies[int(body.split()[0])]
+            name = path + node["name"]
+            yield name, body, node["connections"]
+            yield from instances(body["members"], bodies, name + ".")
+            return
+        if kind == "GenerateBlock":
+            if not node.get("isUninstantiated"):
+                yield from instances(node["members"], bodies, path + node["name"] + ".")
+            return
+        if kind == "GenerateBlockArray":
+            return
+        for value in node.values():
+            yield from instances(value, bodies, path)
+    elif isinstance(node, list):
+        for value in node:
+            yield from instances(value, bodies, path)
 
 
 def units(file_list, coherent):
@@ -29,20 +53,49 @@ def units(file_list, coherent):
                         "-G", "LAYOUT=1", "-G", f"COHERENT={coherent}", *sources,
                         "--ast-json", dump, "--ast-json-scope", "gsl_top"], check=True)
         top = json.load(open(dump))
-    for instance in instances(top["body"]["members"]):
-        body = instance["body"]
+    bodies = {body["addr"]: body for body in find(top, "InstanceBody")}
+    ports = {}
+    for name, body, connections in instances(top["body"]["members"], bodies, ""):
         params = [f"{member['name']} {member['value']}" for member in body["members"]
                   if member.get("kind") == "Parameter" and not member["isLocal"]]
-        yield instance["name"], body["name"], params
+        ports[name] = {"In": {}, "Out": {}}
+        for member in body["members"]:
+            if member.get("kind") == "Port" and member["direction"] in ports[name]:
+                ports[name][member["direction"]][int(member["internalSymbol"].split()[0])] = member["name"]
+        parent = ports.get(name.rpartition(".")[0], {"In": {}, "Out": {}})
+        feeds = [connection["port"]["name"] for connection in connections
+                 if connection["port"]["direction"] == "In"
+                 and symbol(connection.get("expr"), True) in parent["In"]]
+        drives = [parent["Out"][symbol(connection.get("expr"), False)] for connection in connections
+                  if connection["port"]["direction"] == "Out"
+                  and symbol(connection.get("expr"), False) in parent["Out"]]
+        yield name, body["name"], params, feeds, drives
 
 
-# Every unit from the memory build, and the coherent build's own
+def symbol(expr, selects):
+    # The net of a port connection, whole or, for an input, a part of it
+    if expr and expr["kind"] == "Assignment":
+        expr = expr["left"]
+    while selects and expr and expr["kind"] in ("ElementSelect", "RangeSelect"):
+        expr = expr["value"]
+    if expr and expr["kind"] == "NamedValue":
+        return int(expr["symbol"].split()[0])
+    return None
+
+
+# Every instance of the memory build by its path (u_xfr_tx.u_row), and the
+# coherent build's own units. Instances inside generate loops are left out.
+# The feeds of an instance are its inputs taken straight from an input of its
+# parent, and its drives the outputs of its parent that it drives whole.
 lines = []
 memory = list(units("gsl_mem.f", 0))
-names = {name for name, _, _ in memory}
-for name, module, params in memory + [unit for unit in units("gsl_coh.f", 1) if unit[0] not in names]:
+names = {unit[0] for unit in memory}
+coherent = [unit for unit in units("gsl_coh.f", 1) if unit[0] not in names and "." not in unit[0]]
+for name, module, params, feeds, drives in memory + coherent:
     lines.append(f"gsl_module_{name} := {module}")
     lines.append(f"gsl_params_{name} := {' '.join(params)}")
+    lines.append(f"gsl_feeds_{name} := {' '.join(feeds)}")
+    lines.append(f"gsl_drives_{name} := {' '.join(drives)}")
 
 # Written whole, because units laid out side by side read it at any time
 handle, path = tempfile.mkstemp(dir=os.path.dirname(os.path.abspath(table)))
