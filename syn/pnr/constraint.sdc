@@ -3,7 +3,8 @@ create_clock -name clk -period $period [get_ports clk]
 
 # PORT BUDGETS
 # Every port gets the flow's customary 20% of the period on the far side of
-# the unit boundary. Whole paths between units are timed by make synth.
+# the block boundary. Whole paths between units, and across the cuts inside a
+# unit, are timed by make synth.
 # Outputs must hold for 20 ps and inputs are assumed to hold as long, so the
 # minimum budgets of two neighbouring units agree.
 #

@@ -19,7 +19,7 @@ def find(node, kind):
             yield from find(value, kind)
 
 
-def instances(node, bodies, path):
+def instances(node, bodies, path, parent=""):
     if isinstance(node, dict):
         kind = node.get("kind")
         if kind == "Instance":
@@ -28,20 +28,20 @@ def instances(node, bodies, path):
             if not isinstance(body, dict):
                 body = bodies[int(body.split()[0])]
             name = path + node["name"]
-            yield name, body, node["connections"]
-            yield from instances(body["members"], bodies, name + ".")
+            yield name, parent, body, node["connections"]
+            yield from instances(body["members"], bodies, name + ".", name)
             return
         if kind == "GenerateBlock":
             if not node.get("isUninstantiated"):
-                yield from instances(node["members"], bodies, path + node["name"] + ".")
+                yield from instances(node["members"], bodies, path + node["name"] + ".", parent)
             return
         if kind == "GenerateBlockArray":
             return
         for value in node.values():
-            yield from instances(value, bodies, path)
+            yield from instances(value, bodies, path, parent)
     elif isinstance(node, list):
         for value in node:
-            yield from instances(value, bodies, path)
+            yield from instances(value, bodies, path, parent)
 
 
 def units(file_list, coherent):
@@ -55,20 +55,20 @@ def units(file_list, coherent):
         top = json.load(open(dump))
     bodies = {body["addr"]: body for body in find(top, "InstanceBody")}
     ports = {}
-    for name, body, connections in instances(top["body"]["members"], bodies, ""):
+    for name, parent, body, connections in instances(top["body"]["members"], bodies, ""):
         params = [f"{member['name']} {member['value']}" for member in body["members"]
                   if member.get("kind") == "Parameter" and not member["isLocal"]]
         ports[name] = {"In": {}, "Out": {}}
         for member in body["members"]:
             if member.get("kind") == "Port" and member["direction"] in ports[name]:
                 ports[name][member["direction"]][int(member["internalSymbol"].split()[0])] = member["name"]
-        parent = ports.get(name.rpartition(".")[0], {"In": {}, "Out": {}})
+        outer = ports.get(parent, {"In": {}, "Out": {}})
         feeds = [connection["port"]["name"] for connection in connections
                  if connection["port"]["direction"] == "In"
-                 and symbol(connection.get("expr"), True) in parent["In"]]
-        drives = [parent["Out"][symbol(connection.get("expr"), False)] for connection in connections
+                 and symbol(connection.get("expr"), True) in outer["In"]]
+        drives = [outer["Out"][symbol(connection.get("expr"), False)] for connection in connections
                   if connection["port"]["direction"] == "Out"
-                  and symbol(connection.get("expr"), False) in parent["Out"]]
+                  and symbol(connection.get("expr"), False) in outer["Out"]]
         yield name, body["name"], params, feeds, drives
 
 
