@@ -26,7 +26,7 @@ endif
 gsl_cut_u_xfr_tx := u_row
 gsl_cut_u_xfr_rx := u_msg
 gsl_cut_u_xfr_rx.u_msg := u_row
-gsl_cut_u_rx_exec := u_atomic
+gsl_cut_u_rx_exec := u_atomic u_win
 
 ifneq ($(gsl_cut_$(GSL_UNIT)),)
 export GSL_CUT = $(gsl_cut_$(GSL_UNIT))
