@@ -1005,21 +1005,96 @@ Changes:
   ``gsl_ram_1r1w`` read a cycle ahead of the send pointer, so W sees no
   added delay.
 
-Three units stay above 60,000 cells, so ``make pnr`` has to lay out their
-parts as separate blocks. The part figures come from syntheses of the parts
-with hierarchy kept, made during the changes above, and some predate the
-512-bit threshold, so they are upper bounds.
+Three units stay above 60,000 cells, so ``make pnr`` lays each of them out
+unit by unit as two or three blocks. A block is named by its instance path
+in ``gsl_top``, and "without" names the children that are cut out of it and
+laid out as blocks of their own (Layout describes the cut). The figures
+come from the flow's own synthesis step of each block with the config of
+``make pnr``, run alone (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/pnr/config.mk GSL_UNIT=<block> WORK_HOME=build/pnr
+synth``). Macros count as one cell each, and the port bits are the pins
+that the die edge has to hold.
 
-* ``gsl_xfr_tx``: the row merge ``gsl_xfr_tx_row`` (51,000), the placer
-  ``gsl_xfr_tx_place`` with its image file (28,000), and the calendar
-  ``gsl_xfr_cal`` with the record pipeline and the handover (9,300).
-* ``gsl_xfr_rx``: the message stage ``gsl_xfr_rx_msg`` (27,700), the row
-  select ``gsl_xfr_rx_row`` (52,100), REQ and RSP ingress (24,400 and 19,300
-  with flop banks), and the parser with DAT ingress, the MGT queue and the
-  two flit registers.
-* ``gsl_rx_exec``: ``gsl_atomic`` with the window table (34,500 generic
-  gates), the two slot tables with the response path (29,000), and the write
-  lane, the write order and the glue with the macros (14,000).
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - module
+     - cells
+     - macros
+     - port bits
+   * - ``u_xfr_tx.u_row``
+     - ``gsl_xfr_tx_row``
+     - 47,933
+     - 0
+     - 8,350
+   * - ``u_xfr_tx`` without ``u_row``
+     - ``gsl_xfr_tx``
+     - 32,388
+     - 31
+     - 8,229
+   * - ``u_xfr_rx.u_msg.u_row``
+     - ``gsl_xfr_rx_row``
+     - 47,941
+     - 0
+     - 6,989
+   * - ``u_xfr_rx.u_msg`` without ``u_row``
+     - ``gsl_xfr_rx_msg``
+     - 30,902
+     - 0
+     - 4,258
+   * - ``u_xfr_rx`` without ``u_msg``
+     - ``gsl_xfr_rx``
+     - 44,021
+     - 25
+     - 10,605
+   * - ``u_rx_exec.u_atomic``
+     - ``gsl_atomic``
+     - 21,868
+     - 2
+     - 2,902
+   * - ``u_rx_exec.u_win``
+     - ``gsl_win_table``
+     - 13,310
+     - 0
+     - 256
+   * - ``u_rx_exec`` without ``u_atomic``, ``u_win``
+     - ``gsl_rx_exec``
+     - 46,337
+     - 72
+     - 9,558
+
+The flow's synthesis maps to more cells than ``make synth`` does. Run
+whole in the same way, ``u_rx_exec`` is 78,290 cells with 74 macros,
+against the 71,279 above, and its three blocks add up to 81,515 cells.
+
+Where the blocks were drawn:
+
+* ``u_xfr_tx`` keeps the placer ``u_place`` (23,584 cells and the 31
+  macros of the image file alone), the calendar ``u_cal``, the record
+  pipeline and the output register. With the placer cut out as well, the
+  rest would be 11,441 cells with 8,470 port bits, because both 1,984-bit
+  image buses and the merged units would cross it. The edge of its die at
+  40% utilization holds only about 4,500 pins at one per track.
+* The message stage ``u_xfr_rx.u_msg`` is 85,325 cells with its row
+  select, so the row select is cut out of it. The row data, strobes and
+  read buffer data that the row select drives straight to outputs of the
+  message stage leave the block with it. That takes the block from 12,962
+  port bits down to 4,258, which its die edge can hold.
+* ``u_xfr_rx`` keeps the parser, DAT ingress, the MGT queue, the two flit
+  registers, and REQ and RSP ingress (8,850 and 4,773 cells with 8 macros
+  each, synthesized alone). Both ingress FIFOs are small enough to stay,
+  and cutting them out would only add ports.
+* ``u_rx_exec`` without ``gsl_atomic`` was still 59,478 cells with 72
+  macros, at the limit, so the window table ``u_win`` is cut out as well.
+  It has few ports for its size. The rest keeps the two slot tables
+  (``u_rd_slot`` alone is 10,301 cells), the write lane ``u_wr`` (6,320
+  cells, 36 macros), the B order table ``u_bord`` (4,912 cells), the
+  response path ``u_rsp`` (4,299 cells) and the response rows (32 macros).
+* The two row blocks are single modules with no instance inside. Their size
+  is set by the 1,984-bit flit and the 2,048-bit rows, not by a parameter,
+  so they are the same at the layout size and stay above 40,000 cells.
+  Splitting them further needs a change to the RTL.
 
 Layout
 ------
@@ -1027,24 +1102,36 @@ Layout
 ``make pnr`` lays out the units of ``gsl_top`` separately with the stock
 OpenROAD flow on ASAP7, outside CI. A unit is one module instance of
 ``gsl_top`` at the layout size (``LAYOUT=1``: 64 tags, a 32-flit replay
-buffer) in the memory build. Every unit uses the same config
-(``syn/pnr/config.mk``) and SDC (``syn/pnr/constraint.sdc``), and
-``syn/pnr/pnr.sh`` runs the flow for each and checks the result.
-``PNR_UNITS`` chooses the units, and the default is the list of units that
-have passed. ``PNR_JOBS`` units are laid out at once, each on its share of
-the cores (``PNR_CORES`` overrides the share). Results go to ``build/pnr``,
-with one line per unit in ``build/pnr/summary.txt``. The flow is found
-through ``FLOW_HOME``.
+buffer) in the memory build. The three units above 60,000 cells are laid
+out as the blocks listed under Area instead. Every unit and block uses the
+same config (``syn/pnr/config.mk``) and SDC (``syn/pnr/constraint.sdc``),
+and ``syn/pnr/pnr.sh`` runs the flow for each and checks the result.
+``PNR_UNITS`` chooses the units and blocks by instance path, and the
+default is the list of units that have passed. ``PNR_JOBS`` of them are
+laid out at once, each on its share of the cores (``PNR_CORES`` overrides
+the share). Results go to ``build/pnr``, with one line per unit or block in
+``build/pnr/summary.txt``. The flow is found through ``FLOW_HOME``.
 
-* The module and parameters of each unit are read from ``gsl_top`` itself.
-  ``syn/pnr/units.py`` elaborates it with slang at ``LAYOUT=1`` (memory
-  build, and the coherent build for ``u_coh``) and writes every instance's
-  module and parameter values to ``build/pnr/units.mk``, which the config
-  includes. There is no second copy of the parameters.
+* The module and parameters of each unit or block are read from
+  ``gsl_top`` itself. ``syn/pnr/units.py`` elaborates it with slang at
+  ``LAYOUT=1`` (memory build, and the coherent build for ``u_coh``) and
+  writes the module and parameter values of every instance, down to those
+  inside the units (``u_xfr_tx.u_row``), to ``build/pnr/units.mk``, which
+  the config includes. There is no second copy of the parameters.
 * The flow synthesizes the unit itself (``read_slang``, no ABC in the
   generic pass, no adder map) with ``GSL_RAM_MACROS`` defined and the two
   macro wrappers added, so arrays above the wrappers' thresholds become
   ``fakeram7_*`` and ``fakeregfile_*`` macros with a halo of 2 um.
+* ``gsl_cut_<block>`` in the config lists the children cut out of a block.
+  After the block is read, ``syn/pnr/cut.tcl`` replaces each of them by
+  ports of the block named after the child's ports (``u_row_merge_units``
+  for ``merge_units`` of ``u_row``), so every signal between the child and
+  the rest of the block stays at the boundary. A net that runs straight
+  between the child and a port of the block is left out, because the level
+  above wires it to the child directly. These are the child's inputs taken
+  from a block input (``clk`` among them) and the block outputs that the
+  child drives whole. Block ports that are then unused are removed, and
+  with them any port the RTL leaves unused.
 * The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
   placement density of 0.6. Pins go on every track of M4 and M5, because
   the small units have more ports than two-track spacing fits around a die
@@ -1056,10 +1143,11 @@ Constraints
 ~~~~~~~~~~~
 
 ``clk`` has a period of 2.5 ns. The delays below apply to every port except
-``clk``. The maximum delays leave the unit 80% of the cycle on each side,
-as paths between units are timed whole by ``make synth``. The minimum delays
-of outputs and inputs mirror each other, so two neighbouring units agree on
-a hold margin of 20 ps at their boundary.
+``clk``, the ports of a cut child included. The maximum delays leave the
+unit 80% of the cycle on each side, as paths between units are timed whole
+by ``make synth``, and so are the paths across a cut within a unit. The
+minimum delays of outputs and inputs mirror each other, so two neighbouring
+units agree on a hold margin of 20 ps at their boundary.
 
 Every port delay is taken from the clock at one register of the unit
 (``-reference_pin``), not from the ideal edge. The unit on the far side
