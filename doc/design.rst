@@ -1292,9 +1292,15 @@ Not laid out, or not finished:
   macros) were not started for lack of machine time.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
   and was not started.
-* ``u_rx_exec`` (71,279 cells), ``u_xfr_rx`` (119,466) and ``u_xfr_tx``
-  (77,474) are above 60,000 cells and are not laid out. The blocks they
-  would be laid out as are listed under Area.
+* ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight
+  blocks listed under Area. ``u_rx_exec.u_atomic`` (``syn/pnr/pnr.sh
+  build/pnr u_rx_exec.u_atomic`` with ``PNR_CORES=2``) was in its second
+  pass of detailed routing when it was stopped for time, 96 minutes after
+  it started. It had 23,947 cells after the clock tree, hold and setup
+  repair found no violation after the clock tree or after global routing,
+  and it had 806.8 ps of setup and 5.7 ps of hold slack at WC after global
+  routing. The router left 5,658 violations after its first pass. The other
+  seven blocks have not been run.
 
 Gate level
 ~~~~~~~~~~

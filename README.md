@@ -158,10 +158,13 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 `make pnr` lays out units of `gsl_top` at the layout size (64 tags, a
 32-flit replay buffer) with the stock OpenROAD flow on ASAP7 at 400 MHz, from
 one config and SDC. Each unit's parameters are read from `gsl_top`. The
-target is every net routed, no router DRC violation and no negative setup or
-hold slack at the slow (WC) and fast (BC) corners.
+three units above 60,000 cells are laid out unit by unit as smaller blocks,
+each an instance inside the unit (`u_xfr_tx.u_row`) or the unit without
+such instances (design notes, Area). The target is every net routed, no
+router DRC violation and no negative setup or hold slack at the slow (WC)
+and fast (BC) corners.
 
-| unit | cells | area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed | result |
+| unit or block | cells | area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed | result |
 |---|---|---|---|---|---|---|---|
 | `u_credit` | 2,608 | 320 | 1,071.8 / 47.2 | 1,396.1 / 32.4 | 0 | yes | pass |
 | `u_mgmt` | 4,659 | 598 | 1,003.3 / 33.8 | 1,382.2 / 26.4 | 0 | yes | pass |
@@ -170,7 +173,10 @@ hold slack at the slow (WC) and fast (BC) corners.
 | `u_coh` (coherent build) | | | | | | | not finished: stopped in the second detailed routing pass (2,338 violations left) |
 | `u_link_rx` | | | | | | | not finished: stopped in global placement after 42 minutes |
 | `u_axi_tx`, `u_link_tx`, `u_cpl` | | | | | | | not laid out |
-| `u_rx_exec`, `u_xfr_rx`, `u_xfr_tx` | | | | | | | not laid out, above 60,000 cells |
+| `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
+| `u_rx_exec.u_win`, `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
+| `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
+| `u_xfr_tx.u_row`, `u_xfr_tx` without `u_row` | | | | | | | not laid out |
 
 ## Known issues
 
