@@ -128,7 +128,8 @@ rate seeds of `make perf` and one long time-sync case.
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%) and `gsl_xfr_rx` (lines 99.8%, branches 99.1%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
-| formal proofs | every proof PASS | 27 of 27 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
+| formal proofs | every proof PASS | 31 of 31 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
+| random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build) | `make synth LAYOUT=1` |
@@ -237,22 +238,24 @@ Targets missed and checks not yet in place:
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
 - Bounded proofs (`make formal`, depths and reasons in
-  `doc/verification.rst`). The link delivery proof is bounded at 52 cycles
-  and does not reach a replay across the sequence wrap, and the replay buffer
-  proof is bounded at 56. The whole-`gsl_cpl` proofs are bounded at 11 to 14
-  cycles with 4 tags and do not reach a four-tag flush or a quarantined tag
-  coming back. The window rule on the whole `gsl_rx_exec` is bounded at 20
-  cycles with no R or B returned, and write order is proved on its write
-  lane at 4 tokens where the unit has 8.
+  `doc/verification.rst`). The whole-`gsl_cpl` proofs are bounded at 11 to
+  14 cycles with 4 tags. `flush` and `read_order` pass a four-tag flush
+  (first reached at step 11), while `tag_use` and `write_order` stop one step
+  short of it, and none reaches a quarantined tag coming back (step 17).
+  `write_order` at depth 12 passed once in 27.5 minutes, too long for
+  `make ci`. The beat counts of flushed pieces are proved unbounded on
+  `gsl_cpl_rdata`. The window rule on the whole `gsl_rx_exec` is bounded at
+  20 cycles with no R or B and `link_rst` low, and at 18 cycles with R, B
+  and `link_rst` free.
 - What the proofs leave out. The link proofs use a stand-in for the CRC-32
-  (tested against zlib in simulation), take no link reset, and do not cover
-  `gsl_mgmt` turning the retry limit into a link reset. The credit proof
-  limits grants to 15 credits a channel, covers the step from a freed entry
-  to the outgoing count but not the 32-cycle return (measured by the tests),
-  and proves "nothing before the first grant" as credits staying zero until
-  it. The `abc pdr` run time of the retry-limit proof varies from 20 s to
-  150 s, and it timed out at 600 s once on a machine loaded well beyond
-  its cores.
+  (tested against zlib in simulation), and the delivery proof's channel
+  flips only check-field bits (header flips are covered by `rx_fields`). The
+  receiver's restart after a link reset is not proved. The specification
+  gives no cycle count from a link reset's cause to the reset; the design
+  notes and the `gsl_mgmt` proof state one cycle. The credit proof limits
+  grants to 15 credits a channel, covers the step from a freed entry to the
+  outgoing count but not the 32-cycle return (measured by the tests), and
+  proves "nothing before the first grant" as credits staying zero until it.
 - Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. `gsl_xfr_rx` never receives a 64-bit compare atomic whose message ends in the next flit. Coverage about doubles the compile time of each
   test build.
 - Cover points. A GRANT in a continuation slot cannot happen (GRANT is sent
@@ -263,6 +266,11 @@ Targets missed and checks not yet in place:
 - `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
   `make ci` because it takes 5.5 minutes alone (run it with `GSL_LONG=1`);
   the 5,000-cycle agreement itself runs in `test_time.py`.
+- `make soak` also runs the switch testbench's `cas_race` at the soak's
+  seeds. At seed 203 every compare-and-swap result matched the arrival order,
+  but the case failed its own stimulus check, because none of its roughly 12
+  exclusive writes drew a forced failure at the 25% rate. The stimulus does
+  not yet force one.
 - Mutant m04 is waived, one of the two waivers the project allows. The state
   in which it would drop a staged row is proved unreachable by `make formal`
   (`dv/formal/axi_tx/row_write*.sby`). Elsewhere it only delays a W
@@ -319,6 +327,14 @@ Weaknesses:
 - A WRAP read whose wrap boundary lies inside one row costs two pieces, two
   tags and two reads of that row.
 - `gsl_rx_exec.v` holds about 890 lines of logic, past the split guide.
+- `test_time.py::test_tsync_nak_scheduled` aims a NAK at a side whose
+  time-sync flit is already in the calendar, at 16 cycles of wire delay,
+  below the 100 to 5,000 cycles of the agreement target, because at 100
+  cycles the writing side's flits come in bursts and none can be corrupted at
+  the aimed time. A request's `t1` is checked there only in the case that
+  sets the NAK bit without corrupting a flit.
+- `test_time.py::test_tsync_crc_replay` checks that replayed time-sync
+  messages are ignored only through the counters.
 - The switch model frees its ingress credits at once, has unbounded queues,
   does not answer time-sync requests and does not check the endpoint's init
   echo count.
