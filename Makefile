@@ -97,7 +97,7 @@ synth:
 
 # PNR
 # Layout of single units at the layout size with the stock OpenROAD flow, outside CI.
-PNR_UNITS ?= u_credit u_mgmt u_csr u_time
+PNR_UNITS ?= u_credit u_mgmt u_csr u_time u_coh
 PNR_DIR := $(BUILD)/pnr
 
 .PHONY: pnr

@@ -178,7 +178,7 @@ and fast (BC) corners.
 | `u_mgmt` | 4,659 | 598 | 1,003.3 / 33.8 | 1,382.2 / 26.4 | 0 | yes | pass |
 | `u_csr` | 8,512 | 1,128 | 942.5 / 62.4 | 1,314.6 / 39.6 | 0 | yes | pass |
 | `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
-| `u_coh` (coherent build) | | | | | | | not finished: stopped in the second detailed routing pass (2,338 violations left) |
+| `u_coh` (coherent build) | 15,801 | 2,255 | 886.1 / 32.6 | 1,340.3 / 22.5 | 0 | yes | pass |
 | `u_link_rx` | | | | | | | not finished: stopped in global placement after 42 minutes |
 | `u_axi_tx`, `u_link_tx`, `u_cpl` | | | | | | | not laid out |
 | `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
