@@ -1147,7 +1147,9 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
   child drives whole. Block ports that are then unused are removed, and
   with them any port the RTL leaves unused.
 * The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
-  placement density of 0.6. Pins go on every track of M4 and M5, because
+  placement density of 0.6. ``u_link_rx`` and ``u_link_tx`` get 25% and
+  0.45, because the XOR trees of their CRC-32 span the whole flit and kept
+  the placer of ``u_link_rx`` in its routability passes at 40%. Pins go on every track of M4 and M5, because
   the small units have more ports than two-track spacing fits around a die
   of that size.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
@@ -1216,7 +1218,8 @@ Results
 
 The table gives every unit that ``make pnr`` has laid out with the
 constraints above, measured with ``make pnr PNR_UNITS="u_mgmt u_csr u_time" PNR_JOBS=3`` and
-``make pnr PNR_UNITS="u_credit u_coh" PNR_JOBS=2 PNR_CORES=2`` on a machine
+``make pnr PNR_UNITS="u_credit u_coh" PNR_JOBS=2 PNR_CORES=2``, and
+``u_coh`` again with ``syn/pnr/pnr.sh`` and ``PNR_CORES=4``, on a machine
 shared with other jobs. Cells are the instances of the final
 database without fillers (tap cells, buffers and tie cells included), and
 the area is theirs. Slacks are the worst after extraction in the final
@@ -1281,22 +1284,29 @@ peak memory is that of the largest step.
      - yes
      - 129
      - 3.9
+   * - ``u_coh``
+     - 15,801
+     - 2,255
+     - 886.1
+     - 32.6
+     - 1340.3
+     - 22.5
+     - 0
+     - yes
+     - 147
+     - 5.7
 
 Hold repair found no violation after the clock tree in any of them. The
 router needed five passes for ``u_csr`` (1,923, 309, 215, 1 and 0
-violations), mostly end-of-line keep-out on M2 at first, and four for
-``u_time`` (2,857, 329, 166 and 0). The tree of ``u_mgmt`` gives 131 to
+violations), mostly end-of-line keep-out on M2 at first, four for
+``u_time`` (2,857, 329, 166 and 0) and five for ``u_coh`` (3,147, 276, 109,
+3 and 0). The tree of ``u_mgmt`` gives 131 to
 149 ps at WC, against 101 to 111 ps for ``u_credit``, so the trees of two
 units can differ by more than the 20 ps hold margin until the chip's tree
 balances them.
 
 Not laid out, or not finished:
 
-* ``u_coh`` (15,501 cells after placement, from the coherent build) was in
-  its second pass of detailed routing when the run was stopped for time.
-  It had passed the clock tree step with no hold violation, had 811.5 ps of
-  setup and 20.4 ps of hold slack after global routing, and the router had
-  left 3,147 violations after its first pass.
 * ``u_link_rx`` (29,781 cells in ``make synth LAYOUT=1``) was stopped in
   global placement after 42 minutes, at routability iteration 20 with a
   weighted routing congestion of 1.03 and a placement overflow of 0.58, to
