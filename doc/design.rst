@@ -1307,13 +1307,21 @@ balances them.
 
 Not laid out, or not finished:
 
-* ``u_link_rx`` (29,781 cells in ``make synth LAYOUT=1``) was stopped in
-  global placement after 42 minutes, at routability iteration 20 with a
-  weighted routing congestion of 1.03 and a placement overflow of 0.58, to
-  leave the machine to the small units. Its core is 12,141 um2 at 40%
-  utilization.
-* ``u_axi_tx`` (33,427 cells, 9 macros) and ``u_link_tx`` (40,509 cells, 8
-  macros) were not started for lack of machine time.
+* ``u_link_rx`` (29,822 cells in ``make synth LAYOUT=1``) was first stopped
+  in global placement after 42 minutes, at routability iteration 20 with a
+  weighted routing congestion of 1.03, at 40% utilization. At 25% and a
+  placement density of 0.45 it placed without trouble, passed the clock
+  tree with no setup or hold violation and routed globally with no overflow
+  (18.9% of the routing resources). After global routing it had 36,182
+  cells, 839.2 ps of setup and 30.1 ps of hold slack at WC. It was stopped
+  for time in the first pass of detailed routing.
+* ``u_axi_tx`` (33,423 cells, 9 macros) was stopped for time in global
+  routing. Macro placement took 24 minutes. After the clock tree it had
+  45,997 cells, with 327.7 ps of setup and 0.0 ps of hold slack at WC. Hold
+  repair after the clock tree found 2,224 endpoints with hold violations and
+  inserted 5,850 buffers. Which paths they were was not looked at.
+* ``u_link_tx`` (40,495 cells, 8 macros) was stopped in synthesis to leave
+  the machine to the runs above.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
   and was not started.
 * ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight

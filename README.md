@@ -102,11 +102,17 @@ issues. `.ci/run` installs what these need and runs `make ci`. Tests use
 `build/` unless `GSL_BUILD` names another folder. A mutant row starts from a
 copy of the matching build in `build/` and compiles only the C++ that its
 fault changes, so `make mutants` is quickest right after `make test`.
-`.ci/run` passed on a clean clone with eight cores in 26 minutes:
-`make test` 17.6 minutes (230 passed, 26 skipped, 3 strict expected
-failures), `make mutants` 4.7 (30 rows, all killed), `make formal` 1.5
-(27 proofs) and `make coverage` a few seconds. The skipped cases are the
-rate seeds of `make perf` and one long time-sync case.
+`make ci` runs `make lint` and `make elab` at a lower priority beside
+`make test`, then `make mutants` beside `make coverage`, and `make formal`
+last and alone. `make test` hands the longest cases out first, from the
+measured case times in `dv/durations.tsv` (written by
+`dv/common/durations.py` from a run's `build/pytest.xml`). `.ci/run` passed
+on a clean clone in 34 minutes on eight cores that were also running two
+layouts of about eight threads: `make test` 23 minutes (234 passed, 29
+skipped, 3 strict expected failures), `make mutants` 7 (30 rows, all
+killed), `make formal` 4 (31 proofs) and `make coverage` under a minute.
+It has not been timed on an idle machine. The skipped cases are the rate
+seeds of `make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
 
@@ -179,8 +185,10 @@ and fast (BC) corners.
 | `u_csr` | 8,512 | 1,128 | 942.5 / 62.4 | 1,314.6 / 39.6 | 0 | yes | pass |
 | `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
 | `u_coh` (coherent build) | 15,801 | 2,255 | 886.1 / 32.6 | 1,340.3 / 22.5 | 0 | yes | pass |
-| `u_link_rx` | | | | | | | not finished: stopped in global placement after 42 minutes |
-| `u_axi_tx`, `u_link_tx`, `u_cpl` | | | | | | | not laid out |
+| `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the first detailed routing pass; after global routing it had 36,182 cells, WC setup 839.2 ps and hold 30.1 ps |
+| `u_axi_tx` | | | | | | | not finished: stopped for time in global routing; after the clock tree it had 45,997 cells, WC setup 327.7 ps and hold 0.0 ps |
+| `u_link_tx` | | | | | | | not finished: stopped in synthesis to leave the machine to the runs above |
+| `u_cpl` | | | | | | | not laid out |
 | `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
 | `u_rx_exec.u_win`, `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
 | `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
@@ -205,18 +213,25 @@ Targets missed and checks not yet in place:
   which adds a path from the AR inputs through the calendar to `ARREADY`.
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
-- Area. At the layout size three units stay above the 60,000 cells a single
+- Area. At the layout size three units are above the 60,000 cells a single
   layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
-  and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build).
-  `doc/design.rst` (Area) names the blocks `make pnr` has to lay out
-  separately.
+  and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build). `make pnr`
+  lays them out as eight blocks (design notes, Area). The two row blocks,
+  `u_xfr_tx.u_row` and `u_xfr_rx.u_msg.u_row`, are about 48,000 cells each,
+  set by the 1,984-bit flit and 2,048-bit rows. Splitting each row datapath
+  by units into two modules would take them below 40,000.
 - Register files from 513 to about 1,100 bits take more area as macros with
   their halo than as flops, and the packer's four-entry image file uses 31
   `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
   cell count that can be laid out.
-- `make pnr` has laid out four units (table above). `u_coh` and `u_link_rx`
-  were stopped for time, `u_axi_tx`, `u_link_tx` and `u_cpl` have not been
-  run, and the three units above 60,000 cells have not been laid out.
+- `make pnr` has laid out five units (table above). `u_link_rx` has had two
+  runs and `u_axi_tx` one, each stopped for time, `u_link_tx` was stopped
+  in synthesis and `u_cpl` has not been run. Of the eight blocks of the three
+  large units, `u_rx_exec.u_atomic` was stopped in detailed routing (5,658
+  violations after the first pass) and the other seven have not been run.
+  Detailed routing takes most of the time: its first pass took 41 minutes
+  for the 15,801 cells of `u_coh` on a shared machine, and `u_coh` needed
+  five passes.
 - The port budgets of `make pnr` take each delay from the clock at a
   register of the unit, so the neighbouring unit is assumed to have the same
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
