@@ -1313,10 +1313,15 @@ Not laid out, or not finished:
   placement density of 0.45 it placed without trouble, passed the clock
   tree with no setup or hold violation and routed globally with no overflow
   (18.9% of the routing resources). After global routing it had 36,182
-  cells, 839.2 ps of setup and 30.1 ps of hold slack at WC. It was stopped
-  for time in the first pass of detailed routing.
-* ``u_axi_tx`` (33,423 cells, 9 macros) was stopped for time in global
-  routing. Macro placement took 24 minutes. After the clock tree it had
+  cells, 839.2 ps of setup and 30.1 ps of hold slack at WC. The first pass
+  of detailed routing left 6,722 violations, and the run was stopped for
+  time in the second.
+* ``u_axi_tx`` (33,423 cells, 9 macros) failed global routing after its
+  30 extra iterations (GRT-0116), with a total overflow of 1,038, of which
+  701 on M6 and 199 on M4, at an average use of 23.9%. The overflow is local.
+  The nine ``fakeram7_64x256`` macros of the staging rows take 14,005 um2 of
+  a 46,563 um2 floorplan, and where the overflow lies was not looked at.
+  Macro placement took 24 minutes. After the clock tree it had
   45,997 cells, with 327.7 ps of setup and 0.0 ps of hold slack at WC. Hold
   repair after the clock tree found 2,224 endpoints with hold violations and
   inserted 5,850 buffers. Which paths they were was not looked at.

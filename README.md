@@ -185,8 +185,8 @@ and fast (BC) corners.
 | `u_csr` | 8,512 | 1,128 | 942.5 / 62.4 | 1,314.6 / 39.6 | 0 | yes | pass |
 | `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
 | `u_coh` (coherent build) | 15,801 | 2,255 | 886.1 / 32.6 | 1,340.3 / 22.5 | 0 | yes | pass |
-| `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the first detailed routing pass; after global routing it had 36,182 cells, WC setup 839.2 ps and hold 30.1 ps |
-| `u_axi_tx` | | | | | | | not finished: stopped for time in global routing; after the clock tree it had 45,997 cells, WC setup 327.7 ps and hold 0.0 ps |
+| `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the second detailed routing pass (6,722 violations after the first); after global routing it had 36,182 cells, WC setup 839.2 ps and hold 30.1 ps |
+| `u_axi_tx` | | | | | | | failed: global routing ended with an overflow of 1,038 (701 of it on M6) at 23.9% average use; after the clock tree it had 45,997 cells, WC setup 327.7 ps and hold 0.0 ps |
 | `u_link_tx` | | | | | | | not finished: stopped in synthesis to leave the machine to the runs above |
 | `u_cpl` | | | | | | | not laid out |
 | `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
@@ -225,7 +225,11 @@ Targets missed and checks not yet in place:
   `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
   cell count that can be laid out.
 - `make pnr` has laid out five units (table above). `u_link_rx` has had two
-  runs and `u_axi_tx` one, each stopped for time, `u_link_tx` was stopped
+  runs, each stopped for time in detailed routing the second time.
+  `u_axi_tx` failed global routing with local congestion (overflow 1,038,
+  most of it on M6) around its nine staging-row macros at 14% floorplan
+  utilization, and the macro placement or the floorplan has to change before
+  a second run. `u_link_tx` was stopped
   in synthesis and `u_cpl` has not been run. Of the eight blocks of the three
   large units, `u_rx_exec.u_atomic` was stopped in detailed routing (5,658
   violations after the first pass) and the other seven have not been run.
