@@ -227,9 +227,9 @@ Targets missed and checks not yet in place:
 - `make pnr` has laid out five units (table above). `u_link_rx` has had two
   runs, each stopped for time in detailed routing the second time.
   `u_axi_tx` failed global routing with local congestion (overflow 1,038,
-  most of it on M6) around its nine staging-row macros at 14% floorplan
-  utilization, and the macro placement or the floorplan has to change before
-  a second run. `u_link_tx` was stopped
+  most of it on M6, at 23.9% average use). Its nine staging-row macros fill
+  30% of the floorplan. Where the overflow lies was not looked at, and the
+  floorplan or macro placement has to change before a second run. `u_link_tx` was stopped
   in synthesis and `u_cpl` has not been run. Of the eight blocks of the three
   large units, `u_rx_exec.u_atomic` was stopped in detailed routing (5,658
   violations after the first pass) and the other seven have not been run.
