@@ -487,7 +487,14 @@ every source (1,024 lists), so each B finds its slot at the head of its
 source's list without a search. Eight lists share a row of the list table,
 which gives the table a macro shape, and a row is always written whole. A
 list is empty when its tail slot is unlinked or belongs to another source,
-so the table needs no reset.
+so the table needs no reset. One reset bit per row (128 flops) marks the
+rows written since ``rst``, and a row read before its first write is taken
+as zero. The first append of a source then finds a definite tail slot in a
+four-state simulation from X as well, where an unwritten entry would make
+the list head and the completed slot unknown. The links between slots need
+no reset. A pop of the last slot of a list can copy an unwritten link into
+the head, but the list is then empty, because its tail slot is no longer
+linked.
 
 Responses. ``gsl_rx_exec_rsp`` picks finished slots round robin over the
 read and write slot tables. A second stage reads the slot's record and

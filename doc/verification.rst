@@ -379,6 +379,19 @@ yet been received. The PCS takes every beat on ``pcs_tx``, so only
 to keep management messages in the mix, and they are stopped before the
 credit check at rest.
 
+Start from X
+~~~~~~~~~~~~
+
+Verilator gives every register a random start, so state that is never reset
+can only be seen as unknown in a four-state simulator.
+``dv/gates/test_from_x.py`` runs ``tb_pair`` in Icarus at ``LAYOUT=1`` with
+both instances as RTL and every register and memory word left at X. ``rst``
+is held for 12 cycles, the link is brought up, and then each side sends one 256-byte remote write whose B must
+come back with the model's status. An unknown control output, or an
+unknown field of a transfer whose valid is high, fails the test at once, as
+in the pair test of ``make gates``. The case takes about 17 s with the Icarus
+build reused and about 65 s with it. It runs without the bound checkers.
+
 Error paths
 -----------
 

@@ -33,7 +33,11 @@ module gsl_rx_exec_bord #(
   // is empty when its tail slot is not linked or belongs to another source, so
   // the table needs no reset. Eight entries share a row, giving the table a
   // macro shape, and a row is always written whole.
+  // A row that was never written reads as zeros, so that a source's first
+  // append sees a definite tail and is not left unknown in four-state
+  // simulation. One reset bit per row marks the rows written.
   reg  [       SLOTS-1:0] linked_reg;
+  reg  [        ROWS-1:0] written_reg;
   reg  [          SW-1:0] next_reg                                  [0:SLOTS-1];
 
   // EVENT ONE, TABLE READ
@@ -50,6 +54,7 @@ module gsl_rx_exec_bord #(
   reg  [`GSL_AGENT_W-1:0] ev_src_reg;
   reg  [          SW-1:0] ev_slot_reg;
   reg  [             1:0] ev_status_reg;
+  reg                     ev_written_reg;
 
   // LAST TABLE WRITE, FOR THE READ THAT MISSED IT
   reg                     last_valid_reg;
@@ -124,13 +129,15 @@ module gsl_rx_exec_bord #(
       ev_src_reg    <= read_src;
       ev_slot_reg   <= append_slot_reg;
       ev_status_reg <= b_status_reg;
+      ev_written_reg <= written_reg[read_src[`GSL_AGENT_W-1:LW]];
     end
   end
 
   // LIST UPDATE
-  // The row written in the previous cycle is not yet visible to the read.
+  // The row written in the previous cycle is not yet visible to the read, nor
+  // to its written bit.
   wire [LANES*EW-1:0] row_data = (last_valid_reg && (last_row_reg == ev_row)) ? last_data_reg :
-      table_rdata;
+      (table_rdata & {(LANES * EW) {ev_written_reg}});
   wire [EW-1:0] entry = row_data[ev_lane*EW+:EW];
   wire [EW-1:0] entry_next;
   wire [SW-1:0] head = entry[SW-1:0];
@@ -159,8 +166,12 @@ module gsl_rx_exec_bord #(
   always @(posedge clk) begin
     if (rst) begin
       linked_reg     <= {SLOTS{1'b0}};
+      written_reg    <= {ROWS{1'b0}};
       last_valid_reg <= 1'b0;
     end else begin
+      if (ev_valid_reg) begin
+        written_reg[ev_row] <= 1'b1;
+      end
       if (do_append) begin
         linked_reg[ev_slot_reg] <= 1'b1;
       end
