@@ -29,7 +29,7 @@ def test_write_from_x():
         timescale=("1ps", "1ps"),
     )
     results = build_dir / "results_write_from_x.xml"
-    runner.test(test_module="cocotb_pair", hdl_toplevel="tb_pair", testcase="write_from_x",
+    runner.test(test_module="cocotb_from_x", hdl_toplevel="tb_pair", testcase="write_from_x",
                 build_dir=build_dir, test_dir=build_dir / "run_write_from_x", extra_env={"GSL_LAYOUT": "1"},
                 seed=1, results_xml=str(results))
     total, failed = get_results(results)
