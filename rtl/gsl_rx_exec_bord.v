@@ -125,10 +125,10 @@ module gsl_rx_exec_bord #(
 
   always @(posedge clk) begin
     if (ev_start) begin
-      ev_append_reg <= append_valid_reg;
-      ev_src_reg    <= read_src;
-      ev_slot_reg   <= append_slot_reg;
-      ev_status_reg <= b_status_reg;
+      ev_append_reg  <= append_valid_reg;
+      ev_src_reg     <= read_src;
+      ev_slot_reg    <= append_slot_reg;
+      ev_status_reg  <= b_status_reg;
       ev_written_reg <= written_reg[read_src[`GSL_AGENT_W-1:LW]];
     end
   end
