@@ -1,0 +1,856 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+import cocotb_time as timebench
+import gsl_codec as codec
+from gsl_env import (
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_BAD_FLIT, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
+    R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD, R_STATUS,
+)
+from gsl_linkmodel import PEER, Beat
+from gsl_model import LINK_ACTIVE, LINK_DOWN
+from gsl_traffic import Traffic
+from cocotb_errors import (
+    ERRU_LINK_DOWN, FIRST_UNCOR, FIRST_VALID, back_up, before_fault, clear_status, expect_status, setup,
+    traffic_both,
+)
+
+SIDES = ("a", "b")
+COUNTERS = ("FLIT_TX", "FLIT_RX", "CRC_ERR", "NAK_TX", "REPLAY", "DUP")
+# cycles either side of a register access in which a counted event may fall on either side of it
+EDGE_SLACK = 20
+# a duplicate makes an ack due, and an idle flit carries it in the next free slot
+ACK_AGAIN_BOUND = 48
+
+R_TB_INCR_NS = 0x060
+R_TB_INCR_FRAC = 0x064
+R_TSYNC_INCR_NS = 0x0BC
+R_TSYNC_INCR_FRAC = 0x0C0
+
+
+# WIRE RECORDS
+
+class WireLog:
+    """Flits on both ends of the wire, with the link fields of every transmission checked."""
+
+    def __init__(self, env):
+        self.env = env
+        self.tx = {side: [] for side in SIDES}
+        self.rx = {side: [] for side in SIDES}
+        self.stray = {side: [] for side in SIDES}
+        self.last_ack = {side: None for side in SIDES}
+        self.last_counts = {side: None for side in SIDES}
+        env.link.tx_listeners.append(self._on_tx)
+        env.link.rx_listeners.append(self._on_rx)
+
+    def _on_tx(self, record):
+        side = record.side
+        flit = record.flit
+        self.tx[side].append(record)
+        if flit.ftype == codec.FT_INIT:
+            self.last_ack[side] = None
+            self.last_counts[side] = None
+            return
+        link = self.env.link
+        what = f"{side}: {'replayed ' if flit.replayed else ''}flit {flit.seq} type {flit.ftype} at cycle {record.cycle}"
+
+        # ack never ahead of acceptance, never behind the previous flit
+        if link.booted[side]:
+            accepted = (link.expected[side] - 1) % codec.SEQ_MOD
+            if (accepted - flit.ack) % codec.SEQ_MOD >= codec.SEQ_MOD // 2:
+                self.env.error(f"{what} acks {flit.ack}, the receiver has accepted up to {accepted}")
+        previous = self.last_ack[side]
+        if previous is not None and (flit.ack - previous) % codec.SEQ_MOD >= codec.SEQ_MOD // 2:
+            self.env.error(f"{what} acks {flit.ack}, older than the ack {previous} sent before it")
+        self.last_ack[side] = flit.ack
+
+        # credit counts only grow, replays included
+        if flit.cu:
+            counts = codec.unpack_credit_unit(flit.units[0])
+            before = self.last_counts[side]
+            if before is not None:
+                for name in ("req", "rsp", "dat", "mgt"):
+                    if (counts[name] - before[name]) % codec.SEQ_MOD >= codec.SEQ_MOD // 2:
+                        self.env.error(f"{what} returns {name} count {counts[name]}, older than "
+                                       f"{before[name]} sent before it")
+            self.last_counts[side] = counts
+
+    def _on_rx(self, record):
+        side = record.side
+        flit = record.flit
+        link = self.env.link
+        record.dup = False
+        if record.good and flit.ftype == codec.FT_PROT and link.booted[side] and not record.accepted:
+            behind = (link.expected[side] - flit.seq) % codec.SEQ_MOD
+            record.dup = 1 <= behind <= codec.SEQ_MOD // 2
+        self.rx[side].append(record)
+
+    # events counted by each counter, as (cycle, count) in the counting side's cycles
+
+    def events(self, side, name):
+        if name == "FLIT_TX":
+            return [r.cycle for r in self.tx[side]]
+        if name == "NAK_TX":
+            return [r.cycle for r in self.tx[side] if r.flit.nak and r.flit.ftype != codec.FT_INIT]
+        if name == "REPLAY":
+            return self.replay_starts(side)
+        if name == "FLIT_RX":
+            return [r.cycle for r in self.rx[side] if r.accepted]
+        if name == "DUP":
+            return [r.cycle for r in self.rx[side] if r.dup]
+        if name == "CRC_ERR":
+            return sorted([r.cycle for r in self.rx[side] if not r.good] + self.stray[side])
+        raise ValueError(name)
+
+    def replay_starts(self, side):
+        starts = []
+        previous = None
+        for record in self.tx[side]:
+            flit = record.flit
+            if flit.ftype == codec.FT_PROT and flit.replayed:
+                follows = (previous is not None and previous.flit.ftype == codec.FT_PROT and previous.flit.replayed
+                           and flit.seq == (previous.flit.seq + 1) % codec.SEQ_MOD)
+                if not follows:
+                    starts.append(record.cycle)
+            previous = record
+        return starts
+
+
+class CounterWindow:
+    """Counter values read at two instants, compared with the events on the wire between them."""
+
+    def __init__(self, env, wire):
+        self.env = env
+        self.wire = wire
+        self.first = {}
+
+    async def read(self, side):
+        values = {}
+        for name in COUNTERS:
+            before = self.env.now(side)
+            value = await self.env.csr_read(side, R_CNT[name])
+            values[name] = (value, before, self.env.now(side))
+        return values
+
+    async def open(self):
+        for side in SIDES:
+            self.first[side] = await self.read(side)
+
+    async def close(self, extra=None):
+        """extra: side -> name -> events that the wire log does not see (injected beats)."""
+        deltas = {}
+        for side in SIDES:
+            last = await self.read(side)
+            deltas[side] = {}
+            for name in COUNTERS:
+                value0, low0, high0 = self.first[side][name]
+                value1, low1, high1 = last[name]
+                delta = (value1 - value0) % (1 << 32)
+                events = self.wire.events(side, name)
+                inside = sum(1 for c in events if high0 + EDGE_SLACK < c < low1 - EDGE_SLACK)
+                around = sum(1 for c in events if low0 - EDGE_SLACK <= c <= high1 + EDGE_SLACK)
+                deltas[side][name] = delta
+                self.env.log.info(f"{side}: CNT_{name} rose by {delta}, {inside} to {around} events on the wire")
+                if not inside <= delta <= around:
+                    self.env.error(f"{side}: CNT_{name} rose by {delta} between cycles {high0} and {low1}, "
+                                   f"the wire shows {inside} to {around}")
+        return deltas
+
+
+# FAULTS
+
+class FaultPlan:
+    """Faults on chosen new protocol flits of one sender, counted from the plan's start."""
+
+    def __init__(self, env, sender, plan):
+        self.plan = dict(plan)
+        self.count = 0
+        self.hits = []
+        link = env.link
+        link.drop_when(sender, lambda record: self.kind(record) == "drop")
+        link.err_when(sender, lambda record: self.kind(record) == "err0")
+        link.corrupt_when(sender, lambda record: self.kind(record) == "corrupt")
+
+    def kind(self, record):
+        if not hasattr(record, "planned"):
+            record.planned = None
+            flit = record.flit
+            if flit.ftype == codec.FT_PROT and not flit.replayed:
+                self.count += 1
+                record.planned = self.plan.get(self.count)
+                if record.planned == "err1":
+                    # pcs_rx_err goes on beat 1 at the receiver (RxTap)
+                    record.fate = "corrupted"
+                    record.err1 = True
+                if record.planned:
+                    self.hits.append((record.cycle, flit.seq, record.planned))
+        return record.planned
+
+    def done(self):
+        return len(self.hits) == len(self.plan)
+
+
+class RxTap:
+    """Stands between the link model and pcs_rx: sets pcs_rx_err on beat 1 of marked flits and
+    puts stray beats on the wire."""
+
+    def __init__(self, env, wire):
+        self.env = env
+        self.wire = wire
+        self.inner = env.link.next_rx
+        self.rng = random.Random(env.rng.getrandbits(32))
+        self.pending = {side: deque() for side in SIDES}
+        self.mid = {side: None for side in SIDES}      # record whose beat 1 is due
+        self.done = {side: [] for side in SIDES}
+        env.link.next_rx = self.next_rx
+
+    def inject(self, side, kinds):
+        self.pending[side].extend(kinds)
+
+    def idle(self, side):
+        return not self.pending[side]
+
+    def _beat(self, sof):
+        return Beat(0, sof, self.rng.getrandbits(1024), 0, False, None)
+
+    def next_rx(self, side, cycle, time):
+        queue = self.pending[side]
+        if queue:
+            kind = queue[0]
+            if kind == "stray" and self.mid[side] is None:
+                # a beat without sof where beat 0 is due: one bad flit
+                queue.popleft()
+                self.done[side].append((cycle, kind))
+                self.wire.stray[side].append(cycle)
+                return self._beat(0)
+            if kind == "sof" and self.mid[side] is not None:
+                # sof where beat 1 is due: the pending flit is bad, and so is the new one that the
+                # real beat 1 completes
+                queue.popleft()
+                self.mid[side].fate = "corrupted"
+                self.done[side].append((cycle, kind))
+                self.wire.stray[side].append(cycle)
+                return self._beat(1)
+            if kind == "flit" and self.mid[side] is None:
+                queue.popleft()
+                queue.appendleft("tail")
+                self.done[side].append((cycle, kind))
+                return self._beat(1)
+            if kind == "tail":
+                queue.popleft()
+                self.wire.stray[side].append(cycle)
+                return self._beat(0)
+        beat = self.inner(side, cycle, time)
+        if beat is not None:
+            if beat.last:
+                self.mid[side] = None
+                if getattr(beat.record, "err1", False):
+                    beat.err = 1
+            else:
+                self.mid[side] = beat.record
+        return beat
+
+
+# HELPERS
+
+async def expect_counter_delta(env, side, name, before, want):
+    value = await env.csr_read(side, R_CNT[name])
+    delta = (value - before) % (1 << 32)
+    if delta != want:
+        env.error(f"{side}: CNT_{name} rose by {delta}, expected {want}")
+    return value
+
+
+async def counters(env, side, names):
+    return {name: await env.csr_read(side, R_CNT[name]) for name in names}
+
+
+async def wait_for(env, condition, limit, what, side="a"):
+    start = env.now(side)
+    while not condition():
+        if env.now(side) - start > limit:
+            raise AssertionError(f"{what} not seen within {limit} cycles")
+        await env.cycles(4, side)
+
+
+def level(env, side, name):
+    value = getattr(env.dut, f"{side}_{name}").value
+    return int(value) if value.is_resolvable else None
+
+
+async def bring_up_checked(env):
+    wire = WireLog(env)
+    await env.bring_up()
+    return wire
+
+
+# CASES
+
+@cocotb.test()
+async def counters_exact(dut):
+    """Faults both ways under load: each link counter rises by exactly the events on the wire, and
+    err_cor pulses once per correctable error."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    tap = RxTap(env, wire)
+    await env.cycles(300)
+    window = CounterWindow(env, wire)
+    for side in SIDES:
+        await clear_status(env, side)
+    await window.open()
+    pulses = {side: dict(env.pulses[side]) for side in SIDES}
+    opened = {side: env.now(side) for side in SIDES}
+
+    plans = {
+        "a": FaultPlan(env, "a", {30: "corrupt", 110: "err0", 190: "err1", 270: "drop", 350: "corrupt"}),
+        "b": FaultPlan(env, "b", {20: "corrupt", 90: "drop", 160: "err1"}),
+    }
+    writes = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("rw", 1)])
+    tasks = [cocotb.start_soon(writes.run(460, outstanding=24, write=True)),
+             cocotb.start_soon(Traffic(env, "b", random.Random(env.rng.getrandbits(32))).run(200, outstanding=16))]
+    for task in tasks:
+        await task
+    await env.drain()
+    await env.cycles(400)
+    for side in SIDES:
+        if not plans[side].done():
+            env.error(f"{side}: only {plans[side].hits} of the planned faults were applied")
+    deltas = await window.close()
+
+    for side in SIDES:
+        peer = PEER[side]
+        faults = plans[peer].hits
+        bad = sum(1 for _, _, kind in faults if kind != "drop")
+        # one NAK per fault, since every discard ends long before the next fault
+        if deltas[side]["CRC_ERR"] != bad:
+            env.error(f"{side}: CNT_CRC_ERR rose by {deltas[side]['CRC_ERR']} for {bad} bad flits")
+        if deltas[side]["NAK_TX"] != len(faults):
+            env.error(f"{side}: CNT_NAK_TX rose by {deltas[side]['NAK_TX']} for {len(faults)} faults, "
+                      f"one NAK each")
+        if deltas[peer]["REPLAY"] < len(faults):
+            env.error(f"{peer}: CNT_REPLAY rose by {deltas[peer]['REPLAY']} for {len(faults)} NAKs")
+
+        # pulses, status and irq
+        bad_cycles = [c for c in wire.events(side, "CRC_ERR") if c > opened[side]]
+        replay_cycles = [c for c in wire.replay_starts(side) if c > opened[side]]
+        recorded = len(bad_cycles) + len(replay_cycles)
+        close = sum(1 for x in bad_cycles for y in replay_cycles if abs(x - y) <= 8)
+        seen = env.pulses[side]["err_cor"] - pulses[side]["err_cor"]
+        if not recorded - close <= seen <= recorded:
+            env.error(f"{side}: {seen} err_cor pulses for {len(bad_cycles)} bad flits and "
+                      f"{len(replay_cycles)} replays")
+        if env.pulses[side]["err_uncor"] != pulses[side]["err_uncor"]:
+            env.error(f"{side}: err_uncor pulsed without an uncorrectable error")
+        want = (1 << ERRC_BAD_FLIT if bad_cycles else 0) | (1 << ERRC_REPLAY if replay_cycles else 0)
+        await expect_status(env, side, cor=want, uncor=0)
+        await ReadOnly()
+        if level(env, side, "irq") != (1 if want else 0):
+            env.error(f"{side}: irq is {level(env, side, 'irq')} with status {want:#x} unmasked")
+        await RisingEdge(env.ports[side].clk)
+    env.log.info(f"faults a->b {plans['a'].hits}, b->a {plans['b'].hits}, stray {tap.done}")
+    await env.finish()
+
+
+@cocotb.test()
+async def dup_window_edges(dut):
+    """Good protocol flits from a written over idle flits, with numbers 1 and 2,048 below the
+    expected one (duplicates), and 2,049 below and 1 above it (gaps)."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    state = {"offset": None, "sent": None}
+    last_protocol = {"cycle": -1000}
+
+    def watch(record):
+        if record.side == "a" and record.flit.ftype == codec.FT_PROT:
+            last_protocol["cycle"] = record.cycle
+    env.link.tx_listeners.append(watch)
+
+    def mutate(record):
+        flit = record.flit
+        if state["offset"] is None or flit.ftype != codec.FT_IDLE:
+            return None
+        if record.cycle - last_protocol["cycle"] < 3 * env.link.dirs["a"].delay + 16:
+            # a protocol flit may still be on its way, so the expected number is not known yet
+            return None
+        seq = (env.link.expected["b"] + state["offset"]) % codec.SEQ_MOD
+        units = [0] * codec.UNITS
+        if seq % codec.CU_CADENCE == 0:
+            units[0] = flit.units[0]
+        state["sent"] = (record.cycle, seq, env.link.expected["b"])
+        state["offset"] = None
+        return codec.Flit(ftype=codec.FT_PROT, seq=seq, ack=flit.ack, nak=flit.nak, units=units)
+    env.link.mutate_when("a", mutate)
+
+    rng = random.Random(env.rng.getrandbits(32))
+    names = ("DUP", "NAK_TX", "CRC_ERR", "LINK_RESET", "FLIT_RX")
+    for offset, kind in ((-1, "dup"), (-2048, "dup"), (-2049, "gap"), (1, "gap"), (-8, "dup")):
+        env.req["a"].write(env.remote("a", 0x3000 + (offset % 64) * 0x100), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2,
+                           awid=1)
+        await env.drain()
+        await env.cycles(100)
+        before = await counters(env, "b", names)
+        naks_before = len(wire.events("b", "NAK_TX"))
+        state["offset"] = offset
+        await wait_for(env, lambda: state["offset"] is None, 2000, "an idle flit of a to rewrite")
+        sent_cycle, seq, expected = state["sent"]
+        await env.cycles(4 * env.link.dirs["a"].delay + 60)
+        arrived = [r for r in wire.rx["b"] if r.tx is not None and r.tx.cycle == sent_cycle and r.side == "b"]
+        if kind == "gap":
+            # a's next new flit carries the expected number and ends the discard
+            env.req["a"].write(env.remote("a", 0x8000 + (offset % 64) * 0x100),
+                               [(rng.getrandbits(1024), (1 << 128) - 1)] * 2, awid=2)
+            await env.drain()
+        await env.cycles(300)
+        after = await counters(env, "b", names)
+        delta = {name: (after[name] - before[name]) % (1 << 32) for name in names}
+        naks = len(wire.events("b", "NAK_TX")) - naks_before
+        env.log.info(f"b: flit {seq} with {expected} expected ({kind}), counters rose by {delta}, "
+                     f"{naks} NAKs on the wire")
+        want = {"DUP": 1 if kind == "dup" else 0, "NAK_TX": 0 if kind == "dup" else 1, "CRC_ERR": 0,
+                "LINK_RESET": 0}
+        for name, value in want.items():
+            if delta[name] != value:
+                env.error(f"b: flit {seq} with {expected} expected ({kind}): CNT_{name} rose by "
+                          f"{delta[name]}, expected {value}")
+        if naks != want["NAK_TX"]:
+            env.error(f"b: {naks} NAKs on the wire after flit {seq} with {expected} expected ({kind})")
+        if kind == "dup" and arrived:
+            # the ack is sent again
+            due = arrived[0].cycle
+            acks = [r for r in wire.tx["b"] if due < r.cycle <= due + ACK_AGAIN_BOUND
+                    and r.flit.ftype != codec.FT_INIT and r.flit.ack == (expected - 1) % codec.SEQ_MOD]
+            if not acks:
+                env.error(f"b: no flit with ack {expected - 1} within {ACK_AGAIN_BOUND} cycles of the "
+                          f"duplicate at cycle {due}")
+        if not arrived:
+            env.error(f"the rewritten flit sent at cycle {sent_cycle} was not seen at b")
+    env.link.mutate_when("a", None)
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def framing_and_rx_err(dut):
+    """Stray beats and garbage flits in DOWN are not counted. In ACTIVE a beat without sof counts
+    one bad flit, sof where beat 1 is due two, and pcs_rx_err on beat 1 alone one."""
+    env = await setup(dut)
+    wire = WireLog(env)
+    tap = RxTap(env, wire)
+
+    # DOWN, before LINK_EN and while LINK_HOLD runs
+    for side in SIDES:
+        tap.inject(side, ["stray", "flit", "stray", "stray", "flit"])
+    await env.cycles(60)
+    await env.enable_link()
+    for side in SIDES:
+        tap.inject(side, ["flit", "stray", "flit"])
+    await env.cycles(60)
+    for side in SIDES:
+        if not tap.idle(side):
+            env.error(f"{side}: injected beats still waiting")
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+        status = await env.csr_read(side, R_STATUS)
+        if status >> 4 & 0x3FF != AGENT[side]:
+            env.error(f"{side}: STATUS.AGENT_ID {status >> 4 & 0x3FF:#x}, expected {AGENT[side]:#x}")
+    for side in SIDES:
+        value = await env.csr_read(side, R_CNT["CRC_ERR"])
+        if value:
+            env.error(f"{side}: CNT_CRC_ERR is {value} after beats received in DOWN only")
+        await expect_status(env, side, cor=0, uncor=0)
+    wire.stray = {side: [] for side in SIDES}
+
+    # ACTIVE, under writes from a
+    plan = FaultPlan(env, "a", {})
+    writes = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("rw", 1)])
+    task = cocotb.start_soon(writes.run(400, outstanding=16, write=True))
+    names = ("CRC_ERR", "NAK_TX", "LINK_RESET", "REPLAY")
+    steps = (("two beats without sof", ["stray", "stray"], 2),
+             ("sof where beat 1 is due", ["sof"], 2),
+             ("pcs_rx_err on beat 1", "err1", 1))
+    for what, kinds, bad in steps:
+        await env.cycles(200)
+        before = await counters(env, "b", names)
+        replays = await env.csr_read("a", R_CNT["REPLAY"])
+        naks_before = len(wire.events("b", "NAK_TX"))
+        if kinds == "err1":
+            plan.plan[plan.count + 2] = "err1"
+        else:
+            tap.inject("b", kinds)
+        await env.cycles(400)
+        after = await counters(env, "b", names)
+        delta = {name: (after[name] - before[name]) % (1 << 32) for name in names}
+        naks = len(wire.events("b", "NAK_TX")) - naks_before
+        replayed = (await env.csr_read("a", R_CNT["REPLAY"]) - replays) % (1 << 32)
+        env.log.info(f"b: {what}: counters rose by {delta}, {naks} NAKs on the wire, a replayed {replayed}")
+        if delta["CRC_ERR"] != bad:
+            env.error(f"b: {what}: CNT_CRC_ERR rose by {delta['CRC_ERR']}, expected {bad}")
+        if delta["NAK_TX"] != 1 or naks != 1:
+            env.error(f"b: {what}: CNT_NAK_TX rose by {delta['NAK_TX']} with {naks} NAKs on the wire, "
+                      f"expected one")
+        if delta["LINK_RESET"]:
+            env.error(f"b: {what}: link reset")
+    await task
+    if not any(kind == "err1" for _, _, kind in plan.hits):
+        env.error("no flit got pcs_rx_err on beat 1")
+    await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def first_err_held(dut):
+    """A masked error still sets its status bit and FIRST_ERR. FIRST_ERR keeps the first error
+    while either status register holds a bit, and takes a new one once both are clear."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    rng = random.Random(env.rng.getrandbits(32))
+    for side in SIDES:
+        await clear_status(env, side)
+    plan = FaultPlan(env, "a", {})
+
+    async def one_bad_flit(row):
+        plan.plan[plan.count + 1] = "corrupt"
+        for index in range(3):
+            env.req["a"].write(env.remote("a", row + index * 0x100), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2,
+                               awid=index)
+        await env.drain()
+        await env.cycles(300)
+
+    async def first_is(side, want, when):
+        value = await env.csr_read(side, R_FIRST_ERR)
+        if value != want:
+            env.error(f"{side}: FIRST_ERR {value:#010x} {when}, expected {want:#010x}")
+
+    async def irq_is(side, want, when):
+        await ReadOnly()
+        if level(env, side, "irq") != want:
+            env.error(f"{side}: irq is {level(env, side, 'irq')} {when}, expected {want}")
+        await RisingEdge(env.ports[side].clk)
+
+    # masked BAD_FLIT at b
+    await env.csr_write("b", R_ERR_COR_MASK, 1 << ERRC_BAD_FLIT)
+    pulses = dict(env.pulses["b"])
+    await one_bad_flit(0x5000)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=0)
+    await first_is("b", FIRST_VALID | ERRC_BAD_FLIT, "after a masked bad flit")
+    if env.pulses["b"]["err_cor"] != pulses["err_cor"]:
+        env.error("b: err_cor pulsed for a masked error")
+    await irq_is("b", 0, "with only a masked bit set")
+    await first_is("a", FIRST_VALID | ERRC_REPLAY, "after its replay")
+
+    # LINK_DOWN at b while BAD_FLIT is still set
+    marks = before_fault(env)
+    env.link.link_up["b"] = 0
+    await env.cycles(30)
+    env.link.link_up["b"] = 1
+    await back_up(env, marks)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=1 << ERRU_LINK_DOWN)
+    await first_is("b", FIRST_VALID | ERRC_BAD_FLIT, "after LINK_DOWN with BAD_FLIT still set")
+    if env.pulses["b"]["err_uncor"] != pulses["err_uncor"] + 1:
+        env.error(f"b: {env.pulses['b']['err_uncor'] - pulses['err_uncor']} err_uncor pulses for one LINK_DOWN")
+    await irq_is("b", 1, "with LINK_DOWN set and unmasked")
+
+    # clearing one register keeps FIRST_ERR
+    await env.csr_write("b", R_ERR_COR_STATUS, 1 << ERRC_BAD_FLIT)
+    await first_is("b", FIRST_VALID | ERRC_BAD_FLIT, "with BAD_FLIT cleared and LINK_DOWN still set")
+    await env.csr_write("b", R_ERR_UNCOR_STATUS, 1 << ERRU_LINK_DOWN)
+    await expect_status(env, "b", cor=0, uncor=0)
+    await first_is("b", 0, "with both status registers clear")
+    await irq_is("b", 0, "with both status registers clear")
+
+    # unmasked, the next error is the first again
+    await env.csr_write("b", R_ERR_COR_MASK, 0)
+    pulses = dict(env.pulses["b"])
+    await one_bad_flit(0x6000)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=0)
+    await first_is("b", FIRST_VALID | ERRC_BAD_FLIT, "after a bad flit with both registers clear")
+    if env.pulses["b"]["err_cor"] != pulses["err_cor"] + 1:
+        env.error(f"b: {env.pulses['b']['err_cor'] - pulses['err_cor']} err_cor pulses for one bad flit")
+    await irq_is("b", 1, "with BAD_FLIT set and unmasked")
+
+    # an uncorrectable error after a correctable one does not take FIRST_ERR
+    first_a = await env.csr_read("a", R_FIRST_ERR)
+    status_a = await env.csr_read("a", R_ERR_COR_STATUS)
+    if not status_a >> ERRC_PEER_RESET & 1:
+        env.error(f"a: ERR_COR_STATUS {status_a:#x} lacks PEER_RESET after b's link reset")
+    if first_a != FIRST_VALID | ERRC_REPLAY:
+        env.error(f"a: FIRST_ERR {first_a:#010x}, expected the replay recorded before the peer reset")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def nak_in_discarded_flit(dut):
+    """Flits corrupted both ways at once, so that each side's NAK reaches a peer that is itself
+    discarding. The NAK of a good flit that is not accepted must still start a replay."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    state = {"armed": 0, "b_next": False, "hits": []}
+
+    def pick_a(record):
+        flit = record.flit
+        if state["armed"] and flit.ftype == codec.FT_PROT and not flit.replayed:
+            state["armed"] -= 1
+            state["b_next"] = True
+            state["hits"].append(("a", record.cycle, flit.seq))
+            return True
+        return False
+
+    def pick_b(record):
+        flit = record.flit
+        if state["b_next"] and flit.ftype == codec.FT_PROT and not flit.replayed:
+            state["b_next"] = False
+            state["hits"].append(("b", record.cycle, flit.seq))
+            return True
+        return False
+    env.link.corrupt_when("a", pick_a)
+    env.link.corrupt_when("b", pick_b)
+    tasks = []
+    for side in SIDES:
+        rng = random.Random(env.rng.getrandbits(32))
+        tasks.append(cocotb.start_soon(Traffic(env, side, rng, full_rows=True, sequential=True,
+                                               regions=[("rw", 1)]).run(260, outstanding=24, write=True)))
+    for _ in range(4):
+        await env.cycles(300)
+        state["armed"] = 1
+    for task in tasks:
+        await task
+    await env.drain()
+    discarded = {side: [(r.cycle, r.flit.seq) for r in wire.rx[side] if r.good and r.flit.nak
+                        and not r.accepted and r.flit.ftype == codec.FT_PROT] for side in SIDES}
+    env.log.info(f"corrupted {state['hits']}, NAKs in discarded flits {discarded}")
+    if not any(discarded.values()):
+        env.error("no NAK arrived in a flit that its receiver discarded")
+    for side in SIDES:
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        if resets:
+            env.error(f"{side}: {resets} link resets")
+    await env.finish()
+
+
+@cocotb.test()
+async def link_reset_bring_up_states(dut):
+    """CTRL.LINK_RESET written while a is in INIT, BOOT and CAP, and CTRL.LINK_EN cleared in BOOT:
+    each is one link reset with no error at a and none uncorrectable at b."""
+    env = await setup(dut)
+    wire = WireLog(env)
+    for side in SIDES:
+        await env.program_windows(side)
+        await env.csr_write(side, R_LINK_HOLD, 200)
+    env.fill_memory()
+    await env.csr_write("a", R_AGENT, AGENT["a"] | AGENT["b"] << 16)
+    for cause, target in (("reset", 1), ("reset", 2), ("reset", 3), ("link_en", 2), ("reset", 4)):
+        # both links down, status clear, then a fresh bring-up
+        for side in SIDES:
+            await env.csr_write(side, R_CTRL, CTRL_ROOT if side == "a" else 0)
+        await env.cycles(300)
+        for side in SIDES:
+            await clear_status(env, side)
+        marks = {side: len(env.link_resets[side]) for side in SIDES}
+        await env.csr_write("b", R_CTRL, CTRL_LINK_EN)
+        await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+        for _ in range(3000):
+            state = await env.link_state_of("a")
+            if state == target:
+                break
+        else:
+            env.error(f"a: never seen in link state {target}")
+        if cause == "reset":
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+        else:
+            await env.csr_write("a", R_CTRL, CTRL_ROOT)
+            await env.cycles(50)
+            if await env.link_state_of("a") != LINK_DOWN:
+                env.error("a: not DOWN with LINK_EN clear")
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+        await env.cycles(40)
+        resets = len(env.link_resets["a"]) - marks["a"]
+        if resets != 1:
+            env.error(f"a: {resets} link resets for {cause} in link state {target}")
+        for side in SIDES:
+            await env.wait_active(side, limit=40000)
+        await expect_status(env, "a", cor=0, uncor=0)
+        cor_b, _ = await expect_status(env, "b", uncor=0)
+        if cor_b & ~(1 << ERRC_PEER_RESET):
+            env.error(f"b: ERR_COR_STATUS {cor_b:#x} after a's {cause} in link state {target}")
+        env.log.info(f"{cause} in link state {target}: link resets a {env.link_resets['a'][marks['a']:]}, "
+                     f"b {env.link_resets['b'][marks['b']:]}, b status {cor_b:#x}")
+    for side in SIDES:
+        env.link_state[side] = LINK_ACTIVE
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def credit_count_wrap(dut):
+    """More than 4,096 REQ entries freed at b: the REQ count in its credit units wraps, and
+    credits stay conserved across the wrap."""
+    env = await setup(dut, watchdog=400000)
+    wire = await bring_up_checked(env)
+    env.link.keep_log = False
+    wraps = {"req": 0, "dat": 0}
+    last = {}
+
+    def watch(record):
+        if record.side != "b" or not record.flit.cu or record.flit.ftype == codec.FT_INIT:
+            return
+        counts = codec.unpack_credit_unit(record.flit.units[0])
+        for name in wraps:
+            if name in last and counts[name] < last[name]:
+                wraps[name] += 1
+            last[name] = counts[name]
+    env.link.tx_listeners.append(watch)
+    rng = random.Random(env.rng.getrandbits(32))
+    reads = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)])
+    writes = Traffic(env, "a", random.Random(rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("rw", 1)])
+    writes.next_row = 0x800
+    tasks = [cocotb.start_soon(reads.run(2200, outstanding=24, write=False)),
+             cocotb.start_soon(writes.run(2200, outstanding=24, write=True))]
+    for task in tasks:
+        await task
+    await env.drain()
+    await env.finish()
+    env.log.info(f"b's credit counts wrapped {wraps}, last {last}")
+    if not wraps["req"]:
+        raise AssertionError(f"b's REQ count never wrapped: {last}")
+
+
+@cocotb.test()
+async def grant_waits_for_old_writes(dut):
+    """Writes from a held on b's m_axi W channel across a link reset of b. b must send its GRANT
+    only after their data has left DAT ingress, and the data must reach memory."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    for side in SIDES:
+        await env.csr_write(side, R_LINK_HOLD, 64)
+    rng = random.Random(env.rng.getrandbits(32))
+    slave = env.slave["b"]
+    slave.write_if.w_channel.pause = True
+    rows = [0x9000 + index * 0x100 for index in range(6)]
+    data = {}
+    for index, raddr in enumerate(rows):
+        beats = [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(2)]
+        data[raddr >> 8] = b"".join(value.to_bytes(128, "little") for value, _ in beats)
+        env.req["a"].write(env.remote("a", raddr), beats, awid=index)
+    await wait_for(env, lambda: sum(1 for _, channel, addr, _ in env.m_axi_issues["b"]
+                                    if channel == "aw" and addr >> 8 in data) >= 1, 400, "an AW on b's m_axi")
+    await env.cycles(40)
+
+    marks = before_fault(env)
+    env.unknown_rows["b"].update(data)
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
+    reset_cycle = env.now("b")
+    issued = {addr >> 8 for cycle, channel, addr, _ in env.m_axi_issues["b"] if channel == "aw" and addr >> 8 in data}
+    await env.cycles(3000, "b")
+    released = env.now("b")
+    slave.write_if.w_channel.pause = False
+    await back_up(env, marks)
+
+    grants = [r.cycle for r in wire.tx["b"] if r.cycle > reset_cycle and r.flit.ftype == codec.FT_PROT
+              and any(m.op == codec.OP_GRANT for m in r.messages)]
+    env.log.info(f"b: link reset at cycle {reset_cycle}, W released at {released}, GRANT at {grants[:1]}, "
+                 f"{len(issued)} of {len(data)} writes issued before the reset")
+    if not grants:
+        env.error("b: no GRANT after its link reset")
+    elif grants[0] <= released:
+        env.error(f"b: GRANT at cycle {grants[0]} with the data of {len(issued)} issued writes still held "
+                  f"in DAT ingress until cycle {released}")
+    for row in sorted(issued):
+        got = env.mem["b"].mem.read(row << 8, 256)
+        if got != data[row]:
+            env.error(f"b: row {row:#x} issued before the link reset does not hold its write data")
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def ctrl_partial_writes(dut):
+    """Writes to CTRL under traffic that leave LINK_EN set, or whose byte lanes miss bits 2 and 3,
+    cause no link reset and no reset-prepare. A write of LINK_RESET then causes exactly one."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(env.rng.getrandbits(32))).run(120))
+             for side in SIDES]
+    own = {"a": CTRL_LINK_EN | CTRL_ROOT, "b": CTRL_LINK_EN}
+    marks = {side: len(env.link_resets[side]) for side in SIDES}
+    for side in SIDES:
+        apb = env.apb[side]
+        await env.cycles(50, side)
+        # same value, then byte lanes 1 to 3 only, then byte 0 with the other lanes set high
+        await env.csr_write(side, R_CTRL, own[side])
+        await apb.write(R_CTRL, (0xFFFFFF00).to_bytes(4, "little"), strb=0xE)
+        await apb.write(R_CTRL, (0x0C0C0C00 | own[side]).to_bytes(4, "little"), strb=0x1)
+        await apb.write(R_CTRL, (0xFFFFFFFF).to_bytes(4, "little"), strb=0x0)
+        value = await env.csr_read(side, R_CTRL)
+        if value != own[side]:
+            env.error(f"{side}: CTRL reads {value:#x} after partial writes, expected {own[side]:#x}")
+    await env.cycles(200)
+    for side in SIDES:
+        state = await env.link_state_of(side)
+        if state != LINK_ACTIVE or len(env.link_resets[side]) != marks[side]:
+            env.error(f"{side}: link state {state}, {len(env.link_resets[side]) - marks[side]} link resets "
+                      f"after CTRL writes that reset nothing")
+    for task in tasks:
+        await task
+    await env.drain()
+
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, own["a"] | CTRL_LINK_RESET)
+    await env.cycles(20)
+    if len(env.link_resets["a"]) != marks["a"] + 1:
+        env.error(f"a: {len(env.link_resets['a']) - marks['a']} link resets for one LINK_RESET write")
+    await back_up(env, marks)
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def tb_incr_same_value(dut):
+    """TB_INCR_NS and TB_INCR_FRAC written with the values they hold, at the endpoint after two
+    rate updates: the corrected increment stays. A changed value is loaded."""
+    bench = await timebench.setup(dut)
+    await bench.bring_up()
+    model = bench.watch.model
+    endpoint = timebench.ENDPOINT
+
+    async def increment_in_use():
+        ns = await bench.csr_read(endpoint, R_TSYNC_INCR_NS)
+        frac = await bench.csr_read(endpoint, R_TSYNC_INCR_FRAC)
+        return (ns & 0xFF) << 32 | frac
+
+    for _ in range(12):
+        if model.updates >= 2:
+            break
+        await bench.until_done(bench.done() + 1, "two rate updates")
+    await Timer((timebench.STEP_WINDOW + 8) * timebench.PERIOD, unit="ps")
+    corrected = await increment_in_use()
+    bench.log.info(f"endpoint: increment {corrected:#x} after {model.updates} rate updates, model "
+                   f"{model.increment:#x}")
+    if corrected != model.increment:
+        bench.error(f"endpoint: TSYNC_INCR {corrected:#x}, model {model.increment:#x}")
+    if corrected == timebench.INCREMENT:
+        bench.error("the rate updates left the increment at its reset value, so a reload cannot be seen")
+
+    # same values: no reload
+    await bench.csr_write(endpoint, R_TB_INCR_NS, timebench.INCREMENT >> 32)
+    await bench.csr_write(endpoint, R_TB_INCR_FRAC, timebench.INCREMENT & 0xFFFFFFFF)
+    kept = await increment_in_use()
+    if kept != corrected:
+        bench.error(f"endpoint: TSYNC_INCR {kept:#x} after TB_INCR was written with its own value, "
+                    f"expected the corrected {corrected:#x}")
+    await bench.until_done(bench.done() + 2, "exchanges after the writes")
+
+    # a changed value is loaded
+    changed = timebench.INCREMENT + 0x1000
+    await bench.csr_write(endpoint, R_TB_INCR_FRAC, changed & 0xFFFFFFFF)
+    loaded = await increment_in_use()
+    if loaded != changed:
+        bench.error(f"endpoint: TSYNC_INCR {loaded:#x} after TB_INCR_FRAC changed, expected {changed:#x}")
+    bench.report(figure=False)
+    bench.finish()

@@ -1,0 +1,79 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import gsl_runner  # noqa: E402
+
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
+MODULE = "cocotb_rules_link"
+
+
+def run(testcase, seed, extra_env=None):
+    # same build as the other top-level tests
+    name = "top_layout1"
+    gsl_runner.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": 1},
+        seed=seed,
+        test_dir=gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}",
+        extra_env={"GSL_LAYOUT": "1", **(extra_env or {})},
+    )
+
+
+# COUNTERS AND ERROR REPORTING
+
+def test_counters_exact():
+    run("counters_exact", seed=401)
+
+
+def test_first_err_held():
+    run("first_err_held", seed=403)
+
+
+# RECEIVER
+
+def test_dup_window_edges():
+    run("dup_window_edges", seed=405)
+
+
+def test_framing_and_rx_err():
+    run("framing_and_rx_err", seed=407)
+
+
+def test_nak_in_discarded_flit():
+    run("nak_in_discarded_flit", seed=409)
+
+
+# BRING-UP AND CREDITS
+
+def test_link_reset_bring_up_states():
+    run("link_reset_bring_up_states", seed=411)
+
+
+def test_credit_count_wrap():
+    run("credit_count_wrap", seed=413)
+
+
+def test_grant_waits_for_old_writes():
+    run("grant_waits_for_old_writes", seed=415)
+
+
+# REGISTERS
+
+def test_ctrl_partial_writes():
+    run("ctrl_partial_writes", seed=417)
+
+
+def test_tb_incr_same_value():
+    # the time-sync bench: 100 cycles each way, endpoint 100 ppm slow, K = 9
+    run("tb_incr_same_value", seed=419, extra_env={"GSL_DELAY": "100", "GSL_PPM": "100", "GSL_K": "9"})
