@@ -7,15 +7,15 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 import cocotb_time as timebench
 import gsl_codec as codec
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_BAD_FLIT, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
     R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD, R_STATUS,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN
 from gsl_traffic import Traffic
 from cocotb_errors import (
-    ERRU_LINK_DOWN, FIRST_UNCOR, FIRST_VALID, back_up, before_fault, clear_status, expect_status, setup,
-    traffic_both,
+    ERRU_LINK_DOWN, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, MgtInjector, back_up, before_fault, clear_status,
+    expect_status, keep_sending, setup, traffic_both,
 )
 
 SIDES = ("a", "b")
@@ -217,6 +217,15 @@ class RxTap:
         return Beat(0, sof, self.rng.getrandbits(1024), 0, False, None)
 
     def next_rx(self, side, cycle, time):
+        direction = self.env.link.dirs[PEER[side]]
+        while direction.in_flight and direction.in_flight[0].due <= time:
+            direction.elastic.append(direction.in_flight.popleft())
+        if direction.elastic and self.mid[side] is None:
+            head = direction.elastic[0]
+            if head.sof and getattr(head.record, "hold", 0) > 0:
+                # a cycle without pcs_rx_valid ahead of this flit
+                head.record.hold -= 1
+                return None
         queue = self.pending[side]
         if queue:
             kind = queue[0]
@@ -854,3 +863,129 @@ async def tb_incr_same_value(dut):
         bench.error(f"endpoint: TSYNC_INCR {loaded:#x} after TB_INCR_FRAC changed, expected {changed:#x}")
     bench.report(figure=False)
     bench.finish()
+
+
+class PulseLog:
+    """Cycles in which err_cor and err_uncor are high, in the side's own cycles."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.cycles = {"err_cor": [], "err_uncor": []}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        clock = self.env.ports[self.side].clk
+        signals = {name: getattr(self.env.dut, f"{self.side}_{name}") for name in self.cycles}
+        while True:
+            await RisingEdge(clock)
+            await ReadOnly()
+            for name, signal in signals.items():
+                if signal.value.is_resolvable and int(signal.value):
+                    self.cycles[name].append(self.env.now(self.side))
+
+
+@cocotb.test()
+async def first_err_same_cycle(dut):
+    """A poisoned MGT or an unexpected CPL written into a flit of a, and a later flit of a
+    corrupted, at a spread of distances, so that b records the two errors in the same cycle in
+    some trials. FIRST_ERR must keep the uncorrectable error, else the lower bit, and otherwise
+    the error recorded first (by its pulse)."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    pulses = PulseLog(env, "b")
+    stop = {"done": False}
+    senders = [cocotb.start_soon(keep_sending(env, "a", stop))]
+    writes = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("rw", 1)])
+
+    async def write_load():
+        while not stop["done"]:
+            await writes.run(4, outstanding=4, write=True)
+    senders.append(cocotb.start_soon(write_load()))
+    injectors = {"poison": MgtInjector(env, "a"), "unexp": MgtInjector(env, "a", channel="rsp")}
+    trial = {"injector": None, "count": 0, "distance": 0, "hit": None, "hold": 0}
+
+    def pick(record):
+        flit = record.flit
+        injector = trial["injector"]
+        if injector is None or trial["hit"] is not None or flit.ftype != codec.FT_PROT or flit.replayed:
+            return False
+        if trial["count"] >= 0 and (len(injector.done) <= trial["count"]
+                                    or record.cycle < injector.done[-1][0] + trial["distance"]):
+            return False
+        trial["hit"] = record.cycle
+        record.hold = trial["hold"]
+        return True
+    env.link.corrupt_when("a", pick)
+    RxTap(env, wire)
+
+    # the pulse of a bad flit alone, from its last beat on pcs_rx
+    trial.update(injector=injectors["poison"], count=-1, distance=0, hit=None)
+    await env.cycles(200)
+    bad = [r.cycle for r in wire.rx["b"] if not r.good and r.tx.cycle == trial["hit"]]
+    bad_pulse = [c for c in pulses.cycles["err_cor"] if bad and c > bad[0]]
+    if not bad or not bad_pulse:
+        raise AssertionError("no pulse for the first bad flit")
+    bad_latency = bad_pulse[0] - bad[0]
+    env.log.info(f"b: err_cor {bad_latency} cycles after the last beat of a bad flit")
+
+    bits = {"poison": (ERRC_MGT_POISON, False), "unexp": (ERRU_UNEXP_CPL, True)}
+    same = {"poison": 0, "unexp": 0}
+    # flits of a start back to back, so a cycle without pcs_rx_valid ahead of the bad flit gives
+    # the odd distances
+    for kind, hold in (("unexp", 0), ("poison", 0), ("poison", 1)):
+        injector = injectors[kind]
+        for distance in range(2, 14):
+            await clear_status(env, "b")
+            await env.cycles(20)
+            mark = env.now("b")
+            trial.update(injector=injector, count=len(injector.done), distance=distance, hit=None, hold=hold)
+            if kind == "poison":
+                injector.send(codec.encode_mgt(codec.MT_CAP_REQ, index=0, poisoned=True))
+            else:
+                injector.send(codec.encode_cpl(0x2A, AGENT["a"], AGENT["b"]))
+            await injector.wait()
+            await wait_for(env, lambda: trial["hit"] is not None, 400, "a flit to corrupt")
+            await env.cycles(200)
+            cor, uncor = await expect_status(env, "b")
+            first = await env.csr_read("b", R_FIRST_ERR)
+            cor_pulses = [c for c in pulses.cycles["err_cor"] if c > mark]
+            uncor_pulses = [c for c in pulses.cycles["err_uncor"] if c > mark]
+            bad = [r.cycle for r in wire.rx["b"] if not r.good and r.tx.cycle == trial["hit"]]
+            bit, uncorrectable = bits[kind]
+            other = FIRST_VALID | (FIRST_UNCOR if uncorrectable else 0) | bit
+            bad_first = FIRST_VALID | ERRC_BAD_FLIT
+            if not bad or not cor_pulses:
+                env.error(f"{kind} at distance {distance}: no bad flit or no err_cor pulse")
+                continue
+            bad_at = bad[0] + bad_latency
+            if uncorrectable:
+                if len(uncor_pulses) != 1 or len(cor_pulses) != 1:
+                    env.error(f"{kind} at distance {distance}: pulses {cor_pulses} {uncor_pulses}")
+                    continue
+                other_at = uncor_pulses[0]
+                bad_at = cor_pulses[0]
+                want = other if other_at <= bad_at else bad_first
+            else:
+                others = [c for c in cor_pulses if c != bad_at]
+                other_at = others[0] if others else bad_at
+                want = bad_first if bad_at <= other_at else other
+            if other_at == bad_at:
+                same[kind] += 1
+            env.log.info(f"{kind} at distance {distance}, hold {hold}: bad flit recorded at {bad_at}, the other at {other_at}, "
+                         f"status {cor:#x} {uncor:#x}, FIRST_ERR {first:#010x}")
+            if first != want:
+                env.error(f"{kind} at distance {distance}: FIRST_ERR {first:#010x}, expected {want:#010x} with "
+                          f"BAD_FLIT recorded in cycle {bad_at} and the other error in {other_at}")
+    trial["injector"] = None
+    stop["done"] = True
+    for sender in senders:
+        await sender
+    env.log.info(f"trials with both errors in one cycle: {same}")
+    for kind, count in same.items():
+        if not count:
+            env.error(f"no trial recorded BAD_FLIT and the {kind} error in the same cycle")
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()

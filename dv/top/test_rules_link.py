@@ -77,3 +77,7 @@ def test_ctrl_partial_writes():
 def test_tb_incr_same_value():
     # the time-sync bench: 100 cycles each way, endpoint 100 ppm slow, K = 9
     run("tb_incr_same_value", seed=419, extra_env={"GSL_DELAY": "100", "GSL_PPM": "100", "GSL_K": "9"})
+
+
+def test_first_err_same_cycle():
+    run("first_err_same_cycle", seed=421)
