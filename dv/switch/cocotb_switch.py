@@ -159,6 +159,24 @@ def compare_rows(env, order, side, rows):
             env.error(f"{side}: memory row {row:#x} differs from the arrival-order model")
 
 
+def forced_failures(rng, rate):
+    """Picks exclusive writes to fail on purpose at the given rate. The second write is always
+    failed and the write after a forced failure never is, so that every seed sees both outcomes."""
+    state = {"count": 0, "last": False}
+
+    def select(addr):
+        state["count"] += 1
+        if state["last"]:
+            force = False
+        elif state["count"] == 2:
+            force = True
+        else:
+            force = rng.random() < rate
+        state["last"] = force
+        return force
+    return select
+
+
 @cocotb.test()
 async def cas_race(dut):
     """Two agents race compare-and-swaps on one address; results follow one serial order."""
@@ -167,7 +185,7 @@ async def cas_race(dut):
     targets = [(0x20000, ATOP_COMPARE, 4, 8), (0x20108, ATOP_COMPARE, 3, 4)]
     for raddr, _, _, operand in targets:
         env.fill("b", raddr, rng.randbytes(operand))
-    env.ram["b"].fail_rate = 0.25
+    env.ram["b"].fail_select = forced_failures(env.ram["b"].rng, 0.25)
     order = follow_arrivals(env, "b")
     results = []
 
@@ -207,6 +225,8 @@ async def cas_race(dut):
         env.error(f"an agent never won a compare-and-swap: {wins}")
     if env.ram["b"].counts["ex_forced"] == 0:
         env.error("no exclusive write was failed on purpose")
+    if env.ram["b"].counts["ex_ok"] == 0:
+        env.error("no exclusive write succeeded")
     await env.finish()
 
 
