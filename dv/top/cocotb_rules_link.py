@@ -8,15 +8,17 @@ import cocotb_time as timebench
 import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
-    R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD, R_STATUS,
+    R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
+    R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_STATUS,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN
 from gsl_traffic import Traffic
 from cocotb_errors import (
-    ERRU_LINK_DOWN, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, MgtInjector, back_up, before_fault, clear_status,
-    expect_status, keep_sending, setup, traffic_both,
+    ERRU_LINK_DOWN, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, TSYNC_EN, MgtInjector,
+    back_up, before_fault, clear_status, expect_status, keep_sending, setup, traffic_both,
 )
+from cocotb_top import cap_vectors
 
 SIDES = ("a", "b")
 COUNTERS = ("FLIT_TX", "FLIT_RX", "CRC_ERR", "NAK_TX", "REPLAY", "DUP")
@@ -987,5 +989,121 @@ async def first_err_same_cycle(dut):
         if not count:
             env.error(f"no trial recorded BAD_FLIT and the {kind} error in the same cycle")
     await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+def carries(record, mtype):
+    return any(m.op == codec.OP_MGT and m["mtype"] == mtype for m in record.messages)
+
+
+@cocotb.test()
+async def bring_up_replays(dut):
+    """The first protocol flits of both sides (the GRANT and the capability exchange) lost on their
+    first sending, alternately corrupted and dropped. Both sides reach ACTIVE without a link reset
+    and read the peer's capability vectors."""
+    env = await setup(dut)
+    wire = WireLog(env)
+    hits = {side: [] for side in SIDES}
+    marks = {side: len(env.link_resets[side]) for side in SIDES}
+
+    def fate(side, kind):
+        def select(record):
+            flit = record.flit
+            if flit.ftype != codec.FT_PROT or flit.replayed or flit.seq >= 6 or len(env.link_resets[side]) > marks[side]:
+                return False
+            want = "corrupt" if flit.seq % 2 == 0 else "drop"
+            if want == kind:
+                hits[side].append((record.cycle, flit.seq, kind, [m.name for m in record.messages]))
+                return True
+            return False
+        return select
+    for side in SIDES:
+        env.link.corrupt_when(side, fate(side, "corrupt"))
+        env.link.drop_when(side, fate(side, "drop"))
+    await env.bring_up()
+    for side in SIDES:
+        env.link.corrupt_when(side, None)
+        env.link.drop_when(side, None)
+        env.log.info(f"{side}: lost on first sending {hits[side]}")
+        if len(hits[side]) < 4:
+            env.error(f"{side}: only {len(hits[side])} bring-up flits were lost")
+        peer = PEER[side]
+        vec0, vec1 = cap_vectors(env, peer, 1024)
+        got0 = await env.csr_read(side, R_PEER_CAP0_LO) | await env.csr_read(side, R_PEER_CAP0_HI) << 32
+        got1 = await env.csr_read(side, R_PEER_CAP1_LO) | await env.csr_read(side, R_PEER_CAP1_HI) << 32
+        if got0 != vec0 or got1 & ~3 != vec1:
+            env.error(f"{side}: PEER_CAP {got0:#x} {got1:#x}, expected {vec0:#x} {vec1:#x} (bits 1:0 of vector 1 free)")
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        if resets or len(env.link_resets[side]) > marks[side]:
+            env.error(f"{side}: {resets} link resets during bring-up")
+        bad = sum(1 for _, _, kind, _ in hits[peer] if kind == "corrupt")
+        crc = await env.csr_read(side, R_CNT["CRC_ERR"])
+        if crc != bad:
+            env.error(f"{side}: CNT_CRC_ERR {crc} for {bad} corrupted bring-up flits")
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def tsync_replayed_credits(dut):
+    """Time-sync requests, then responses, each received only in a replayed flit, six of each,
+    more than the four MGT credits. The messages are ignored, their entries freed, and exchanges
+    complete again afterwards."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    k = 8
+    interval = 1 << k
+    phase = {"kind": None, "left": 0, "hits": []}
+
+    def pick(side, mtype):
+        def select(record):
+            flit = record.flit
+            if phase["kind"] != mtype or phase["left"] <= 0 or flit.ftype != codec.FT_PROT or flit.replayed:
+                return False
+            if not carries(record, mtype):
+                return False
+            phase["left"] -= 1
+            phase["hits"].append((side, record.cycle, flit.seq))
+            return True
+        return select
+    env.link.corrupt_when("b", pick("b", codec.MT_TSYNC_REQ))
+    env.link.corrupt_when("a", pick("a", codec.MT_TSYNC_RSP))
+    done = {side: R_CNT_TSYNC["DONE"] for side in SIDES}
+
+    async def done_counts():
+        return {side: await env.csr_read(side, done[side]) for side in SIDES}
+
+    await env.csr_write("b", R_TSYNC_CFG, k | 1 << 5 | TSYNC_EN)
+    await env.cycles(4 * interval)
+    for mtype, what in ((codec.MT_TSYNC_REQ, "requests"), (codec.MT_TSYNC_RSP, "responses")):
+        before = await done_counts()
+        mark = len(phase["hits"])
+        phase.update(kind=mtype, left=6)
+        limit = env.now("b") + 40 * interval
+        while phase["left"] and env.now("b") < limit:
+            await env.cycles(64)
+        phase["kind"] = None
+        await env.cycles(2 * interval)
+        after = await done_counts()
+        hits = phase["hits"][mark:]
+        env.log.info(f"{what} lost to replays {hits}, CNT_TSYNC_DONE from {before} to {after}")
+        if len(hits) != 6:
+            env.error(f"only {len(hits)} flits with time-sync {what} corrupted")
+        side = "a" if mtype == codec.MT_TSYNC_REQ else "b"
+        # the root answers no replayed request, and the endpoint completes no exchange from a replayed response
+        if after[side] - before[side] > 1:
+            env.error(f"{side}: CNT_TSYNC_DONE rose by {after[side] - before[side]} while every {what[:-1]} "
+                      f"arrived in a replayed flit")
+
+    # exchanges complete again, so no MGT credit was lost
+    before = await done_counts()
+    await env.cycles(8 * interval)
+    after = await done_counts()
+    if after["b"] - before["b"] < 4:
+        env.error(f"b: {after['b'] - before['b']} exchanges completed in eight intervals after the replayed "
+                  f"time-sync messages")
+    await env.csr_write("b", R_TSYNC_CFG, k | 1 << 5)
+    await env.cycles(4 * interval)
     await traffic_both(env, 20)
     await env.finish()

@@ -64,6 +64,14 @@ def test_credit_count_wrap():
     run("credit_count_wrap", seed=413)
 
 
+def test_bring_up_replays():
+    run("bring_up_replays", seed=423)
+
+
+def test_tsync_replayed_credits():
+    run("tsync_replayed_credits", seed=425)
+
+
 def test_grant_waits_for_old_writes():
     run("grant_waits_for_old_writes", seed=415)
 
