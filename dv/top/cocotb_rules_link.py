@@ -1107,3 +1107,178 @@ async def tsync_replayed_credits(dut):
     await env.cycles(4 * interval)
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def link_up_glitches(dut):
+    """pcs_link_up low for one cycle in the middle of LINK_HOLD restarts the hold and records no
+    error, since the link is DOWN. Low for one cycle in ACTIVE is a link reset with LINK_DOWN."""
+    env = await setup(dut)
+    wire = WireLog(env)
+    hold = 400
+    for side in SIDES:
+        await env.program_windows(side)
+        await env.csr_write(side, R_LINK_HOLD, hold)
+    env.fill_memory()
+    await env.csr_write("a", R_AGENT, AGENT["a"] | AGENT["b"] << 16)
+
+    async def glitch(side, cycles):
+        env.link.link_up[side] = 0
+        await env.cycles(cycles, side)
+        env.link.link_up[side] = 1
+        return env.now(side)
+
+    # one cycle low at a and five at b, halfway through the hold
+    for side in SIDES:
+        await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0))
+    enabled = {side: env.enable_cycle[side] for side in SIDES}
+    await env.cycles(hold // 2)
+    up = {"a": await glitch("a", 1)}
+    up["b"] = await glitch("b", 5)
+    for side in SIDES:
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    for side in SIDES:
+        first = next((r.cycle for r in wire.tx[side] if r.flit.ftype == codec.FT_INIT), None)
+        env.log.info(f"{side}: enabled at {enabled[side]}, pcs_link_up back at {up[side]}, first init flit at {first}")
+        if first is None or first - up[side] < hold:
+            env.error(f"{side}: first init flit at cycle {first}, {None if first is None else first - up[side]} "
+                      f"cycles after pcs_link_up came back, LINK_HOLD is {hold}")
+        await expect_status(env, side, cor=0, uncor=0)
+
+    # one cycle low in ACTIVE
+    marks = before_fault(env)
+    await glitch("a", 1)
+    await env.cycles(40)
+    if len(env.link_resets["a"]) != marks["a"] + 1:
+        env.error(f"a: {len(env.link_resets['a']) - marks['a']} link resets for pcs_link_up low one cycle in ACTIVE")
+    await expect_status(env, "a", uncor=1 << ERRU_LINK_DOWN)
+    await back_up(env, marks)
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def replay_depth_limit(dut):
+    """A round trip far longer than the replay buffer holds: a never has more than REPLAY_DEPTH
+    flits unacknowledged, counting only acks that reached it before the flit was scheduled, and
+    replays of a full buffer deliver every write."""
+    env = await setup(dut, delay=100, watchdog=400000)
+    wire = await bring_up_checked(env)
+    acks = []          # (cycle at a, ack) of good flits from b
+    worst = {"count": 0, "cycle": None}
+    sent = deque()     # (cycle, seq) of a's new flits
+
+    def on_rx(record):
+        if record.side == "a" and record.good and record.flit.ftype != codec.FT_INIT:
+            acks.append((record.cycle, record.flit.ack))
+
+    def on_tx(record):
+        flit = record.flit
+        if record.side != "a" or flit.ftype != codec.FT_PROT or flit.replayed:
+            return
+        # a flit is scheduled 14 cycles before its first beat, so only acks received by then count
+        known = [ack for cycle, ack in acks if cycle <= record.cycle - 14]
+        last = known[-1] if known else codec.SEQ_MOD - 1
+        sent.append((record.cycle, flit.seq))
+        open_flits = sum(1 for _, seq in sent if 0 < (seq - last) % codec.SEQ_MOD < codec.SEQ_MOD // 2)
+        if open_flits > worst["count"]:
+            worst.update(count=open_flits, cycle=record.cycle)
+        if open_flits > env.replay_depth:
+            env.error(f"a: flit {flit.seq} starts at cycle {record.cycle} with {open_flits} flits unacknowledged "
+                      f"(last ack {last}), the replay buffer holds {env.replay_depth}")
+        while len(sent) > 4 * env.replay_depth:
+            sent.popleft()
+    env.link.rx_listeners.append(on_rx)
+    env.link.tx_listeners.append(on_tx)
+
+    count = {"n": 0}
+
+    def pick(record):
+        flit = record.flit
+        if flit.ftype == codec.FT_PROT and not flit.replayed:
+            count["n"] += 1
+            return count["n"] % 150 == 75
+        return False
+    env.link.corrupt_when("a", pick)
+    writes = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("rw", 1)])
+    await writes.run(500, outstanding=48, write=True)
+    await env.drain()
+    env.link.corrupt_when("a", None)
+    env.log.info(f"a: at most {worst['count']} flits unacknowledged (cycle {worst['cycle']}), "
+                 f"replays {len(env.lat['replay'])}")
+    if worst["count"] < env.replay_depth - 2:
+        env.error(f"a: at most {worst['count']} flits unacknowledged, the buffer limit was never reached")
+    await env.finish()
+
+
+@cocotb.test()
+async def reserved_header_fields(dut):
+    """Flits of a rewritten with the reserved type or with header bits 31:28 set, their CRC made
+    good again. b treats each as a CRC error: counted, one NAK, nothing used, and a's replay
+    delivers the protocol flits."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    rng = random.Random(env.rng.getrandbits(32))
+    state = {"case": None, "hits": []}
+
+    def rewrite(record):
+        flit = record.flit
+        case = state["case"]
+        if case is None or flit.nak or flit.replayed:
+            return None
+        ftype, what = case
+        if flit.ftype != ftype:
+            return None
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        if what == "type":
+            changed.ftype = codec.FT_RSVD
+        else:
+            changed.high = what
+        state["case"] = None
+        state["hits"].append((record.cycle, flit.ftype, flit.seq, what))
+        record.rewritten = True
+        return changed.reseal()
+
+    def mark_bad(record):
+        # the model must not take the rewritten flit as good
+        if getattr(record, "rewritten", False):
+            record.fate = "corrupted"
+        return False
+    env.link.mutate_when("a", rewrite)
+    env.link.drop_when("a", mark_bad)
+
+    names = ("CRC_ERR", "NAK_TX", "LINK_RESET", "FLIT_RX")
+    cases = ((codec.FT_PROT, "type"), (codec.FT_PROT, 0x8), (codec.FT_PROT, 0x1), (codec.FT_IDLE, "type"),
+             (codec.FT_IDLE, 0x4))
+    for ftype, what in cases:
+        await env.cycles(200)
+        before = await counters(env, "b", names)
+        naks = len(wire.events("b", "NAK_TX"))
+        hits = len(state["hits"])
+        state["case"] = (ftype, what)
+        for index in range(4):
+            env.req["a"].write(env.remote("a", 0xA000 + index * 0x100 + len(state["hits"]) * 0x1000),
+                               [(rng.getrandbits(1024), (1 << 128) - 1)] * 2, awid=index)
+        await env.drain()
+        await wait_for(env, lambda: len(state["hits"]) > hits, 2000, f"a flit to rewrite ({ftype}, {what})")
+        # a's next protocol flit ends the discard an idle flit started
+        env.req["a"].write(env.remote("a", 0xF000), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2, awid=5)
+        await env.drain()
+        await env.cycles(300)
+        after = await counters(env, "b", names)
+        delta = {name: (after[name] - before[name]) % (1 << 32) for name in names}
+        naks = len(wire.events("b", "NAK_TX")) - naks
+        env.log.info(f"b: {state['hits'][-1]}: counters rose by {delta}, {naks} NAKs on the wire")
+        if delta["CRC_ERR"] != 1 or delta["NAK_TX"] != 1 or naks != 1 or delta["LINK_RESET"]:
+            env.error(f"b: flit type {ftype} rewritten with {what}: counters rose by {delta}, {naks} NAKs on the "
+                      f"wire, expected one CRC error, one NAK and no link reset")
+        cor, _ = await expect_status(env, "b", uncor=0)
+        if not cor >> ERRC_BAD_FLIT & 1:
+            env.error(f"b: BAD_FLIT not recorded for a flit with {what}")
+        await clear_status(env, "b")
+    env.link.mutate_when("a", None)
+    env.link.drop_when("a", None)
+    await traffic_both(env, 30)
+    await env.finish()

@@ -46,6 +46,10 @@ def test_dup_window_edges():
     run("dup_window_edges", seed=405)
 
 
+def test_reserved_header_fields():
+    run("reserved_header_fields", seed=431)
+
+
 def test_framing_and_rx_err():
     run("framing_and_rx_err", seed=407)
 
@@ -70,6 +74,14 @@ def test_bring_up_replays():
 
 def test_tsync_replayed_credits():
     run("tsync_replayed_credits", seed=425)
+
+
+def test_link_up_glitches():
+    run("link_up_glitches", seed=427)
+
+
+def test_replay_depth_limit():
+    run("replay_depth_limit", seed=429)
 
 
 def test_grant_waits_for_old_writes():
