@@ -7,12 +7,12 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 import cocotb_time as timebench
 import gsl_codec as codec
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
     R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
     R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_STATUS,
 )
 from gsl_linkmodel import PEER, Beat
-from gsl_model import LINK_ACTIVE, LINK_DOWN
+from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
 from cocotb_errors import (
     ERRU_LINK_DOWN, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, TSYNC_EN, MgtInjector,
@@ -1281,4 +1281,67 @@ async def reserved_header_fields(dut):
     env.link.mutate_when("a", None)
     env.link.drop_when("a", None)
     await traffic_both(env, 30)
+    await env.finish()
+
+
+def reset_a(env, marks):
+    resets = env.link_resets["a"]
+    return resets[marks["a"]] if len(resets) > marks["a"] else env.now("a")
+
+
+@cocotb.test()
+async def tsync_stops_in_rstprep(dut):
+    """The endpoint starts reset-prepare just after sending a TSYNC_REQ. The link has left ACTIVE,
+    so tb_locked falls, no request follows, and the response is counted stale. After the link
+    reset the exchanges start again and lock."""
+    env = await setup(dut, delay=40)
+    wire = await bring_up_checked(env)
+    k = 8
+    interval = 1 << k
+    locked = getattr(dut, "b_tb_locked")
+    requests = []
+
+    def watch(record):
+        if record.side == "b" and carries(record, codec.MT_TSYNC_REQ):
+            requests.append(record.cycle)
+    env.link.tx_listeners.append(watch)
+    await env.csr_write("b", R_TSYNC_CFG, k | 1 << 5 | TSYNC_EN)
+    await wait_for(env, lambda: locked.value.is_resolvable and int(locked.value), 40 * interval, "tb_locked at b")
+    stale = await env.csr_read("b", R_CNT_TSYNC["STALE"])
+
+    count = len(requests)
+    await wait_for(env, lambda: len(requests) > count, 4 * interval, "a TSYNC_REQ from b", side="b")
+    marks = before_fault(env)
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_RSTPREP)
+    entered = env.now("b")
+    await env.cycles(8, "b")
+    state = await env.link_state_of("b")
+    if state != LINK_RSTPREP:
+        env.error(f"b: link state {state} after CTRL.RSTPREP")
+    await ReadOnly()
+    if int(locked.value):
+        env.error("b: tb_locked still set in RSTPREP")
+    await RisingEdge(env.ports["b"].clk)
+    status = await env.csr_read("b", R_STATUS)
+    if status >> 14 & 1:
+        env.error("b: STATUS.TB_LOCKED set in RSTPREP")
+
+    await back_up(env, marks)
+    answers = [r.cycle for r in wire.tx["a"] if requests[count] < r.cycle < reset_a(env, marks)
+               and carries(r, codec.MT_TSYNC_RSP)]
+    reset = env.link_resets["b"][marks["b"]] if len(env.link_resets["b"]) > marks["b"] else None
+    late = [cycle for cycle in requests if entered < cycle and (reset is None or cycle < reset)]
+    if late:
+        env.error(f"b: TSYNC_REQ sent at cycles {late} in RSTPREP (entered at {entered}, link reset at {reset})")
+    after = await env.csr_read("b", R_CNT_TSYNC["STALE"])
+    env.log.info(f"b: request at {requests[count]}, RSTPREP from {entered}, response sent by a at {answers[:1]}, "
+                 f"link reset at {reset}, CNT_TSYNC_STALE {stale} to {after}")
+    if answers and after - stale != 1:
+        env.error(f"b: CNT_TSYNC_STALE rose by {after - stale} for the response to the abandoned exchange")
+    if not answers:
+        env.error("a: no TSYNC_RSP to the last request")
+    await wait_for(env, lambda: int(locked.value), 40 * interval, "tb_locked at b after the link reset")
+    await env.csr_write("b", R_TSYNC_CFG, k | 1 << 5)
+    await env.cycles(4 * interval)
+    await traffic_both(env, 20)
     await env.finish()

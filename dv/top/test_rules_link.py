@@ -84,6 +84,10 @@ def test_replay_depth_limit():
     run("replay_depth_limit", seed=429)
 
 
+def test_tsync_stops_in_rstprep():
+    run("tsync_stops_in_rstprep", seed=433)
+
+
 def test_grant_waits_for_old_writes():
     run("grant_waits_for_old_writes", seed=415)
 
