@@ -26,6 +26,10 @@ COUNTERS = ("FLIT_TX", "FLIT_RX", "CRC_ERR", "NAK_TX", "REPLAY", "DUP")
 EDGE_SLACK = 20
 # a duplicate makes an ack due, and an idle flit carries it in the next free slot
 ACK_AGAIN_BOUND = 48
+# ACK_CFG.T at its reset value, and a generous allowance for the receive check and the calendar,
+# for which the specification gives no figure
+ACK_T = 32
+ACK_SLACK = 48
 
 R_TB_INCR_NS = 0x060
 R_TB_INCR_FRAC = 0x064
@@ -45,6 +49,9 @@ class WireLog:
         self.stray = {side: [] for side in SIDES}
         self.last_ack = {side: None for side in SIDES}
         self.last_counts = {side: None for side in SIDES}
+        self.unacked = {side: deque() for side in SIDES}     # (cycle, seq) accepted, not yet acked
+        self.ack_late = {side: 0 for side in SIDES}
+        self.ack_worst = {side: 0 for side in SIDES}
         env.link.tx_listeners.append(self._on_tx)
         env.link.rx_listeners.append(self._on_rx)
 
@@ -55,6 +62,7 @@ class WireLog:
         if flit.ftype == codec.FT_INIT:
             self.last_ack[side] = None
             self.last_counts[side] = None
+            self.unacked[side].clear()
             return
         link = self.env.link
         what = f"{side}: {'replayed ' if flit.replayed else ''}flit {flit.seq} type {flit.ftype} at cycle {record.cycle}"
@@ -80,6 +88,17 @@ class WireLog:
                                        f"{before[name]} sent before it")
             self.last_counts[side] = counts
 
+        # every accepted flit acknowledged within ACK_CFG.T and the allowance
+        pending = self.unacked[side]
+        while pending and (flit.ack - pending[0][1]) % codec.SEQ_MOD < codec.SEQ_MOD // 2:
+            accepted, _ = pending.popleft()
+            self.ack_worst[side] = max(self.ack_worst[side], record.cycle - accepted)
+        if pending and record.cycle - pending[0][0] > ACK_T + ACK_SLACK:
+            if not self.ack_late[side]:
+                self.env.error(f"{what} acks {flit.ack}, flit {pending[0][1]} was accepted at cycle "
+                               f"{pending[0][0]} and is still not acknowledged")
+            self.ack_late[side] += 1
+
     def _on_rx(self, record):
         side = record.side
         flit = record.flit
@@ -88,6 +107,8 @@ class WireLog:
         if record.good and flit.ftype == codec.FT_PROT and link.booted[side] and not record.accepted:
             behind = (link.expected[side] - flit.seq) % codec.SEQ_MOD
             record.dup = 1 <= behind <= codec.SEQ_MOD // 2
+        if record.accepted:
+            self.unacked[side].append((record.cycle, flit.seq))
         self.rx[side].append(record)
 
     # events counted by each counter, as (cycle, count) in the counting side's cycles
