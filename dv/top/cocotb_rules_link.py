@@ -1366,3 +1366,57 @@ async def tsync_stops_in_rstprep(dut):
     await env.cycles(4 * interval)
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def credit_overreturn_channels(dut):
+    """One credit too many returned at rest in a credit unit of b, on RSP, DAT, MGT and SNP (which
+    the memory build never grants): each is a PROTOCOL link reset at a. Bits 63:60 of the credit
+    unit set are ignored."""
+    env = await setup(dut, link_hold=300)
+    wire = await bring_up_checked(env)
+    state = {"field": None, "cycle": None}
+
+    def extra(record):
+        flit = record.flit
+        if state["field"] is None or flit.ftype != codec.FT_IDLE:
+            return None
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        if state["field"] == "high":
+            changed.units[0] |= 0xF << 60
+        else:
+            counts = codec.unpack_credit_unit(flit.units[0])
+            counts[state["field"]] = (counts[state["field"]] + 1) % codec.SEQ_MOD
+            changed.units[0] = codec.pack_credit_unit(counts)
+        state.update(field=None, cycle=record.cycle)
+        return changed.reseal()
+    env.link.mutate_when("b", extra)
+
+    for field in ("rsp", "dat", "mgt", "snp", "high"):
+        await traffic_both(env, 10)
+        await env.drain()
+        await env.cycles(300)
+        for side in SIDES:
+            await clear_status(env, side)
+        marks = before_fault(env)
+        audit_errors = len(env.audit.errors)
+        state.update(field=field, cycle=None)
+        await wait_for(env, lambda: state["cycle"] is not None, 2000, "an idle flit of b")
+        await env.cycles(200)
+        # the audit sees the same over-return
+        del env.audit.errors[audit_errors:]
+        resets = len(env.link_resets["a"]) - marks["a"]
+        _, uncor = await expect_status(env, "a")
+        first = await env.csr_read("a", R_FIRST_ERR)
+        env.log.info(f"{field}: a took {resets} link resets, uncorrectable status {uncor:#x}, FIRST_ERR {first:#x}")
+        if field == "high":
+            if resets or uncor:
+                env.error(f"a: bits 63:60 of a credit unit set gave {resets} link resets and status {uncor:#x}")
+            continue
+        if resets != 1 or uncor != 1 << 1 or first != FIRST_VALID | FIRST_UNCOR | 1:
+            env.error(f"a: one {field} credit too many gave {resets} link resets, uncorrectable status "
+                      f"{uncor:#x}, FIRST_ERR {first:#x}, expected one PROTOCOL link reset")
+        await back_up(env, marks)
+    env.link.mutate_when("b", None)
+    await traffic_both(env, 20)
+    await env.finish()

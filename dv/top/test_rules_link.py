@@ -88,6 +88,10 @@ def test_tsync_stops_in_rstprep():
     run("tsync_stops_in_rstprep", seed=433)
 
 
+def test_credit_overreturn_channels():
+    run("credit_overreturn_channels", seed=435)
+
+
 def test_grant_waits_for_old_writes():
     run("grant_waits_for_old_writes", seed=415)
 
