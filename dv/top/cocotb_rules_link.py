@@ -1420,3 +1420,51 @@ async def credit_overreturn_channels(dut):
     env.link.mutate_when("b", None)
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def cap_request_any_index(dut):
+    """CAP_REQ for indexes 0, 1, 2, 7 and 255 written into a's flits in ACTIVE. b answers each in
+    turn: vector 0, vector 1 with the last flag, and an empty response with the last flag for
+    every index past the last vector."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    injector = MgtInjector(env, "a")
+    stop = {"done": False}
+    sender = cocotb.start_soon(keep_sending(env, "a", stop))
+    start = env.now("b")
+    caps = [await env.csr_read("a", r) for r in (R_PEER_CAP0_LO, R_PEER_CAP0_HI, R_PEER_CAP1_LO, R_PEER_CAP1_HI)]
+    indexes = (0, 1, 2, 7, 255)
+    for index in indexes:
+        injector.send(codec.encode_mgt(codec.MT_CAP_REQ, index=index))
+    await injector.wait()
+    await env.cycles(300)
+    stop["done"] = True
+    await sender
+    answers = [m for r in wire.tx["b"] if r.cycle > start for m in r.messages
+               if m.op == codec.OP_MGT and m["mtype"] == codec.MT_CAP_RSP]
+    vec0, vec1 = cap_vectors(env, "b", 1024)
+    want = {0: (0, 0, [vec0]), 1: (1, 0, [vec1])}
+    got = [(m["index"], m["last"], m["empty"], m["payload"]) for m in answers]
+    env.log.info(f"b: answers {[(i, l, e, [hex(u) for u in p]) for i, l, e, p in got]}")
+    if [g[0] for g in got] != list(indexes):
+        env.error(f"b: CAP_RSP indexes {[g[0] for g in got]}, expected {list(indexes)} in turn")
+    for index, last, empty, payload in got:
+        if index in want:
+            w_last, w_empty, w_payload = want[index]
+            # bits 1:0 of vector 1 depend on the build's features, as in peer_cap
+            if index == 1:
+                payload = [unit & ~3 for unit in payload]
+            ok = (last, empty, payload) == (w_last, w_empty, w_payload)
+        else:
+            ok = (last, empty, payload) == (1, 1, [])
+        if not ok:
+            env.error(f"b: CAP_RSP {index} has last {last}, empty {empty}, payload {[hex(u) for u in payload]}")
+    after = [await env.csr_read("a", r) for r in (R_PEER_CAP0_LO, R_PEER_CAP0_HI, R_PEER_CAP1_LO, R_PEER_CAP1_HI)]
+    env.log.info(f"a: PEER_CAP {[hex(v) for v in caps]} before the answers, {[hex(v) for v in after]} after")
+    for side in SIDES:
+        await expect_status(env, side, cor=0, uncor=0)
+        if await env.link_state_of(side) != LINK_ACTIVE:
+            env.error(f"{side}: link left ACTIVE")
+    await traffic_both(env, 20)
+    await env.finish()

@@ -92,6 +92,10 @@ def test_credit_overreturn_channels():
     run("credit_overreturn_channels", seed=435)
 
 
+def test_cap_request_any_index():
+    run("cap_request_any_index", seed=437)
+
+
 def test_grant_waits_for_old_writes():
     run("grant_waits_for_old_writes", seed=415)
 
