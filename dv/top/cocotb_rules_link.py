@@ -9,13 +9,13 @@ import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
     R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
-    R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_STATUS,
+    R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_REPLAY_TIMER, R_RETRY_LIMIT, R_STATUS,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
 from cocotb_errors import (
-    ERRU_LINK_DOWN, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, TSYNC_EN, MgtInjector,
+    ERRU_LINK_DOWN, ERRU_RETRY_LIMIT, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, TSYNC_EN, MgtInjector,
     back_up, before_fault, clear_status, expect_status, keep_sending, setup, traffic_both,
 )
 from cocotb_top import cap_vectors
@@ -1466,5 +1466,52 @@ async def cap_request_any_index(dut):
         await expect_status(env, side, cor=0, uncor=0)
         if await env.link_state_of(side) != LINK_ACTIVE:
             env.error(f"{side}: link left ACTIVE")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def retry_limit_in_rstprep(dut):
+    """a enters RSTPREP with a read held at b's memory, and every protocol flit of a is lost from its
+    RSTPREP_REQ on. The replay timer reaches RETRY_LIMIT in RSTPREP: a link reset with RETRY_LIMIT
+    at a and PEER_RESET at b."""
+    env = await setup(dut, scripted=("b",))
+    wire = await bring_up_checked(env)
+    await env.csr_write("a", R_REPLAY_TIMER, 300)
+    await env.csr_write("a", R_RETRY_LIMIT, 2)
+    row = 0x4C400
+    env.slave["b"].read_if.hold_rows.add(row >> 8)
+    env.fuzzy["a"] = True
+    env.req["a"].read(env.remote("a", row), length=1, arid=2)
+    await env.cycles(60)
+    for side in SIDES:
+        await clear_status(env, side)
+    marks = before_fault(env)
+    lost = {"on": True, "count": 0}
+
+    def drop(record):
+        if lost["on"] and record.flit.ftype == codec.FT_PROT:
+            lost["count"] += 1
+            return True
+        return False
+    env.link.drop_when("a", drop)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+    env.link_state["a"] = LINK_RSTPREP
+    await env.cycles(100)
+    state = await env.link_state_of("a")
+    if state != LINK_RSTPREP:
+        env.error(f"a: link state {state} after CTRL.RSTPREP with a read outstanding")
+    await wait_for(env, lambda: len(env.link_resets["a"]) > marks["a"], 4000, "a's link reset")
+    lost["on"] = False
+    env.log.info(f"a: {lost['count']} protocol flits lost, link reset at {env.link_resets['a'][marks['a']]}")
+    await env.cycles(40)
+    await expect_status(env, "a", cor=1 << ERRC_REPLAY, uncor=1 << ERRU_RETRY_LIMIT)
+    first = await env.csr_read("a", R_FIRST_ERR)
+    if first != FIRST_VALID | ERRC_REPLAY:
+        env.error(f"a: FIRST_ERR {first:#010x}, expected the first replay")
+    await back_up(env, marks)
+    await expect_status(env, "b", cor=1 << ERRC_PEER_RESET, uncor=0)
+    env.slave["b"].read_if.release(row >> 8)
+    await env.cycles(300)
     await traffic_both(env, 20)
     await env.finish()

@@ -84,6 +84,10 @@ def test_replay_depth_limit():
     run("replay_depth_limit", seed=429)
 
 
+def test_retry_limit_in_rstprep():
+    run("retry_limit_in_rstprep", seed=439)
+
+
 def test_tsync_stops_in_rstprep():
     run("tsync_stops_in_rstprep", seed=433)
 
