@@ -9,7 +9,8 @@ import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
     R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
-    R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_REPLAY_TIMER, R_RETRY_LIMIT, R_STATUS,
+    R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_NAK_TIMER, R_REPLAY_TIMER,
+    R_RETRY_LIMIT, R_STATUS,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
@@ -1513,5 +1514,74 @@ async def retry_limit_in_rstprep(dut):
     await expect_status(env, "b", cor=1 << ERRC_PEER_RESET, uncor=0)
     env.slave["b"].read_if.release(row >> 8)
     await env.cycles(300)
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def nak_timer_repeat(dut):
+    """b discards for several NAK_TIMER periods while every protocol flit of a is lost, and more
+    bad flits arrive during the discard. b repeats its NAK every NAK_TIMER cycles and sends no
+    NAK for the later bad flits."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    timer = 200
+    await env.csr_write("b", R_NAK_TIMER, timer)
+    # every repeated NAK replays the same oldest flit, which counts as a retry
+    await env.csr_write("a", R_RETRY_LIMIT, 15)
+    rng = random.Random(env.rng.getrandbits(32))
+    state = {"mode": None, "bad": [], "lost": 0}
+
+    def corrupt(record):
+        flit = record.flit
+        if flit.ftype != codec.FT_PROT:
+            return False
+        if state["mode"] == "first" and not flit.replayed:
+            state["mode"] = "drop"
+            state["bad"].append(record.cycle)
+            return True
+        if state["mode"] == "drop" and len(state["bad"]) < 3 and record.cycle > state["bad"][-1] + 150:
+            state["bad"].append(record.cycle)
+            return True
+        return False
+
+    def drop(record):
+        if state["mode"] != "drop" or record.flit.ftype != codec.FT_PROT or record.cycle == state["bad"][-1]:
+            return False
+        if len(state["bad"]) < 3 and record.cycle > state["bad"][-1] + 150:
+            # left to corrupt
+            return False
+        state["lost"] += 1
+        return True
+    env.link.corrupt_when("a", corrupt)
+    env.link.drop_when("a", drop)
+    naks_before = len(wire.events("b", "NAK_TX"))
+    state["mode"] = "first"
+    for index in range(3):
+        env.req["a"].write(env.remote("a", 0xB000 + index * 0x100), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2,
+                           awid=index)
+    await wait_for(env, lambda: state["mode"] == "drop", 400, "the first bad flit")
+    start = env.now("a")
+    await env.cycles(3 * timer + timer // 2)
+    state["mode"] = None
+    end = env.now("a")
+    await env.drain()
+    await env.cycles(300)
+    naks = [c for c in wire.events("b", "NAK_TX")][naks_before:]
+    inside = [c for c in naks if c < end + 2 * env.link.dirs["a"].delay + 40]
+    gaps = [later - earlier for earlier, later in zip(inside, inside[1:])]
+    env.log.info(f"b: bad flits sent at {state['bad']}, {state['lost']} flits lost from {start} to {end}, "
+                 f"NAKs at {naks}, {gaps} apart, NAK_TIMER {timer}")
+    if len(state["bad"]) < 3:
+        env.error(f"only {len(state['bad'])} bad flits during the discard")
+    if len(inside) < 3:
+        env.error(f"b: {len(inside)} NAKs during a discard of more than three NAK_TIMER periods")
+    if any(not timer - 2 <= gap <= timer + 4 for gap in gaps):
+        env.error(f"b: NAKs {gaps} cycles apart during the discard, NAK_TIMER is {timer}")
+    resets = await env.csr_read("a", R_CNT["LINK_RESET"])
+    if resets:
+        env.error(f"a: {resets} link resets")
+    env.link.corrupt_when("a", None)
+    env.link.drop_when("a", None)
     await traffic_both(env, 20)
     await env.finish()

@@ -54,6 +54,10 @@ def test_framing_and_rx_err():
     run("framing_and_rx_err", seed=407)
 
 
+def test_nak_timer_repeat():
+    run("nak_timer_repeat", seed=441)
+
+
 def test_nak_in_discarded_flit():
     run("nak_in_discarded_flit", seed=409)
 
