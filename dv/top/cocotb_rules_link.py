@@ -10,7 +10,7 @@ from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
     R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
     R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_NAK_TIMER, R_REPLAY_TIMER,
-    R_RETRY_LIMIT, R_STATUS,
+    R_RETRY_LIMIT, R_STATUS, T_REPLAY,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
@@ -1583,5 +1583,44 @@ async def nak_timer_repeat(dut):
         env.error(f"a: {resets} link resets")
     env.link.corrupt_when("a", None)
     env.link.drop_when("a", None)
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def lost_acks_duplicates(dut):
+    """Every flit of b lost for a while, so a's replay timer resends flits that b has already
+    accepted. b counts each as a duplicate, exactly as on the wire, and timer replays of one oldest
+    flit are at least REPLAY_TIMER + T_REPLAY - 3 cycles apart."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    timer = 300
+    await env.csr_write("a", R_REPLAY_TIMER, timer)
+    await env.csr_write("a", R_RETRY_LIMIT, 15)
+    rng = random.Random(env.rng.getrandbits(32))
+    await env.cycles(300)
+    window = CounterWindow(env, wire)
+    await window.open()
+    lost = {"on": False}
+    env.link.drop_when("b", lambda record: lost["on"] and record.flit.ftype != codec.FT_INIT)
+    lost["on"] = True
+    start = env.now("a")
+    for index in range(8):
+        env.req["a"].write(env.remote("a", 0xC000 + index * 0x100), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2,
+                           awid=index % 4)
+    await env.cycles(3 * timer)
+    lost["on"] = False
+    await env.drain()
+    await env.cycles(400)
+    deltas = await window.close()
+    starts = [c for c in wire.replay_starts("a") if c > start]
+    gaps = [later - earlier for earlier, later in zip(starts, starts[1:])]
+    env.log.info(f"a: replays from {starts}, {gaps} apart; b counted {deltas['b']['DUP']} duplicates")
+    if deltas["b"]["DUP"] < 8:
+        env.error(f"b: {deltas['b']['DUP']} duplicates, expected at least the eight writes' flits again")
+    if len(starts) < 2:
+        env.error(f"a: {len(starts)} timer replays while every ack was lost")
+    if any(gap < timer + T_REPLAY - 3 for gap in gaps):
+        env.error(f"a: timer replays {gaps} cycles apart, REPLAY_TIMER is {timer}")
     await traffic_both(env, 20)
     await env.finish()

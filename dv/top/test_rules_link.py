@@ -58,6 +58,10 @@ def test_nak_timer_repeat():
     run("nak_timer_repeat", seed=441)
 
 
+def test_lost_acks_duplicates():
+    run("lost_acks_duplicates", seed=443)
+
+
 def test_nak_in_discarded_flit():
     run("nak_in_discarded_flit", seed=409)
 
