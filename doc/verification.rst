@@ -573,7 +573,9 @@ time): seeds 2 to 13 of the memory build (962,620 cycles of A, 72 epochs)
 and seeds 2 to 6 of the coherent build (596,784 cycles, 30 epochs) passed,
 and ``cas_race`` passed at seeds 201, 202, 204, 205 and 206. At seed 203 its
 compare-and-swap results matched the arrival order, but the case failed its
-own stimulus check, because no exclusive write drew a forced failure. Seeds 1
+own stimulus check, because no exclusive write drew a forced failure. The
+stimulus now forces one (see the switch tests), and ``cas_race`` passed again
+at seeds 201, 203 and 207 with 2, 1 and 6 forced failures. Seeds 1
 and 7 onwards of the coherent build and 1 and 14 onwards of the memory build
 were not run to the end.
 
@@ -628,9 +630,12 @@ arriving in between is wrongly taken as closing the echo window.
        port. Both link layers of every port replay, and no link resets
    * - ``cas_race``
      - A and C race compare-and-swaps on a 64-bit and a 32-bit word in B,
-       three in flight each, with failed exclusive writes. Every returned
-       value and the final memory follow the order in which the switch
-       delivered them to B, and both agents win some
+       three in flight each. B's memory fails a quarter of the exclusive
+       writes on purpose, always the second one and never two in a row, so
+       every seed has a forced failure and a success. Every returned value
+       and the final memory follow the order in which the switch delivered
+       them to B, both agents win some, and at least one exclusive write
+       succeeds
    * - ``hazard_full``
      - 24 atomics to distinct rows in B from A and C with a 120-cycle memory.
        Exactly 8 (the layout size's hazard table) run on ``m_axi`` at once,

@@ -285,11 +285,6 @@ Targets missed and checks not yet in place:
 - `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
   `make ci` because it takes 5.5 minutes alone (run it with `GSL_LONG=1`);
   the 5,000-cycle agreement itself runs in `test_time.py`.
-- `make soak` also runs the switch testbench's `cas_race` at the soak's
-  seeds. At seed 203 every compare-and-swap result matched the arrival order,
-  but the case failed its own stimulus check, because none of its roughly 12
-  exclusive writes drew a forced failure at the 25% rate. The stimulus does
-  not yet force one.
 - Mutant m04 is waived, one of the two waivers the project allows. The state
   in which it would drop a staged row is proved unreachable by `make formal`
   (`dv/formal/axi_tx/row_write*.sby`). Elsewhere it only delays a W
