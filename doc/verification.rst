@@ -530,6 +530,229 @@ the same after ``rst``, which the specification allows there.
 ``link_reset_one_side`` queues its reads before the link reset and sees one
 taken in the first cycle after it.
 
+Link rules
+----------
+
+``dv/top/test_rules_link.py`` checks rules of the link layer, the credits,
+the timebase registers and error reporting that the tests above leave out or
+check only loosely. It runs on the pair testbench at ``LAYOUT=1`` and shares
+its build, and every case ends with the checks of every test. These cases
+also check every flit on the wire:
+
+* the ack never names a flit that the sender has not accepted, and never
+  goes back from the ack of the sender's previous flit, replays included;
+* the counts of a credit unit never go back, replays included;
+* every accepted flit is acknowledged within ``ACK_CFG.T`` plus 48 cycles.
+  The specification gives no figure for the receive check and the calendar,
+  so the 48 cycles are an allowance and not a target.
+
+Counter checks compare the rise between two reads with the events on the
+wire. An event within 20 cycles of a read may fall on either side of it.
+Where a case injects a fault it also checks that the fault was applied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``counters_exact``
+     - five faults on A's flits (CRC, ``pcs_rx_err`` on beat 0, on beat 1, a
+       dropped flit, CRC) and three on B's, 200 cycles apart, under writes
+       from A and mixed traffic from B. ``CNT_FLIT_TX``, ``CNT_FLIT_RX``,
+       ``CNT_CRC_ERR``, ``CNT_NAK_TX``, ``CNT_REPLAY`` and ``CNT_DUP`` of
+       both sides rise by exactly the events on the wire, each fault gives
+       one NAK, ``err_cor`` pulses once per bad flit and per replay, and the
+       status bits and ``irq`` match
+   * - ``lost_acks_duplicates``
+     - every flit of B lost for three ``REPLAY_TIMER`` periods of 300
+       cycles. The timer replays flits B has accepted, B counts each as a
+       duplicate exactly as on the wire, and timer replays of one oldest flit
+       are at least ``REPLAY_TIMER + T_REPLAY - 3`` cycles apart
+   * - ``dup_window_edges``
+     - idle flits of A rewritten as good protocol flits numbered 1, 2,048
+       and 8 below the number B expects (duplicates: counted, no NAK, the
+       ack sent again within 48 cycles) and 2,049 below and 1 above it (gaps:
+       one NAK each). No CRC error and no link reset
+   * - ``reserved_header_fields``
+     - protocol and idle flits of A rewritten with the reserved type or with
+       header bits 31:28 set, the CRC made good again. Each counts one CRC
+       error and one NAK at B, sets ``BAD_FLIT`` and is replayed
+   * - ``framing_and_rx_err``
+     - stray beats and garbage flits on ``pcs_rx`` before ``LINK_EN`` and
+       during ``LINK_HOLD`` count nothing. In ``ACTIVE`` two beats without
+       ``sof`` count two bad flits, ``sof`` where beat 1 is due counts two,
+       and ``pcs_rx_err`` on beat 1 alone counts one, each with one NAK
+   * - ``nak_timer_repeat``
+     - ``NAK_TIMER`` 200 and every protocol flit of A lost for 700 cycles
+       after a bad flit, with two more bad flits in that time. B's NAKs are
+       exactly 200 cycles apart and the later bad flits send none
+   * - ``nak_in_discarded_flit``
+     - flits corrupted both ways at once under writes, four times, so that
+       NAKs arrive in good flits that their receiver discards. Each still
+       starts a replay ``T_REPLAY`` after it
+   * - ``replay_depth_limit``
+     - 100 cycles of wire delay, writes from A and a corrupted flit in every
+       150. A never starts a flit with more than ``REPLAY_DEPTH`` flits
+       unacknowledged, counting only acks that reached it 14 cycles before
+   * - ``first_err_held``
+     - a masked ``BAD_FLIT`` sets its bit and ``FIRST_ERR`` with no pulse
+       and no ``irq``. A later ``LINK_DOWN`` does not take ``FIRST_ERR``, nor
+       does clearing one register. Clearing both clears it, and the next
+       error takes it
+   * - ``first_err_same_cycle``
+     - a poisoned ``MGT`` or an unexpected ``CPL`` written into a flit of A,
+       and a later flit of A corrupted, at 2 to 13 cycles and with one cycle
+       without ``pcs_rx_valid`` ahead of it. In the trials where both
+       errors are recorded in one cycle (seen by their pulses) ``FIRST_ERR``
+       keeps the uncorrectable one, else the lower bit, and otherwise the
+       earlier one. Both same-cycle cases must occur
+   * - ``link_reset_bring_up_states``
+     - ``CTRL.LINK_RESET`` written while A is in ``INIT``, ``BOOT``, ``CAP``
+       and ``ACTIVE``, and ``CTRL.LINK_EN`` cleared in ``BOOT``. One link
+       reset each, no error at A, at most ``PEER_RESET`` at B
+   * - ``link_up_glitches``
+     - ``pcs_link_up`` low for one cycle at A and five at B in the middle of
+       ``LINK_HOLD``. The hold restarts and no error is recorded. Low for one
+       cycle in ``ACTIVE`` is a link reset with ``LINK_DOWN``
+   * - ``retry_limit_in_rstprep``
+     - A in ``RSTPREP`` with a read held at B's memory, and every protocol
+       flit of A lost from its ``RSTPREP_REQ`` on. The replay timer reaches
+       ``RETRY_LIMIT`` 2: ``RETRY_LIMIT`` at A, ``PEER_RESET`` at B
+   * - ``ctrl_partial_writes``
+     - writes to ``CTRL`` under traffic with its own value, with byte lanes
+       1 to 3 only, with byte 0 only and with no lane, cause no link reset
+       and read back unchanged. A write of ``LINK_RESET`` then causes one
+   * - ``bring_up_replays``
+     - the first six protocol flits of each side (the ``GRANT`` and the
+       capability exchange) lost on their first sending, alternately
+       corrupted and dropped. No link reset, the right ``PEER_CAP`` values,
+       and ``CNT_CRC_ERR`` equal to the corrupted flits
+   * - ``cap_request_any_index``
+     - ``CAP_REQ`` for indexes 0, 1, 2, 7 and 255 written into A's flits in
+       ``ACTIVE``. B answers each in turn: vector 0, vector 1 with the last
+       flag, and empty responses with the last flag
+   * - ``credit_count_wrap``
+     - 2,200 reads and 2,200 writes from A, so B's REQ count in its credit
+       units wraps past 4,095, with credits conserved
+   * - ``credit_overreturn_channels``
+     - one credit too many returned at rest in an idle flit of B on RSP,
+       DAT, MGT and SNP (never granted in the memory build). Each is one
+       link reset with ``PROTOCOL`` at A. Bits 63:60 of the credit unit set
+       are ignored
+   * - ``grant_waits_for_old_writes``
+     - six writes from A held on B's ``m_axi`` W channel across a link reset
+       of B with ``LINK_HOLD`` 64. B's ``GRANT`` leaves only after the W
+       channel is released 3,000 cycles later, and the writes whose AW was
+       issued reach memory with their data
+   * - ``tsync_replayed_credits``
+     - six ``TSYNC_REQ`` and then six ``TSYNC_RSP`` received only in replayed
+       flits, more than the four ``MGT`` credits. None is used, and four or
+       more exchanges complete in the next eight intervals
+   * - ``tsync_stops_in_rstprep``
+     - the endpoint writes ``CTRL.RSTPREP`` just after sending a
+       ``TSYNC_REQ``. ``tb_locked`` and ``STATUS.TB_LOCKED`` are low in
+       ``RSTPREP``, no request follows, the response counts in
+       ``CNT_TSYNC_STALE``, and the endpoint locks again after the link
+       reset
+   * - ``tb_incr_same_value`` (time-sync testbench)
+     - after two rate updates, ``TB_INCR_NS`` and ``TB_INCR_FRAC`` written
+       with the values they hold leave ``TSYNC_INCR_*`` at the corrected
+       increment, and the next exchanges follow the model. A changed
+       ``TB_INCR_FRAC`` is loaded
+
+The rules of the link side and the tests that check them. Tests without a
+file named are in ``test_rules_link.py``, and "every test" means the checks
+of every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (interface specification)
+     - checked by
+   * - CRC-32 of every flit, init and idle flits well formed (Flits)
+     - every test (link model and zlib)
+   * - reserved type or header bits 31:28 treated as a CRC error (Flit
+       header)
+     - ``reserved_header_fields``
+   * - credit unit in idle flits and every eighth protocol flit (Credit unit)
+     - every test (codec), ``crc_on_credit_unit``
+   * - link fields fresh at every transmission (Flit header)
+     - the flit checks of this file, ``replay_mixed_flits``
+   * - bad flits: CRC, ``pcs_rx_err`` on either beat, framing, nothing
+       counted in ``DOWN`` (Replay)
+     - ``framing_and_rx_err``, ``counters_exact``, ``replay_under_load``
+   * - sequence numbers from 0, wrapping at 4,096 (Replay)
+     - every test, ``seq_wrap_mid_replay``
+   * - duplicate window of 2,048, gaps (Replay)
+     - ``dup_window_edges``, ``lost_acks_duplicates``
+   * - one NAK per discard, repeated every ``NAK_TIMER`` (Replay)
+     - ``counters_exact``, ``nak_timer_repeat``
+   * - ack, NAK and credit unit of good flits not accepted (Replay)
+     - ``nak_in_discarded_flit``
+   * - ack coalescing (Replay)
+     - ``dv/link``; here only within ``ACK_CFG.T`` plus 48 cycles
+   * - replay ``T_REPLAY`` after a NAK from the oldest unacknowledged flit,
+       NAK ignored with nothing unacknowledged (Replay)
+     - every test, ``test_nak_before_send`` (soak regression)
+   * - NAK during a replay (Replay)
+     - ``dv/link``, cover point ``c_nak_during_replay``
+   * - replay timer (Replay)
+     - ``retry_limit_timer``, ``lost_acks_duplicates`` (lower bound)
+   * - retry limit, cleared by ack progress (Replay)
+     - ``retry_limit``, ``retry_limit_timer``, ``retry_limit_in_rstprep``
+   * - replay buffer limit (Replay)
+     - ``replay_depth_limit``, ``dv/xfr``
+   * - keep-alive after 255 quiet cycles (Replay)
+     - every test, with 8 cycles of allowance
+   * - ``LINK_HOLD`` in a row, init handshake and echoes (Link state)
+     - every test, ``link_up_glitches``, ``ce1_stale_init``,
+       ``ce2_lost_closing_init``
+   * - link reset causes (Link state and link reset)
+     - ``link_loss_*``, ``link_en_cleared``, ``link_reset_one_side``,
+       ``reset_prepare``, ``retry_limit*``, ``protocol_errors``,
+       ``quarantine_threshold``, ``link_reset_bring_up_states``,
+       ``link_up_glitches``, ``ctrl_partial_writes``
+   * - capability exchange (Link state, Management messages)
+     - ``peer_cap``, ``bring_up_replays``, ``cap_request_any_index``
+   * - grants, bootstrap order, ``GRANT`` after old writes (Channels and
+       credits)
+     - ``bring_up``, ``bring_up_replays``, ``grant_waits_for_old_writes``
+   * - conservation, return within 32 cycles (Channels and credits)
+     - every test
+   * - counts modulo 2^12 (Credit unit)
+     - ``credit_count_wrap``
+   * - over-return is a protocol error (Channels and credits)
+     - ``credit_overreturn``, ``credit_overreturn_channels``
+   * - ``MGT`` entries freed for dropped and ignored messages (Channels and
+       credits)
+     - ``mgt_poison_unknown``, ``tsync_replayed_credits``
+   * - exchanges only in ``ACTIVE``, time sync in replayed flits ignored
+       (Timebase)
+     - ``tsync_crc_replay``, ``tsync_replayed_credits``,
+       ``tsync_stops_in_rstprep``
+   * - increment reloaded only on a changed value (Timebase)
+     - ``tb_incr_same_value``
+   * - link counters (Registers)
+     - ``counters_exact``, ``lost_acks_duplicates``, ``error_status``
+   * - status bits, masks, pulses, ``irq`` (Errors)
+     - ``error_status``, ``counters_exact``, ``first_err_held``,
+       ``mgt_poison_every_type``
+   * - ``FIRST_ERR`` (Errors)
+     - ``first_err_held``, ``first_err_same_cycle``
+   * - byte strobes on ``CTRL`` and status registers (APB slave)
+     - ``ctrl_partial_writes``, ``error_status``
+
+We did not check these rules, for the reasons given:
+
+* counters wrapping at 2^32, which is beyond a simulation;
+* a W1C or WC write in the cycle in which the same bit or counter is set,
+  ``RETRY_LIMIT`` of 0 or lowered below a running retry count, and
+  ``CTRL.LINK_RESET`` written in ``DOWN`` or in the cycle ``pcs_link_up``
+  falls, where the specification does not give the outcome;
+* the exact gap of ``max(2, 13 - 2k)`` cycles after a short replay, which
+  ``dv/link`` checks as an upper bound only;
+* the exact count of ``CNT_CREDIT_STALL``, which the tests only see rise.
+
 Random soak
 -----------
 
