@@ -639,11 +639,15 @@ Where a case injects a fault it also checks that the fault was applied.
        DAT, MGT and SNP (never granted in the memory build). Each is one
        link reset with ``PROTOCOL`` at A. Bits 63:60 of the credit unit set
        are ignored
-   * - ``grant_waits_for_old_writes``
-     - six writes from A held on B's ``m_axi`` W channel across a link reset
-       of B with ``LINK_HOLD`` 64. B's ``GRANT`` leaves only after the W
-       channel is released 3,000 cycles later, and the writes whose AW was
-       issued reach memory with their data
+   * - ``grant_waits_for_old_writes``, ``grant_waits_for_old_writes_root``
+     - six writes held on the endpoint's (or the root's) ``m_axi`` W channel
+       across its own link reset with ``LINK_HOLD`` 64. Its ``GRANT`` leaves
+       only after the W channel is released 3,000 cycles later, and the
+       writes whose AW was issued reach memory with their data
+   * - ``atomic_without_dat_credit``
+     - B's DAT ingress full of A's writes held on B's ``m_axi`` W channel, and
+       an ``ATOM`` written into a flit of A beside one of its reads. B takes
+       one link reset with ``PROTOCOL``, and the read is never issued
    * - ``tsync_replayed_credits``
      - six ``TSYNC_REQ`` and then six ``TSYNC_RSP`` received only in replayed
        flits, more than the four ``MGT`` credits. None is used, and four or
@@ -723,6 +727,9 @@ of every top-level test.
      - ``credit_count_wrap``
    * - over-return is a protocol error (Channels and credits)
      - ``credit_overreturn``, ``credit_overreturn_channels``
+   * - a message without a credit is a protocol error, and none of its
+       flit's requests are taken (Channels and credits, Per-flit caps)
+     - ``atomic_without_dat_credit``
    * - ``MGT`` entries freed for dropped and ignored messages (Channels and
        credits)
      - ``mgt_poison_unknown``, ``tsync_replayed_credits``

@@ -754,51 +754,129 @@ async def credit_count_wrap(dut):
         raise AssertionError(f"b's REQ count never wrapped: {last}")
 
 
-@cocotb.test()
-async def grant_waits_for_old_writes(dut):
-    """Writes from a held on b's m_axi W channel across a link reset of b. b must send its GRANT
-    only after their data has left DAT ingress, and the data must reach memory."""
+async def grant_after_old_writes(dut, completer):
+    """Writes held on the completer's m_axi W channel across its own link reset: its GRANT leaves
+    only after their data has left DAT ingress, and the data reaches memory."""
+    requester = PEER[completer]
     env = await setup(dut)
     wire = await bring_up_checked(env)
     for side in SIDES:
         await env.csr_write(side, R_LINK_HOLD, 64)
     rng = random.Random(env.rng.getrandbits(32))
-    slave = env.slave["b"]
+    slave = env.slave[completer]
     slave.write_if.w_channel.pause = True
-    rows = [0x9000 + index * 0x100 for index in range(6)]
     data = {}
-    for index, raddr in enumerate(rows):
+    for index in range(6):
+        raddr = 0x9000 + index * 0x100
         beats = [(rng.getrandbits(1024), (1 << 128) - 1) for _ in range(2)]
         data[raddr >> 8] = b"".join(value.to_bytes(128, "little") for value, _ in beats)
-        env.req["a"].write(env.remote("a", raddr), beats, awid=index)
-    await wait_for(env, lambda: sum(1 for _, channel, addr, _ in env.m_axi_issues["b"]
-                                    if channel == "aw" and addr >> 8 in data) >= 1, 400, "an AW on b's m_axi")
+        env.req[requester].write(env.remote(requester, raddr), beats, awid=index)
+
+    def issued():
+        return {addr >> 8 for _, channel, addr, _ in env.m_axi_issues[completer]
+                if channel == "aw" and addr >> 8 in data}
+    await wait_for(env, lambda: issued(), 400, f"an AW on {completer}'s m_axi")
     await env.cycles(40)
 
     marks = before_fault(env)
-    env.unknown_rows["b"].update(data)
-    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
-    reset_cycle = env.now("b")
-    issued = {addr >> 8 for cycle, channel, addr, _ in env.m_axi_issues["b"] if channel == "aw" and addr >> 8 in data}
-    await env.cycles(3000, "b")
-    released = env.now("b")
+    env.unknown_rows[completer].update(data)
+    ctrl = CTRL_LINK_EN | (CTRL_ROOT if completer == "a" else 0)
+    await env.csr_write(completer, R_CTRL, ctrl | CTRL_LINK_RESET)
+    reset_cycle = env.now(completer)
+    held = issued()
+    await env.cycles(3000, completer)
+    released = env.now(completer)
     slave.write_if.w_channel.pause = False
     await back_up(env, marks)
 
-    grants = [r.cycle for r in wire.tx["b"] if r.cycle > reset_cycle and r.flit.ftype == codec.FT_PROT
+    grants = [r.cycle for r in wire.tx[completer] if r.cycle > reset_cycle and r.flit.ftype == codec.FT_PROT
               and any(m.op == codec.OP_GRANT for m in r.messages)]
-    env.log.info(f"b: link reset at cycle {reset_cycle}, W released at {released}, GRANT at {grants[:1]}, "
-                 f"{len(issued)} of {len(data)} writes issued before the reset")
+    env.log.info(f"{completer}: link reset at cycle {reset_cycle}, W released at {released}, GRANT at "
+                 f"{grants[:1]}, {len(held)} of {len(data)} writes issued before the reset")
     if not grants:
-        env.error("b: no GRANT after its link reset")
+        env.error(f"{completer}: no GRANT after its link reset")
     elif grants[0] <= released:
-        env.error(f"b: GRANT at cycle {grants[0]} with the data of {len(issued)} issued writes still held "
-                  f"in DAT ingress until cycle {released}")
-    for row in sorted(issued):
-        got = env.mem["b"].mem.read(row << 8, 256)
+        env.error(f"{completer}: GRANT at cycle {grants[0]} with the data of {len(held)} issued writes still "
+                  f"held in DAT ingress until cycle {released}")
+    for row in sorted(held):
+        got = env.mem[completer].mem.read(row << 8, 256)
         if got != data[row]:
-            env.error(f"b: row {row:#x} issued before the link reset does not hold its write data")
+            env.error(f"{completer}: row {row:#x} issued before the link reset does not hold its write data")
     await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def grant_waits_for_old_writes(dut):
+    """The endpoint's GRANT after a link reset waits for its old m_axi writes."""
+    await grant_after_old_writes(dut, "b")
+
+
+@cocotb.test()
+async def grant_waits_for_old_writes_root(dut):
+    """The root's GRANT after a link reset waits for its old m_axi writes."""
+    await grant_after_old_writes(dut, "a")
+
+
+@cocotb.test()
+async def atomic_without_dat_credit(dut):
+    """b's DAT ingress full of writes held on its m_axi W channel, and an ATOM written into a flit
+    of a beside one of its reads. The ATOM finds no DAT row: b takes a link reset with PROTOCOL,
+    and the read of that flit is never issued."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    rng = random.Random(env.rng.getrandbits(32))
+    env.slave["b"].write_if.w_channel.pause = True
+    for index in range(env.ingress + 8):
+        env.req["a"].write(env.remote("a", 0xD000 + index * 0x100), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2,
+                           awid=index % 8)
+    await env.cycles(600)
+    sent_rows = {m["addr"] >> 8 for r in wire.tx["a"] for m in r.messages if m.op in codec.WRITES}
+    if len(sent_rows) != env.ingress:
+        env.error(f"a: {len(sent_rows)} writes sent, expected exactly b's {env.ingress} DAT rows")
+    for side in SIDES:
+        await clear_status(env, side)
+    marks = before_fault(env)
+    state = {"done": None}
+    atom = codec.encode_atomic(0x3F, AGENT["a"], AGENT["b"], 0xE008, codec.AK_STORE, 0, True, False, [1])
+
+    def inject(record):
+        flit = record.flit
+        if state["done"] is not None or flit.ftype != codec.FT_PROT or flit.replayed:
+            return None
+        parser = env.link.tx_parser["a"]
+        reads = [m for m in record.messages if m.op in codec.READS]
+        if parser.open or not reads or parser.last_end is None or parser.last_end + len(atom) > codec.UNITS - 1:
+            return None
+        changed = codec.flit_from_bytes(flit.to_bytes())
+        for offset, unit in enumerate(atom):
+            changed.units[parser.last_end + 1 + offset] = unit
+        state["done"] = (record.cycle, flit.seq, reads[0]["addr"])
+        return changed.reseal()
+    env.link.mutate_when("a", inject)
+    stop = {"done": False}
+    sender = cocotb.start_soon(keep_sending(env, "a", stop))
+    await wait_for(env, lambda: state["done"] is not None, 2000, "a flit of a with a read and room")
+    env.link.mutate_when("a", None)
+    stop["done"] = True
+    await env.cycles(200)
+    _, seq, read_addr = state["done"]
+    resets = len(env.link_resets["b"]) - marks["b"]
+    _, uncor = await expect_status(env, "b")
+    first = await env.csr_read("b", R_FIRST_ERR)
+    env.log.info(f"b: ATOM in flit {seq} beside a read of {read_addr:#x}, {resets} link resets, uncorrectable "
+                 f"status {uncor:#x}, FIRST_ERR {first:#x}")
+    if resets != 1 or uncor != 1 << 1 or first != FIRST_VALID | FIRST_UNCOR | 1:
+        env.error(f"b: an ATOM without a DAT row gave {resets} link resets, uncorrectable status {uncor:#x}, "
+                  f"FIRST_ERR {first:#x}, expected one PROTOCOL link reset")
+    issued = [addr for _, channel, addr, _ in env.m_axi_issues["b"] if channel == "ar" and addr == read_addr]
+    if issued:
+        env.error(f"b: the read of {read_addr:#x} in the flit with the ATOM was issued on m_axi")
+    await sender
+    env.unknown_rows["b"].update(range(0xD0, 0xD0 + env.ingress + 8))
+    env.slave["b"].write_if.w_channel.pause = False
+    await back_up(env, marks)
+    await traffic_both(env, 20)
     await env.finish()
 
 

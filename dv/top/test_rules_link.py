@@ -112,6 +112,14 @@ def test_grant_waits_for_old_writes():
     run("grant_waits_for_old_writes", seed=415)
 
 
+def test_grant_waits_for_old_writes_root():
+    run("grant_waits_for_old_writes_root", seed=445)
+
+
+def test_atomic_without_dat_credit():
+    run("atomic_without_dat_credit", seed=447)
+
+
 # REGISTERS
 
 def test_ctrl_partial_writes():
