@@ -658,6 +658,11 @@ Where a case injects a fault it also checks that the fault was applied.
        ``RSTPREP``, no request follows, the response counts in
        ``CNT_TSYNC_STALE``, and the endpoint locks again after the link
        reset
+   * - ``tsync_offset_register`` (time-sync testbench)
+     - ``TSYNC_OFFSET`` after each exchange equals the model's offset in
+       units of 2^-16 ns (rounded down or toward zero). A response with
+       ``t2`` moved 70 us later saturates it at 0x7FFFFFFF, and the exchange
+       that corrects the step at 0x80000000
    * - ``tb_incr_same_value`` (time-sync testbench)
      - after two rate updates, ``TB_INCR_NS`` and ``TB_INCR_FRAC`` written
        with the values they hold leave ``TSYNC_INCR_*`` at the corrected
@@ -739,6 +744,8 @@ of every top-level test.
        ``tsync_stops_in_rstprep``
    * - increment reloaded only on a changed value (Timebase)
      - ``tb_incr_same_value``
+   * - ``TSYNC_OFFSET``, saturated (Registers)
+     - ``tsync_offset_register``
    * - link counters (Registers)
      - ``counters_exact``, ``lost_acks_duplicates``, ``error_status``
    * - status bits, masks, pulses, ``irq`` (Errors)

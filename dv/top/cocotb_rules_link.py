@@ -36,6 +36,7 @@ R_TB_INCR_NS = 0x060
 R_TB_INCR_FRAC = 0x064
 R_TSYNC_INCR_NS = 0x0BC
 R_TSYNC_INCR_FRAC = 0x0C0
+R_TSYNC_OFFSET = 0x0C4
 
 
 # WIRE RECORDS
@@ -1702,3 +1703,50 @@ async def lost_acks_duplicates(dut):
         env.error(f"a: timer replays {gaps} cycles apart, REPLAY_TIMER is {timer}")
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def tsync_offset_register(dut):
+    """TSYNC_OFFSET after each exchange is the model's offset in units of 2^-16 ns. A response with
+    t2 moved 70 us later saturates it high, and the exchange that corrects the step saturates it
+    low."""
+    bench = await timebench.setup(dut)
+    bench.compare.judging = False
+    await bench.bring_up()
+    watch = bench.watch
+    endpoint = timebench.ENDPOINT
+    period = bench.periods[endpoint]
+
+    def allowed(offset):
+        # the rounding of a negative offset to 2^-16 ns is not given, so down and toward zero pass
+        values = {offset >> 16, -(-offset >> 16)}
+        return {max(-(1 << 31), min((1 << 31) - 1, value)) & 0xFFFFFFFF for value in values}
+
+    async def next_exchange(what):
+        count = len(watch.offsets)
+        waited = 0
+        while len(watch.offsets) == count:
+            await Timer(32 * period, unit="ps")
+            waited += 32
+            if waited > 8 << bench.k:
+                raise AssertionError(f"no exchange completed for {what}")
+        await Timer(16 * period, unit="ps")
+        got = await bench.csr_read(endpoint, R_TSYNC_OFFSET)
+        offset = watch.offsets[-1]
+        bench.log.info(f"{what}: offset {offset / (1 << 32):+.4f} ns, TSYNC_OFFSET {got:#010x}")
+        if got not in allowed(offset):
+            bench.error(f"endpoint: TSYNC_OFFSET {got:#010x} after {what}, expected "
+                        f"{' or '.join(f'{w:#010x}' for w in sorted(allowed(offset)))}")
+        return got
+
+    for index in range(4):
+        await next_exchange(f"exchange {index + 1}")
+    moved = timebench.OneShot(codec.MT_TSYNC_RSP, lambda record: timebench.rewrite_response(record, t2_ns=70000))
+    bench.link.mutate[timebench.ROOT] = moved
+    moved.armed = True
+    high = await next_exchange("t2 moved 70 us later")
+    low = await next_exchange("the exchange after it")
+    if (high, low) != (0x7FFFFFFF, 0x80000000):
+        bench.error(f"endpoint: TSYNC_OFFSET {high:#010x} and then {low:#010x}, expected saturation at "
+                    f"0x7fffffff and then 0x80000000")
+    bench.finish()

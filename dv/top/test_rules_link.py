@@ -133,3 +133,7 @@ def test_tb_incr_same_value():
 
 def test_first_err_same_cycle():
     run("first_err_same_cycle", seed=421)
+
+
+def test_tsync_offset_register():
+    run("tsync_offset_register", seed=449, extra_env={"GSL_DELAY": "100", "GSL_PPM": "100", "GSL_K": "9"})
