@@ -660,7 +660,8 @@ Where a case injects a fault it also checks that the fault was applied.
        reset
    * - ``tsync_offset_register`` (time-sync testbench)
      - ``TSYNC_OFFSET`` after each exchange equals the model's offset in
-       units of 2^-16 ns (rounded down or toward zero). A response with
+       units of 2^-16 ns (rounded down or toward zero), and ``TSYNC_STATUS``
+       holds the exchange's number with none open. A response with
        ``t2`` moved 70 us later saturates it at 0x7FFFFFFF, and the exchange
        that corrects the step at 0x80000000
    * - ``tb_incr_same_value`` (time-sync testbench)

@@ -1707,9 +1707,9 @@ async def lost_acks_duplicates(dut):
 
 @cocotb.test()
 async def tsync_offset_register(dut):
-    """TSYNC_OFFSET after each exchange is the model's offset in units of 2^-16 ns. A response with
-    t2 moved 70 us later saturates it high, and the exchange that corrects the step saturates it
-    low."""
+    """TSYNC_OFFSET after each exchange is the model's offset in units of 2^-16 ns, and
+    TSYNC_STATUS holds the exchange's number with none open. A response with t2 moved 70 us later
+    saturates the offset high, and the exchange that corrects the step saturates it low."""
     bench = await timebench.setup(dut)
     bench.compare.judging = False
     await bench.bring_up()
@@ -1732,6 +1732,10 @@ async def tsync_offset_register(dut):
                 raise AssertionError(f"no exchange completed for {what}")
         await Timer(16 * period, unit="ps")
         got = await bench.csr_read(endpoint, R_TSYNC_OFFSET)
+        status = await bench.csr_read(endpoint, timebench.R_TSYNC_STATUS)
+        if status & 0xFF != watch.completed[-1] % 256 or status >> 8 & 1:
+            bench.error(f"endpoint: TSYNC_STATUS {status:#x} after exchange {watch.completed[-1]} completed, "
+                        f"expected its number with no exchange open")
         offset = watch.offsets[-1]
         bench.log.info(f"{what}: offset {offset / (1 << 32):+.4f} ns, TSYNC_OFFSET {got:#010x}")
         if got not in allowed(offset):
