@@ -586,6 +586,12 @@ Where a case injects a fault it also checks that the fault was applied.
      - ``NAK_TIMER`` 200 and every protocol flit of A lost for 700 cycles
        after a bad flit, with two more bad flits in that time. B's NAKs are
        exactly 200 cycles apart and the later bad flits send none
+   * - ``replay_followed_without_gap``
+     - reads, then writes, from A with requests always waiting on ``s_axi``,
+       and three corrupted flits in each. The first new flit after a replay
+       of ``k`` flits starts ``max(2, 13 - 2k)`` cycles after the last
+       replayed flit. An expected failure: after each of the six replays (12
+       to 22 flits) it started three cycles after, not two
    * - ``nak_in_discarded_flit``
      - flits corrupted both ways at once under writes, four times, so that
        NAKs arrive in good flits that their receiver discards. Each still
@@ -710,6 +716,9 @@ of every top-level test.
      - ``retry_limit_timer``, ``lost_acks_duplicates`` (lower bound)
    * - retry limit, cleared by ack progress (Replay)
      - ``retry_limit``, ``retry_limit_timer``, ``retry_limit_in_rstprep``
+   * - gap after a replay (Replay)
+     - ``replay_followed_without_gap`` (six flits or more), ``dv/link``
+       (upper bound)
    * - replay buffer limit (Replay)
      - ``replay_depth_limit``, ``dv/xfr``
    * - keep-alive after 255 quiet cycles (Replay)
@@ -764,8 +773,9 @@ We did not check these rules, for the reasons given:
   ``RETRY_LIMIT`` of 0 or lowered below a running retry count, and
   ``CTRL.LINK_RESET`` written in ``DOWN`` or in the cycle ``pcs_link_up``
   falls, where the specification does not give the outcome;
-* the exact gap of ``max(2, 13 - 2k)`` cycles after a short replay, which
-  ``dv/link`` checks as an upper bound only;
+* the gap after a replay of fewer than six flits, which needs new flits to
+  become ready just after a NAK and which ``dv/link`` checks as an upper
+  bound only;
 * the exact count of ``CNT_CREDIT_STALL``, which the tests only see rise.
 
 Random soak

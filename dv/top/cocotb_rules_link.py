@@ -130,6 +130,25 @@ class WireLog:
             return sorted([r.cycle for r in self.rx[side] if not r.good] + self.stray[side])
         raise ValueError(name)
 
+    def replay_gaps(self, side, after=0):
+        """(flits replayed, cycles from the last replayed flit to the next new flit) of each replay
+        that a new flit follows, first beat to first beat."""
+        found = []
+        run = []
+        for record in self.tx[side]:
+            flit = record.flit
+            if record.cycle <= after or flit.ftype == codec.FT_INIT:
+                run = []
+                continue
+            if flit.ftype == codec.FT_PROT and flit.replayed:
+                if run and flit.seq != (run[-1].flit.seq + 1) % codec.SEQ_MOD:
+                    run = []
+                run.append(record)
+            elif flit.ftype == codec.FT_PROT and run:
+                found.append((len(run), record.cycle - run[-1].cycle))
+                run = []
+        return found
+
     def replay_starts(self, side):
         starts = []
         previous = None
@@ -1754,3 +1773,33 @@ async def tsync_offset_register(dut):
         bench.error(f"endpoint: TSYNC_OFFSET {high:#010x} and then {low:#010x}, expected saturation at "
                     f"0x7fffffff and then 0x80000000")
     bench.finish()
+
+
+@cocotb.test()
+async def replay_followed_without_gap(dut):
+    """Reads, then writes, from a with requests always waiting on s_axi, and three corrupted flits
+    in each. The first new flit after a replay of k flits starts max(2, 13 - 2k) cycles after the
+    last replayed flit, so a replay of six or more is followed without an empty cycle."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    found = []
+    for write in (False, True):
+        plan = FaultPlan(env, "a", {30: "corrupt", 90: "corrupt", 150: "corrupt"})
+        mark = env.now("a")
+        traffic = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                          regions=[("rw", 1)])
+        await traffic.run(250, outstanding=24, write=write)
+        await env.drain()
+        if not plan.done():
+            env.error(f"only {plan.hits} of the planned faults were applied")
+        gaps = wire.replay_gaps("a", after=mark)
+        env.log.info(f"a: {'writes' if write else 'reads'}: replays of k flits and the cycles to the next new "
+                     f"flit {gaps}")
+        found += gaps
+    if len(found) < 6:
+        env.error(f"a: only {len(found)} replays followed by a new flit")
+    for length, gap in found:
+        if gap != max(2, 13 - 2 * length):
+            env.error(f"a: first new flit {gap} cycles after the last of {length} replayed flits, expected "
+                      f"{max(2, 13 - 2 * length)}")
+    await env.finish()

@@ -62,6 +62,12 @@ def test_lost_acks_duplicates():
     run("lost_acks_duplicates", seed=443)
 
 
+@pytest.mark.xfail(strict=True, reason="the first new flit after a replay of six or more flits starts one "
+                   "cycle late, three cycles after the last replayed flit instead of two")
+def test_replay_followed_without_gap():
+    run("replay_followed_without_gap", seed=451)
+
+
 def test_nak_in_discarded_flit():
     run("nak_in_discarded_flit", seed=409)
 

@@ -198,6 +198,12 @@ and fast (BC) corners.
 
 Targets missed and checks not yet in place:
 
+- Gap after a replay. The first new flit after a replay of six or more flits
+  starts three cycles after the first beat of the last replayed flit, one
+  cycle later than the specification's figure of two, with reads or writes
+  waiting on `s_axi` (`test_rules_link.py` `test_replay_followed_without_gap`,
+  strict expected failure, `make test`). It costs one cycle per replay and
+  loses no data. `dv/link` finds no such gap at the link layer alone.
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
   two-way 256-byte throughput falls just under 90% on one side at some seeds:
