@@ -203,7 +203,9 @@ Targets missed and checks not yet in place:
   cycle later than the specification's figure of two, with reads or writes
   waiting on `s_axi` (`test_rules_link.py` `test_replay_followed_without_gap`,
   strict expected failure, `make test`). It costs one cycle per replay and
-  loses no data. `dv/link` finds no such gap at the link layer alone.
+  loses no data. `dv/link` `test_seq_wrap_replay`, which requires a gap of
+  two from `gsl_link_tx` fed by a Python packer, passes, so the extra cycle
+  appears only with the real packer and calendar.
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
   two-way 256-byte throughput falls just under 90% on one side at some seeds:
