@@ -113,7 +113,7 @@ class WireLog:
             self.unacked[side].append((record.cycle, flit.seq))
         self.rx[side].append(record)
 
-    # events counted by each counter, as (cycle, count) in the counting side's cycles
+    # cycles of the events each counter counts, in the counting side's cycles
 
     def events(self, side, name):
         if name == "FLIT_TX":
@@ -183,8 +183,7 @@ class CounterWindow:
         for side in SIDES:
             self.first[side] = await self.read(side)
 
-    async def close(self, extra=None):
-        """extra: side -> name -> events that the wire log does not see (injected beats)."""
+    async def close(self):
         deltas = {}
         for side in SIDES:
             last = await self.read(side)
