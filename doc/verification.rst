@@ -592,6 +592,13 @@ Where a case injects a fault it also checks that the fault was applied.
        of ``k`` flits starts ``max(2, 13 - 2k)`` cycles after the last
        replayed flit. An expected failure: after each of the six replays (12
        to 22 flits) it started three cycles after, not two
+   * - ``replay_gap_two_flits``
+     - two cycles of wire delay and a read from A every six cycles, so few
+       flits are unacknowledged and a read waits on ``s_axi`` at every NAK.
+       Stray beats at B make it NAK eight times, and the first new flit after
+       each replay of ``k`` flits must start ``max(2, 13 - 2k)`` cycles after
+       the last replayed flit. An expected failure: after each replay of two
+       flits it started ten cycles after, not nine
    * - ``nak_in_discarded_flit``
      - flits corrupted both ways at once under writes, four times, so that
        NAKs arrive in good flits that their receiver discards. Each still
@@ -717,8 +724,8 @@ of every top-level test.
    * - retry limit, cleared by ack progress (Replay)
      - ``retry_limit``, ``retry_limit_timer``, ``retry_limit_in_rstprep``
    * - gap after a replay (Replay)
-     - ``replay_followed_without_gap`` (six flits or more), ``dv/link``
-       (upper bound)
+     - ``replay_followed_without_gap`` (12 to 22 flits),
+       ``replay_gap_two_flits`` (two flits), ``dv/link`` (upper bound)
    * - replay buffer limit (Replay)
      - ``replay_depth_limit``, ``dv/xfr``
    * - keep-alive after 255 quiet cycles (Replay)
@@ -773,9 +780,8 @@ We did not check these rules, for the reasons given:
   ``RETRY_LIMIT`` of 0 or lowered below a running retry count, and
   ``CTRL.LINK_RESET`` written in ``DOWN`` or in the cycle ``pcs_link_up``
   falls, where the specification does not give the outcome;
-* the gap after a replay of fewer than six flits, which needs new flits to
-  become ready just after a NAK and which ``dv/link`` checks as an upper
-  bound only;
+* the gap after replays of three to eleven flits, which the stimulus of
+  these cases does not produce;
 * the exact count of ``CNT_CREDIT_STALL``, which the tests only see rise.
 
 Random soak

@@ -1802,3 +1802,40 @@ async def replay_followed_without_gap(dut):
             env.error(f"a: first new flit {gap} cycles after the last of {length} replayed flits, expected "
                       f"{max(2, 13 - 2 * length)}")
     await env.finish()
+
+
+@cocotb.test()
+async def replay_gap_two_flits(dut):
+    """Reads from a every six cycles, so few flits are unacknowledged and a read waits on s_axi at
+    every NAK. Stray beats at b make it NAK. The first new flit after a replay of k flits starts
+    max(2, 13 - 2k) cycles after the last replayed flit."""
+    env = await setup(dut, delay=2)
+    wire = await bring_up_checked(env)
+    tap = RxTap(env, wire)
+    stop = {"done": False}
+
+    async def reads():
+        row = 0
+        while not stop["done"]:
+            if env.outstanding["a"] < 40:
+                row = (row + 1) % 4096
+                env.req["a"].read(env.remote("a", row << 8), length=1, arid=row % 8)
+            await env.cycles(6)
+    task = cocotb.start_soon(reads())
+    await env.cycles(300)
+    mark = env.now("a")
+    for _ in range(8):
+        tap.inject("b", ["stray"])
+        await env.cycles(250)
+    stop["done"] = True
+    await task
+    await env.drain()
+    gaps = wire.replay_gaps("a", after=mark)
+    env.log.info(f"a: replays of k flits and the cycles to the next new flit {gaps}")
+    if len([1 for length, _ in gaps if length < 6]) < 3:
+        env.error(f"a: fewer than three short replays followed by a new flit: {gaps}")
+    for length, gap in gaps:
+        if gap != max(2, 13 - 2 * length):
+            env.error(f"a: first new flit {gap} cycles after the last of {length} replayed flits, expected "
+                      f"{max(2, 13 - 2 * length)}")
+    await env.finish()

@@ -68,6 +68,12 @@ def test_replay_followed_without_gap():
     run("replay_followed_without_gap", seed=451)
 
 
+@pytest.mark.xfail(strict=True, reason="the first new flit after a replay of two flits starts one cycle late, "
+                   "ten cycles after the last replayed flit instead of nine")
+def test_replay_gap_two_flits():
+    run("replay_gap_two_flits", seed=453)
+
+
 def test_nak_in_discarded_flit():
     run("nak_in_discarded_flit", seed=409)
 
