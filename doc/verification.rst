@@ -544,7 +544,8 @@ also check every flit on the wire:
 * the counts of a credit unit never go back, replays included;
 * every accepted flit is acknowledged within ``ACK_CFG.T`` plus 48 cycles.
   The specification gives no figure for the receive check and the calendar,
-  so the 48 cycles are an allowance and not a target.
+  so the 48 cycles are an allowance and not a target;
+* after a link reset no flit starts before the first init flit.
 
 Counter checks compare the rise between two reads with the events on the
 wire. An event within 20 cycles of a read may fall on either side of it.

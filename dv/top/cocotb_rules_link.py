@@ -54,6 +54,7 @@ class WireLog:
         self.unacked = {side: deque() for side in SIDES}     # (cycle, seq) accepted, not yet acked
         self.ack_late = {side: 0 for side in SIDES}
         self.ack_worst = {side: 0 for side in SIDES}
+        self.last_init = {side: -1 for side in SIDES}
         env.link.tx_listeners.append(self._on_tx)
         env.link.rx_listeners.append(self._on_rx)
 
@@ -65,8 +66,15 @@ class WireLog:
             self.last_ack[side] = None
             self.last_counts[side] = None
             self.unacked[side].clear()
+            self.last_init[side] = record.cycle
             return
         link = self.env.link
+
+        # after a link reset only the flit already begun is finished, then init flits follow
+        resets = self.env.link_resets[side]
+        if resets and record.cycle > resets[-1] and self.last_init[side] < resets[-1]:
+            self.env.error(f"{side}: flit type {flit.ftype} starts at cycle {record.cycle}, after the link reset in "
+                           f"cycle {resets[-1]} and before any init flit")
         what = f"{side}: {'replayed ' if flit.replayed else ''}flit {flit.seq} type {flit.ftype} at cycle {record.cycle}"
 
         # ack never ahead of acceptance, never behind the previous flit
