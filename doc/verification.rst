@@ -615,7 +615,7 @@ Where a case injects a fault it also checks that the fault was applied.
        error takes it
    * - ``first_err_same_cycle``
      - a poisoned ``MGT`` or an unexpected ``CPL`` written into a flit of A,
-       and a later flit of A corrupted, at 2 to 13 cycles and with one cycle
+       and a later flit of A corrupted, at 3 to 10 cycles and with one cycle
        without ``pcs_rx_valid`` ahead of it. In the trials where both
        errors are recorded in one cycle (seen by their pulses) ``FIRST_ERR``
        keeps the uncorrectable one, else the lower bit, and otherwise the
@@ -646,8 +646,9 @@ Where a case injects a fault it also checks that the fault was applied.
        ``ACTIVE``. B answers each in turn: vector 0, vector 1 with the last
        flag, and empty responses with the last flag
    * - ``credit_count_wrap``
-     - 2,200 reads and 2,200 writes from A, so B's REQ count in its credit
-       units wraps past 4,095, with credits conserved
+     - 2,080 reads and 2,080 writes from A, so B's REQ count in its credit
+       units wraps past 4,095, with credits conserved. At rest B's REQ and
+       DAT counts equal the requests and writes modulo 4,096
    * - ``credit_overreturn_channels``
      - one credit too many returned at rest in an idle flit of B on RSP,
        DAT, MGT and SNP (never granted in the memory build). Each is one

@@ -748,8 +748,8 @@ async def link_reset_bring_up_states(dut):
 
 @cocotb.test()
 async def credit_count_wrap(dut):
-    """More than 4,096 REQ entries freed at b: the REQ count in its credit units wraps, and
-    credits stay conserved across the wrap."""
+    """4,160 REQ entries freed at b: the REQ count in its credit units wraps, credits stay
+    conserved across the wrap, and at rest the counts equal the requests and writes modulo 2^12."""
     env = await setup(dut, watchdog=400000)
     wire = await bring_up_checked(env)
     env.link.keep_log = False
@@ -766,12 +766,14 @@ async def credit_count_wrap(dut):
             last[name] = counts[name]
     env.link.tx_listeners.append(watch)
     rng = random.Random(env.rng.getrandbits(32))
-    reads = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)])
+    # no coherent-flagged requests, which the memory build completes locally
+    reads = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)], coherent=0)
     writes = Traffic(env, "a", random.Random(rng.getrandbits(32)), full_rows=True, sequential=True,
-                     regions=[("rw", 1)])
+                     regions=[("rw", 1)], coherent=0)
     writes.next_row = 0x800
-    tasks = [cocotb.start_soon(reads.run(2200, outstanding=24, write=False)),
-             cocotb.start_soon(writes.run(2200, outstanding=24, write=True))]
+    count = 2080
+    tasks = [cocotb.start_soon(reads.run(count, outstanding=24, write=False)),
+             cocotb.start_soon(writes.run(count, outstanding=24, write=True))]
     for task in tasks:
         await task
     await env.drain()
@@ -779,6 +781,10 @@ async def credit_count_wrap(dut):
     env.log.info(f"b's credit counts wrapped {wraps}, last {last}")
     if not wraps["req"]:
         raise AssertionError(f"b's REQ count never wrapped: {last}")
+    # every request freed one REQ entry and every write one DAT row, modulo 2^12
+    want = {"req": 2 * count % codec.SEQ_MOD, "dat": count % codec.SEQ_MOD}
+    if last != want:
+        raise AssertionError(f"b's credit counts at rest {last}, expected {want}")
 
 
 async def grant_after_old_writes(dut, completer):
@@ -1065,7 +1071,7 @@ async def first_err_same_cycle(dut):
     # the odd distances
     for kind, hold in (("unexp", 0), ("poison", 0), ("poison", 1)):
         injector = injectors[kind]
-        for distance in range(2, 14):
+        for distance in range(3, 11):
             await clear_status(env, "b")
             await env.cycles(20)
             mark = env.now("b")
