@@ -562,8 +562,9 @@ Where a case injects a fault it also checks that the fault was applied.
        from A and mixed traffic from B. ``CNT_FLIT_TX``, ``CNT_FLIT_RX``,
        ``CNT_CRC_ERR``, ``CNT_NAK_TX``, ``CNT_REPLAY`` and ``CNT_DUP`` of
        both sides rise by exactly the events on the wire, each fault gives
-       one NAK, ``err_cor`` pulses once per bad flit and per replay, and the
-       status bits and ``irq`` match
+       one NAK, ``err_cor`` pulses once per bad flit and per replay, the
+       status bits and ``irq`` match, and every replay ends with the newest
+       flit sent before it
    * - ``lost_acks_duplicates``
      - every flit of B lost for three ``REPLAY_TIMER`` periods of 300
        cycles. The timer replays flits B has accepted, B counts each as a
@@ -719,6 +720,8 @@ of every top-level test.
    * - replay ``T_REPLAY`` after a NAK from the oldest unacknowledged flit,
        NAK ignored with nothing unacknowledged (Replay)
      - every test, ``test_nak_before_send`` (soak regression)
+   * - a replay runs to the newest flit scheduled (Replay)
+     - ``counters_exact``, ``nak_in_discarded_flit``, ``replay_depth_limit``
    * - NAK during a replay (Replay)
      - ``dv/link``, cover point ``c_nak_during_replay``
    * - replay timer (Replay)

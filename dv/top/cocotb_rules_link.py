@@ -157,6 +157,40 @@ class WireLog:
                 run = []
         return found
 
+    def replay_ends(self, side, after=0):
+        """(last flit replayed, newest new flit sent before the replay began) of each replay that a
+        new flit follows. A replay runs up to the newest flit scheduled, so the two are equal."""
+        found = []
+        newest = None
+        run = []
+        for record in self.tx[side]:
+            flit = record.flit
+            if flit.ftype == codec.FT_INIT:
+                newest, run = None, []
+                continue
+            if flit.ftype != codec.FT_PROT:
+                continue
+            if flit.replayed:
+                if run and flit.seq != (run[-1].flit.seq + 1) % codec.SEQ_MOD:
+                    run = []
+                if not run:
+                    start_newest = newest
+                run.append(record)
+                continue
+            if run and record.cycle > after:
+                found.append((run[-1].flit.seq, start_newest, run[0].cycle))
+            run = []
+            newest = flit.seq
+        return found
+
+    def check_replay_ends(self, side, after=0):
+        ends = self.replay_ends(side, after)
+        for last, newest, start in ends:
+            if last != newest:
+                self.env.error(f"{side}: replay from cycle {start} ends with flit {last}, the newest flit sent "
+                               f"before it is {newest}")
+        return ends
+
     def replay_starts(self, side):
         starts = []
         previous = None
@@ -411,6 +445,8 @@ async def counters_exact(dut):
         if level(env, side, "irq") != (1 if want else 0):
             env.error(f"{side}: irq is {level(env, side, 'irq')} with status {want:#x} unmasked")
         await RisingEdge(env.ports[side].clk)
+    for side in SIDES:
+        wire.check_replay_ends(side, after=opened[side])
     env.log.info(f"faults a->b {plans['a'].hits}, b->a {plans['b'].hits}, stray {tap.done}")
     await env.finish()
 
@@ -684,6 +720,8 @@ async def nak_in_discarded_flit(dut):
     discarded = {side: [(r.cycle, r.flit.seq) for r in wire.rx[side] if r.good and r.flit.nak
                         and not r.accepted and r.flit.ftype == codec.FT_PROT] for side in SIDES}
     env.log.info(f"corrupted {state['hits']}, NAKs in discarded flits {discarded}")
+    for side in SIDES:
+        wire.check_replay_ends(side)
     if not any(discarded.values()):
         env.error("no NAK arrived in a flit that its receiver discarded")
     for side in SIDES:
@@ -1339,8 +1377,9 @@ async def replay_depth_limit(dut):
     await writes.run(500, outstanding=48, write=True)
     await env.drain()
     env.link.corrupt_when("a", None)
+    ends = wire.check_replay_ends("a")
     env.log.info(f"a: at most {worst['count']} flits unacknowledged (cycle {worst['cycle']}), "
-                 f"replays {len(env.lat['replay'])}")
+                 f"replays {len(env.lat['replay'])}, replay ends {ends}")
     if worst["count"] < env.replay_depth - 2:
         env.error(f"a: at most {worst['count']} flits unacknowledged, the buffer limit was never reached")
     await env.finish()
