@@ -642,6 +642,10 @@ Where a case injects a fault it also checks that the fault was applied.
        capability exchange) lost on their first sending, alternately
        corrupted and dropped. No link reset, the right ``PEER_CAP`` values,
        and ``CNT_CRC_ERR`` equal to the corrupted flits
+   * - ``peer_cap_cleared``
+     - A's ``PEER_CAP`` registers read zero while its link is disabled, and
+       after the next bring-up hold B's vectors with the ``RESP_LIFETIME``
+       that B was given in the meantime
    * - ``cap_request_any_index``
      - ``CAP_REQ`` for indexes 0, 1, 2, 7 and 255 written into A's flits in
        ``ACTIVE``. B answers each in turn: vector 0, vector 1 with the last
@@ -743,8 +747,10 @@ of every top-level test.
        ``reset_prepare``, ``retry_limit*``, ``protocol_errors``,
        ``quarantine_threshold``, ``link_reset_bring_up_states``,
        ``link_up_glitches``, ``ctrl_partial_writes``
-   * - capability exchange (Link state, Management messages)
-     - ``peer_cap``, ``bring_up_replays``, ``cap_request_any_index``
+   * - capability exchange, vectors cleared by a link reset (Link state,
+       Management messages)
+     - ``peer_cap``, ``bring_up_replays``, ``cap_request_any_index``,
+       ``peer_cap_cleared``
    * - grants, bootstrap order, ``GRANT`` after old writes (Channels and
        credits)
      - ``bring_up``, ``bring_up_replays``, ``grant_waits_for_old_writes``

@@ -10,7 +10,7 @@ from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
     R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
     R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_NAK_TIMER, R_REPLAY_TIMER,
-    R_RETRY_LIMIT, R_STATUS, T_REPLAY,
+    R_RESP_LIFETIME, R_RETRY_LIMIT, R_STATUS, T_REPLAY,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
@@ -1891,4 +1891,31 @@ async def replay_gap_two_flits(dut):
         if gap != max(2, 13 - 2 * length):
             env.error(f"a: first new flit {gap} cycles after the last of {length} replayed flits, expected "
                       f"{max(2, 13 - 2 * length)}")
+    await env.finish()
+
+
+@cocotb.test()
+async def peer_cap_cleared(dut):
+    """A link reset clears the capability vectors: a's PEER_CAP registers read zero while its link
+    is disabled. After the next bring-up they hold the peer's vectors again, with the
+    RESP_LIFETIME that b was given in the meantime."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    registers = (R_PEER_CAP0_LO, R_PEER_CAP0_HI, R_PEER_CAP1_LO, R_PEER_CAP1_HI)
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, CTRL_ROOT)
+    await env.cycles(50)
+    cleared = [await env.csr_read("a", r) for r in registers]
+    if any(cleared):
+        env.error(f"a: PEER_CAP {[hex(v) for v in cleared]} after its link reset, expected zero")
+    await env.csr_write("b", R_RESP_LIFETIME, 700)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+    await back_up(env, marks)
+    vec0, vec1 = cap_vectors(env, "b", 700)
+    got0 = await env.csr_read("a", R_PEER_CAP0_LO) | await env.csr_read("a", R_PEER_CAP0_HI) << 32
+    got1 = await env.csr_read("a", R_PEER_CAP1_LO) | await env.csr_read("a", R_PEER_CAP1_HI) << 32
+    if got0 != vec0 or got1 & ~3 != vec1:
+        env.error(f"a: PEER_CAP {got0:#x} {got1:#x} after the new bring-up, expected {vec0:#x} {vec1:#x} "
+                  f"(bits 1:0 of vector 1 free)")
+    await traffic_both(env, 20)
     await env.finish()

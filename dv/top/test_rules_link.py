@@ -116,6 +116,10 @@ def test_credit_overreturn_channels():
     run("credit_overreturn_channels", seed=435)
 
 
+def test_peer_cap_cleared():
+    run("peer_cap_cleared", seed=455)
+
+
 def test_cap_request_any_index():
     run("cap_request_any_index", seed=437)
 
