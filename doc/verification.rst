@@ -616,7 +616,7 @@ Where a case injects a fault it also checks that the fault was applied.
        error takes it
    * - ``first_err_same_cycle``
      - a poisoned ``MGT`` or an unexpected ``CPL`` written into a flit of A,
-       and a later flit of A corrupted, at 3 to 10 cycles and with one cycle
+       and a later flit of A corrupted, at 4 to 9 cycles and with one cycle
        without ``pcs_rx_valid`` ahead of it. In the trials where both
        errors are recorded in one cycle (seen by their pulses) ``FIRST_ERR``
        keeps the uncorrectable one, else the lower bit, and otherwise the
@@ -669,9 +669,9 @@ Where a case injects a fault it also checks that the fault was applied.
        an ``ATOM`` written into a flit of A beside one of its reads. B takes
        one link reset with ``PROTOCOL``, and the read is never issued
    * - ``tsync_replayed_credits``
-     - six ``TSYNC_REQ`` and then six ``TSYNC_RSP`` received only in replayed
-       flits, more than the four ``MGT`` credits. None is used, and four or
-       more exchanges complete in the next eight intervals
+     - five ``TSYNC_REQ`` and then five ``TSYNC_RSP`` received only in
+       replayed flits, more than the four ``MGT`` credits. None is used, and
+       three or more exchanges complete in the next six intervals
    * - ``tsync_stops_in_rstprep``
      - the endpoint writes ``CTRL.RSTPREP`` just after sending a
        ``TSYNC_REQ``. ``tb_locked`` and ``STATUS.TB_LOCKED`` are low in

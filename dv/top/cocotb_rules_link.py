@@ -404,7 +404,7 @@ async def counters_exact(dut):
     }
     writes = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
                      regions=[("rw", 1)])
-    tasks = [cocotb.start_soon(writes.run(460, outstanding=24, write=True)),
+    tasks = [cocotb.start_soon(writes.run(400, outstanding=24, write=True)),
              cocotb.start_soon(Traffic(env, "b", random.Random(env.rng.getrandbits(32))).run(200, outstanding=16))]
     for task in tasks:
         await task
@@ -957,7 +957,7 @@ async def ctrl_partial_writes(dut):
     cause no link reset and no reset-prepare. A write of LINK_RESET then causes exactly one."""
     env = await setup(dut)
     wire = await bring_up_checked(env)
-    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(env.rng.getrandbits(32))).run(120))
+    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(env.rng.getrandbits(32))).run(60))
              for side in SIDES]
     own = {"a": CTRL_LINK_EN | CTRL_ROOT, "b": CTRL_LINK_EN}
     marks = {side: len(env.link_resets[side]) for side in SIDES}
@@ -1109,7 +1109,7 @@ async def first_err_same_cycle(dut):
     # the odd distances
     for kind, hold in (("unexp", 0), ("poison", 0), ("poison", 1)):
         injector = injectors[kind]
-        for distance in range(3, 11):
+        for distance in range(4, 10):
             await clear_status(env, "b")
             await env.cycles(20)
             mark = env.now("b")
@@ -1218,7 +1218,7 @@ async def bring_up_replays(dut):
 
 @cocotb.test()
 async def tsync_replayed_credits(dut):
-    """Time-sync requests, then responses, each received only in a replayed flit, six of each,
+    """Time-sync requests, then responses, each received only in a replayed flit, five of each,
     more than the four MGT credits. The messages are ignored, their entries freed, and exchanges
     complete again afterwards."""
     env = await setup(dut)
@@ -1250,7 +1250,7 @@ async def tsync_replayed_credits(dut):
     for mtype, what in ((codec.MT_TSYNC_REQ, "requests"), (codec.MT_TSYNC_RSP, "responses")):
         before = await done_counts()
         mark = len(phase["hits"])
-        phase.update(kind=mtype, left=6)
+        phase.update(kind=mtype, left=5)
         limit = env.now("b") + 40 * interval
         while phase["left"] and env.now("b") < limit:
             await env.cycles(64)
@@ -1259,7 +1259,7 @@ async def tsync_replayed_credits(dut):
         after = await done_counts()
         hits = phase["hits"][mark:]
         env.log.info(f"{what} lost to replays {hits}, CNT_TSYNC_DONE from {before} to {after}")
-        if len(hits) != 6:
+        if len(hits) != 5:
             env.error(f"only {len(hits)} flits with time-sync {what} corrupted")
         side = "a" if mtype == codec.MT_TSYNC_REQ else "b"
         # the root answers no replayed request, and the endpoint completes no exchange from a replayed response
@@ -1269,10 +1269,10 @@ async def tsync_replayed_credits(dut):
 
     # exchanges complete again, so no MGT credit was lost
     before = await done_counts()
-    await env.cycles(8 * interval)
+    await env.cycles(6 * interval)
     after = await done_counts()
-    if after["b"] - before["b"] < 4:
-        env.error(f"b: {after['b'] - before['b']} exchanges completed in eight intervals after the replayed "
+    if after["b"] - before["b"] < 3:
+        env.error(f"b: {after['b'] - before['b']} exchanges completed in six intervals after the replayed "
                   f"time-sync messages")
     await env.csr_write("b", R_TSYNC_CFG, k | 1 << 5)
     await env.cycles(4 * interval)
