@@ -77,7 +77,7 @@ The test command is `make ci`, which runs these targets:
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and on the layout size |
-| `make test` | the cocotb unit and top-level tests under pytest, with the bound checkers and cover points compiled in and Verilator line and user coverage on |
+| `make test` | the cocotb unit and top-level tests under pytest, with the bound checkers and cover points compiled in and Verilator line and user coverage on, and one start-from-X case in Icarus Verilog (`dv/gates/test_from_x.py`) |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant rows of units whose own tests pass (`dv/mutants/mutants.tsv`) |
 | `make coverage` | merges the coverage of the `make test` runs with `verilator_coverage`, checks 90% of lines and of branches in every unit and that every cover point was hit |
@@ -139,6 +139,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build) | `make synth LAYOUT=1` |
+| pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
 | the same netlist as instance A of one pair test | test passes | `short_traffic` passes: bring-up, then from each side three writes, four reads and three atomics, checked against the model; 3,471 cycles in 6.6 minutes. `make gates` took 24 minutes with both Icarus builds reused, and the first build of the pair takes 23 minutes | `make gates` |
 
@@ -258,13 +259,6 @@ Targets missed and checks not yet in place:
   its RTL instance start from random values, as in the Verilator tests, so
   only the reset check starts from X. The reset check looks at the outputs
   after `rst` falls, not while it is held.
-- With the RTL starting from X in Icarus, the first remote write never gets
-  its B. The B-order table of `gsl_rx_exec_bord` needs no reset, so the
-  first append reads an unknown tail slot, `linked_reg[tail]` gives X rather
-  than 0, the list head is written as X and the B completes an unknown write
-  slot. In hardware and in Verilator the tail is a definite slot that is not
-  linked, and the write completes. The pair test of `make gates` sets such
-  state at random to get past it.
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
 - Bounded proofs (`make formal`, depths and reasons in
@@ -360,6 +354,22 @@ Weaknesses:
   sets the NAK bit without corrupting a flit.
 - `test_time.py::test_tsync_crc_replay` checks that replayed time-sync
   messages are ignored only through the counters.
+- The link model puts `pcs_rx_err` only on beat 0 of a flit, replays of 3
+  to 11 flits are never produced by the top-level stimulus, counters are
+  never taken to their 2^32 wrap, and `CNT_CREDIT_STALL` is checked only as
+  counting, not exactly.
+- The specification leaves open, and no test decides: whether a row
+  message's continuation flit counts as already scheduled when a NAK arrives
+  (the design holds it until after the replay), which wins when a W1C or
+  write-to-clear lands in the cycle the same error or count is recorded,
+  `RETRY_LIMIT` at 0 or lowered below a running retry count,
+  `CTRL.LINK_RESET` written in `DOWN`, whether written link resets and
+  `LINK_EN` clears count in `CNT_LINK_RESET` (the tests assume they do),
+  whether init flits count in `CNT_FLIT_TX`, whether the replay timer is
+  paused or restarted during a replay, the ack latency, the rounding of a
+  negative `TSYNC_OFFSET`, and an unsolicited capability answer.
+- The time bench's step check is not modular, so a forced negative offset
+  that takes the timebase below zero is reported as a 2^64 ns step.
 - The switch model frees its ingress credits at once, has unbounded queues,
   does not answer time-sync requests and does not check the endpoint's init
   echo count.
