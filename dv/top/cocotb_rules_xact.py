@@ -1,0 +1,692 @@
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import gsl_codec as codec
+import gsl_env
+from cocotb_errors import ERRU_LINK_DOWN, back_up, before_fault, expect_counter, expect_status, traffic_both
+from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
+from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
+from gsl_env import (
+    AGENT, MAP, R_CNT, R_CNT_ATOM, R_RESET_QUAR, R_RESP_LIFETIME, Env,
+)
+from gsl_linkmodel import PEER
+from gsl_model import (
+    BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_DECERR, ST_OKAY, ST_SLVERR, Window, split_pieces,
+)
+from gsl_traffic import Traffic
+
+LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
+
+ALL_LANES = (1 << 128) - 1
+ROW_STROBES = (1 << 256) - 1
+DECERR = 3
+
+
+async def setup(dut, **kwargs):
+    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    await env.start()
+    return env
+
+
+def full_row(rng):
+    return [(rng.getrandbits(1024), ALL_LANES) for _ in range(2)]
+
+
+def fill(env, side, raddr, length, rng):
+    data = rng.randbytes(length)
+    env.mem[side].mem.write(raddr, data)
+    env.model.memory[side].write(raddr, data)
+
+
+def atomic_beat(addr, size, outbound, rng):
+    nbytes = 1 << size
+    block = (addr & ~(nbytes - 1)) % 128
+    mask = (1 << (8 * nbytes)) - 1
+    data = rng.getrandbits(1024) & ~(mask << (8 * block)) | outbound << (8 * block)
+    return data, ((1 << nbytes) - 1) << block
+
+
+# M_AXI OBSERVER
+
+class MasterLog:
+    """Handshakes on one side's m_axi, with every W beat matched to its AW in order."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.ar = []                    # (cycle, id, addr, len, size, lock)
+        self.aw = []                    # (cycle, id, addr, len, size, lock, beats)
+        self.b = []                     # (cycle, id, resp)
+        self.open = deque()
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        port = self.env.ports[self.side]
+        sig = port.sig
+        names = {name: sig(f"m_axi_{name}") for name in (
+            "awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awlock",
+            "wvalid", "wready", "wdata", "wstrb", "wlast",
+            "arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arlock",
+            "bvalid", "bready", "bid", "bresp")}
+        while True:
+            await RisingEdge(port.clk)
+            await ReadOnly()
+            cycle = self.env.now(self.side)
+            value = {name: handle.value for name, handle in names.items()}
+            if int(value["awvalid"]) and int(value["awready"]):
+                entry = (cycle, int(value["awid"]), int(value["awaddr"]), int(value["awlen"]),
+                         int(value["awsize"]), int(value["awlock"]), [])
+                self.aw.append(entry)
+                self.open.append(entry)
+            if int(value["wvalid"]) and int(value["wready"]):
+                if not self.open:
+                    self.env.error(f"{self.side}: m_axi W beat at cycle {cycle} ahead of its AW")
+                else:
+                    entry = self.open[0]
+                    entry[6].append((int(value["wdata"]), int(value["wstrb"]), int(value["wlast"])))
+                    if len(entry[6]) == entry[3] + 1:
+                        self.open.popleft()
+            if int(value["arvalid"]) and int(value["arready"]):
+                self.ar.append((cycle, int(value["arid"]), int(value["araddr"]), int(value["arlen"]),
+                                int(value["arsize"]), int(value["arlock"])))
+            if int(value["bvalid"]) and int(value["bready"]):
+                self.b.append((cycle, int(value["bid"]), int(value["bresp"])))
+
+    def check_atomics(self, exclusive):
+        """Single-beat accesses, the lock of each atomic write, and its strobes."""
+        env = self.env
+        for cycle, axid, addr, length, size, lock in self.ar:
+            if axid >> 10 and (length or not lock):
+                env.error(f"{self.side}: atomic AR {addr:#x} at cycle {cycle}: len {length} lock {lock}")
+        writes = [entry for entry in self.aw if entry[1] >> 10]
+        for cycle, axid, addr, length, size, lock, beats in writes:
+            nbytes = 1 << size
+            want = ((1 << nbytes) - 1) << (addr % 128)
+            if length or lock != int(exclusive):
+                env.error(f"{self.side}: atomic AW {addr:#x} at cycle {cycle}: len {length} lock {lock}, "
+                          f"expected len 0 lock {int(exclusive)}")
+            if len(beats) != 1 or beats[0][1] != want or not beats[0][2]:
+                shown = [(hex(strobe), last) for _, strobe, last in beats]
+                env.error(f"{self.side}: atomic W for {addr:#x}: beats {shown}, expected strobe {want:#x} "
+                          f"with WLAST")
+        return writes
+
+
+# REQUEST FORMS
+
+class FormLog:
+    """Request messages one side sends, by remote row, with their header fields checked."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.rows = {}
+        env.link.tx_listeners.append(self._listen)
+
+    def _listen(self, record):
+        if record.side != self.side:
+            return
+        for message in record.messages:
+            if message.op not in codec.REQUESTS:
+                continue
+            self.rows.setdefault(message["addr"] >> 8, []).append(message)
+            if message["src"] != AGENT[self.side] or message["dst"] != AGENT[PEER[self.side]]:
+                self.env.error(f"{self.side}: {message} names source {message['src']:#x} and destination "
+                               f"{message['dst']:#x}")
+            if not message["zero_ok"]:
+                self.env.error(f"{self.side}: {message} has a nonzero unused header field")
+
+
+def write_row_strobes(raddr, length, size, burst, beats):
+    """Row and row strobes of each piece of a write, in beat order."""
+    out = []
+    for piece in split_pieces(raddr, length, size, burst):
+        strobe = 0
+        for beat in piece.beats:
+            lanes = beats[beat.index][1]
+            for lane in beat.lanes:
+                if lanes >> lane & 1:
+                    strobe |= 1 << ((beat.addr & 0x80) | lane)
+        out.append((piece.row, strobe))
+    return out
+
+
+def short_ok(row):
+    return row >> 31 == 0
+
+
+@cocotb.test()
+async def narrow_forms(dut):
+    """Narrow, unaligned and wrapping bursts with every WSTRB bit set. Only the lanes of each beat
+    are written, and a piece goes as WR_S exactly when its row strobes are all set."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    forms = FormLog(env, "a")
+    base = 0x30000
+    noise = ALL_LANES
+    # remote address, AWLEN, AWSIZE, burst, strobe of every beat or None for random
+    shapes = [
+        (base + 0x0000, 15, 4, BURST_INCR, noise),
+        (base + 0x1000, 31, 3, BURST_INCR, noise),
+        (base + 0x2000, 15, 4, BURST_INCR, None),
+        (base + 0x30F2, 80, 2, BURST_INCR, noise),
+        (base + 0x4080, 255, 0, BURST_INCR, noise),
+        (base + 0x5060, 7, 5, BURST_WRAP, noise),
+        (base + 0x6080, 1, 7, BURST_WRAP, noise),
+        (base + 0x7013, 0, 7, BURST_INCR, noise),
+        (base + 0x8037, 60, 1, BURST_INCR, None),
+        (base + 0x9F00, 3, 6, BURST_INCR, noise),
+        (base + 0xA0C0, 3, 6, BURST_WRAP, noise),
+        (base + 0xB0FF, 1, 0, BURST_INCR, noise),
+    ]
+    expected = {}
+    for index, (raddr, length, size, burst, strobe) in enumerate(shapes):
+        beats = []
+        for beat in range(length + 1):
+            lanes = strobe if strobe is not None else rng.getrandbits(128)
+            if index == 2 and beat == 5:
+                lanes &= ~(1 << 0x53)
+            beats.append((rng.getrandbits(1024), lanes))
+        env.req["a"].write(env.remote("a", raddr), beats, awid=index % 8, size=size, burst=burst)
+        for row, row_strobe in write_row_strobes(raddr, length, size, burst, beats):
+            form = codec.OP_WR_S if row_strobe == ROW_STROBES and short_ok(row) else codec.OP_WR_L
+            expected.setdefault(row, []).append((form, row_strobe))
+    await env.drain(limit=20000)
+
+    # read back at full width and at the written size
+    reads = {}
+    for index, (raddr, length, size, burst, _) in enumerate(shapes):
+        env.req["a"].read(env.remote("a", raddr), length=length, arid=index % 8, size=size, burst=burst)
+        env.req["a"].read(env.remote("a", raddr & ~0xFF), length=1, arid=8)
+        for piece in split_pieces(raddr, length, size, burst, read=True):
+            reads[piece.row] = reads.get(piece.row, 0) + 1
+        reads[raddr >> 8] = reads.get(raddr >> 8, 0) + 1
+    await env.drain(limit=20000)
+
+    for row, wanted in sorted(expected.items()):
+        sent = [(m.op, m["strobe"]) for m in forms.rows.get(row, []) if m.op in codec.WRITES]
+        if sent != wanted:
+            env.error(f"a: writes to row {row:#x} went as "
+                      f"{[(codec.OP_NAMES[op], hex(s)) for op, s in sent]}, expected "
+                      f"{[(codec.OP_NAMES[op], hex(s)) for op, s in wanted]}")
+        env.checks["forms"] += 1
+    for row, count in sorted(reads.items()):
+        sent = [m.op for m in forms.rows.get(row, []) if m.op in codec.READS]
+        if sent != [codec.OP_RD_S] * count:
+            env.error(f"a: reads of row {row:#x} went as {[codec.OP_NAMES[op] for op in sent]}, "
+                      f"expected {count} RD_S")
+    await env.finish()
+
+
+# ADDRESS EDGES
+
+EDGE_LOW = 1 << 39
+EDGE_TOP = 1 << 54
+
+
+@cocotb.test()
+async def address_edges(dut):
+    """Rows on both sides of address bit 39 and at the top of the 54-bit remote space, with
+    atomics on their last bytes. The memory here has no exclusive support."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    await env.set_window("b", 8, Window(EDGE_LOW - 0x1000, EDGE_LOW + 0xFFF))
+    await env.set_window("b", 9, Window(EDGE_TOP - 0x1000, EDGE_TOP - 1))
+    fill(env, "b", EDGE_LOW - 0x1000, 0x2000, rng)
+    fill(env, "b", EDGE_TOP - 0x1000, 0x1000, rng)
+    forms = FormLog(env, "a")
+    master = MasterLog(env, "b")
+    req = env.req["a"]
+
+    rows = [(EDGE_LOW - 0x100, codec.OP_WR_S, codec.OP_RD_S), (EDGE_LOW, codec.OP_WR_L, codec.OP_RD_L),
+            (EDGE_TOP - 0x100, codec.OP_WR_L, codec.OP_RD_L), (EDGE_TOP - 0x200, codec.OP_WR_L, codec.OP_RD_L)]
+    for index, (raddr, _, _) in enumerate(rows):
+        req.write(env.remote("a", raddr), full_row(rng), awid=index)
+    await env.drain()
+    for index, (raddr, _, _) in enumerate(rows):
+        req.read(env.remote("a", raddr), length=1, arid=index)
+    await env.drain()
+
+    # last bytes of each edge row
+    atomics = [
+        (EDGE_TOP - 8, ATOP_LOAD | 0, 3, rng.getrandbits(64)),
+        (EDGE_TOP - 12, ATOP_STORE | 3, 2, rng.getrandbits(32)),
+        (EDGE_TOP - 16, ATOP_SWAP, 2, rng.getrandbits(32)),
+        (EDGE_TOP - 0x110, ATOP_COMPARE, 4, None),
+        (EDGE_LOW - 4, ATOP_LOAD | 8 | 6, 2, rng.getrandbits(32)),
+        (EDGE_LOW - 0x88, ATOP_SWAP, 3, rng.getrandbits(64)),
+        (EDGE_LOW + 0xF8, ATOP_LOAD | 4, 3, 1 << 63),
+    ]
+    for index, (raddr, atop, size, operand) in enumerate(atomics):
+        if operand is None:
+            old = int.from_bytes(env.model.memory["b"].read(raddr, 8), "little")
+            operand = old | rng.getrandbits(64) << 64
+        req.write(env.remote("a", raddr), [atomic_beat(raddr, size, operand, rng)], awid=0x20 + index,
+                  size=size, atop=atop)
+        await env.drain()
+    req.write(env.remote("a", EDGE_TOP - 8), [(rng.getrandbits(1024), ALL_LANES)], awid=9, size=3)
+    req.read(env.remote("a", EDGE_TOP - 8), length=0, arid=9, size=3)
+    req.read(env.remote("a", EDGE_TOP - 0x100), length=1, arid=9)
+    await env.drain()
+
+    for raddr, write_op, read_op in rows:
+        sent = [m.op for m in forms.rows.get(raddr >> 8, [])]
+        if sent[:2] != [write_op, read_op]:
+            env.error(f"a: requests to {raddr:#x} went as {[codec.OP_NAMES[op] for op in sent]}, expected "
+                      f"{codec.OP_NAMES[write_op]} then {codec.OP_NAMES[read_op]}")
+    for raddr, _, _, _ in atomics:
+        sent = [m for m in forms.rows.get(raddr >> 8, []) if m.op == codec.OP_ATOM and m["addr"] == raddr]
+        if len(sent) != 1:
+            env.error(f"a: {len(sent)} ATOM messages for {raddr:#x}, expected one")
+    issued = {entry[2] for entry in master.aw} | {entry[2] for entry in master.ar}
+    for raddr, _, _ in rows:
+        if raddr not in issued:
+            env.error(f"b: no m_axi access at {raddr:#x}")
+    writes = master.check_atomics(exclusive=False)
+    if len(writes) != len(atomics):
+        env.error(f"b: {len(writes)} atomic writes on m_axi for {len(atomics)} atomics")
+    await env.finish()
+
+
+# MEMORY RESPONSE STATUSES
+
+class StatusRam(ExclusiveRam):
+    """Memory that answers chosen rows with given R beat and B statuses, with its data."""
+
+    read_status = {}
+    write_status = {}
+
+    def _sample_read(self, entry):
+        super()._sample_read(entry)
+        statuses = self.read_status.get(entry[2] >> 8)
+        if statuses is not None:
+            entry[7] = [(data, statuses[index]) for index, (data, _) in enumerate(entry[7])]
+
+    def _do_write(self, entry):
+        status = self.write_status.get(entry[2] >> 8)
+        if status is not None:
+            return status
+        return super()._do_write(entry)
+
+
+def read_piece_status(statuses):
+    worst = ST_OKAY
+    for status in statuses:
+        status = ST_OKAY if status == EXOKAY else status
+        if status == ST_DECERR or (status == ST_SLVERR and worst == ST_OKAY):
+            worst = status
+    return worst
+
+
+@cocotb.test()
+async def memory_status_mix(dut):
+    """m_axi answers single beats with SLVERR, DECERR or EXOKAY and writes with DECERR."""
+    gsl_env.ExclusiveRam = StatusRam
+    try:
+        env = await setup(dut, exclusive=True)
+    finally:
+        gsl_env.ExclusiveRam = ExclusiveRam
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    base = 0x38000
+    beat_cases = [(OKAY, SLVERR), (SLVERR, OKAY), (EXOKAY, EXOKAY), (OKAY, EXOKAY), (DECERR, OKAY),
+                  (SLVERR, DECERR), (DECERR, SLVERR), (EXOKAY, DECERR)]
+    read_rows = {(base >> 8) + index: case for index, case in enumerate(beat_cases)}
+    read_rows[(base >> 8) + 0x40] = (DECERR,)
+    read_rows[(base >> 8) + 0x41] = (SLVERR,)
+    write_rows = {(base >> 8) + 0x20: DECERR, (base >> 8) + 0x21: SLVERR, (base >> 8) + 0x31: SLVERR,
+                  (base >> 8) + 0x32: DECERR}
+    StatusRam.read_status = read_rows
+    StatusRam.write_status = write_rows
+    for row in list(read_rows) + list(write_rows) + [(base >> 8) + 0x30]:
+        fill(env, "b", row << 8, 256, rng)
+    plain = env.model.memory_status
+
+    def memory_status(side, row, kind, coherent=False):
+        status = plain(side, row, kind, coherent)
+        if status != ST_OKAY or side != "b":
+            return status
+        if kind == "read" and row in read_rows:
+            return read_piece_status(read_rows[row])
+        if kind == "write" and row in write_rows:
+            return write_rows[row]
+        if kind == "atomic" and (row in write_rows or read_piece_status(read_rows.get(row, ())) != ST_OKAY):
+            return ST_SLVERR
+        return status
+    env.model.memory_status = memory_status
+    master = MasterLog(env, "b")
+    req = env.req["a"]
+
+    # one row each, full and narrow, then a burst over three rows
+    for index, row in enumerate(list(read_rows)[:len(beat_cases)]):
+        req.read(env.remote("a", row << 8), length=1, arid=index)
+        req.read(env.remote("a", (row << 8) + 0x84), length=3, arid=index, size=2)
+    req.read(env.remote("a", base), length=5, arid=10)
+    req.read(env.remote("a", base + 0x3000), length=5, arid=11)
+    await env.drain()
+
+    # writes: a row answered DECERR, one SLVERR, and a burst whose pieces get OKAY, SLVERR, DECERR
+    req.write(env.remote("a", base + 0x2000), full_row(rng), awid=1)
+    req.write(env.remote("a", base + 0x2100), full_row(rng), awid=1)
+    burst = [(rng.getrandbits(1024), ALL_LANES) for _ in range(6)]
+    req.write(env.remote("a", base + 0x3000), burst, awid=2)
+    await env.drain()
+    req.read(env.remote("a", base + 0x3000), length=5, arid=11)
+    await env.drain()
+
+    # atomics to rows whose read or write the memory refuses
+    for index, raddr in enumerate((base + 0x4010, base + 0x4100 + 0x88, base + 0x2000 + 0x40)):
+        req.write(env.remote("a", raddr), [atomic_beat(raddr, 3, rng.getrandbits(64), rng)], awid=0x30 + index,
+                  size=3, atop=ATOP_LOAD)
+        await env.drain()
+    await env.cycles(100)
+
+    statuses = {txn.status for txn in env.completed["a"]}
+    if not {ST_OKAY, ST_SLVERR, ST_DECERR} <= statuses:
+        env.error(f"a: completions {statuses} lack a status")
+    writes = master.check_atomics(exclusive=True)
+    if len(writes) != 1:
+        env.error(f"b: {len(writes)} atomic writes on m_axi, expected one (no write after a failed read)")
+    errors = await env.csr_read("b", R_CNT_ATOM["ERR"])
+    if errors != 3:
+        env.error(f"b: CNT_ATOM_ERR {errors}, expected 3")
+    await env.finish()
+
+
+# ATOMICS BEHIND WRITES
+
+class SlowWrites(deque):
+    """Write queue of the memory that delays chosen rows, and every write behind them."""
+
+    def __init__(self, delays):
+        super().__init__()
+        self.delays = delays
+
+    def append(self, entry):
+        entry[0] += self.delays.get(entry[2] >> 8, 0)
+        super().append(entry)
+
+
+@cocotb.test()
+async def atomic_waits_for_writes(dut):
+    """A write to one row is held 300 cycles at the memory. An atomic to another row that arrives
+    after it must not start its read before that write's B."""
+    env = await setup(dut, exclusive=True)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    base = 0x3C000
+    delays = {}
+    env.mem["b"].writes = SlowWrites(delays)
+    master = MasterLog(env, "b")
+    req = env.req["a"]
+    cases = [
+        (ATOP_STORE | 0, 3, 0x40), (ATOP_LOAD | 5, 2, 0x7C), (ATOP_SWAP, 3, 0xF8),
+        (ATOP_COMPARE, 4, 0x10), (ATOP_COMPARE, 3, 0x84),
+    ]
+    held = []
+    for index, (atop, size, offset) in enumerate(cases):
+        write_row = (base >> 8) + 2 * index
+        delays[write_row] = 300
+        req.write(env.remote("a", write_row << 8), full_row(rng), awid=1)
+        await env.cycles(40)
+        raddr = ((base >> 8) + 2 * index + 1 << 8) + offset
+        if atop == ATOP_COMPARE:
+            half = 1 << (size - 1)
+            old = int.from_bytes(env.model.memory["b"].read(raddr, half), "little")
+            compare = old if index == 3 else old ^ 1
+            swap = rng.getrandbits(8 * half)
+            if raddr % (2 * half):
+                operand = swap | compare << (8 * half)
+            else:
+                operand = compare | swap << (8 * half)
+        else:
+            operand = rng.getrandbits(8 << size)
+        req.write(env.remote("a", raddr), [atomic_beat(raddr, size, operand, rng)], awid=0x40 + index,
+                  size=size, atop=atop)
+        held.append((write_row, raddr))
+        await env.drain()
+        await env.cycles(20)
+    await env.cycles(100)
+
+    for write_row, raddr in held:
+        b_cycles = [cycle for cycle, axid, _ in master.b
+                    if any(aw[1] == axid and aw[2] >> 8 == write_row and aw[0] <= cycle for aw in master.aw)]
+        reads = [cycle for cycle, axid, addr, *_ in master.ar if axid >> 10 and addr == raddr]
+        if not b_cycles or not reads:
+            env.error(f"b: write to row {write_row:#x} B {b_cycles}, atomic read of {raddr:#x} {reads}")
+        elif reads[0] <= b_cycles[0]:
+            env.error(f"b: atomic read of {raddr:#x} at cycle {reads[0]}, before the B of the earlier write "
+                      f"to row {write_row:#x} at cycle {b_cycles[0]}")
+        env.checks["atomic_after_write"] += 1
+    writes = master.check_atomics(exclusive=True)
+    if len(writes) != len(cases) - 1:
+        env.error(f"b: {len(writes)} atomic writes on m_axi, expected {len(cases) - 1} (a failed compare "
+                  f"writes nothing)")
+    await env.finish()
+
+
+# ID REUSE
+
+class Chain:
+    """Requests on one ID, each queued in the cycle its predecessor completes."""
+
+    def __init__(self, env, side, axid, rows, rng, steps):
+        self.env = env
+        self.side = side
+        self.axid = axid
+        self.rows = rows
+        self.rng = rng
+        self.left = steps
+        self.issued = []
+
+    def next(self):
+        if self.left == 0:
+            return
+        self.left -= 1
+        self.issued.append(self.env.now(self.side))
+        row = self.rng.choice(self.rows)
+        raddr = self.env.remote(self.side, row << 8)
+        req = self.env.req[self.side]
+        kind = self.rng.randrange(4)
+        if kind == 0:
+            req.write(raddr, full_row(self.rng), awid=self.axid, info=self)
+        elif kind == 1:
+            offset = self.rng.randrange(64) * 4
+            req.write(raddr + offset, [(self.rng.getrandbits(1024), ALL_LANES)], awid=self.axid, size=2, info=self)
+        elif kind == 2:
+            req.read(raddr, length=1, arid=self.axid, info=self)
+        else:
+            req.read(raddr + 0x80, length=15, arid=self.axid, size=3, info=self)
+
+    def release(self):
+        self.next()
+
+
+@cocotb.test()
+async def id_reuse_at_once(dut):
+    """Eight IDs a side, each with one request at a time on AW and AR together. The next request on
+    an ID is offered in the cycle after the previous one's last R beat or B."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    chains = []
+    for side in ("a", "b"):
+        for axid in range(8):
+            rows = [(0x50000 >> 8) + 4 * axid + k for k in range(2)]
+            chains.append(Chain(env, side, axid, rows, random.Random(rng.getrandbits(32)), 30))
+    for chain in chains:
+        chain.next()
+    await env.drain(limit=60000)
+    for chain in chains:
+        if chain.left:
+            env.error(f"{chain.side}: ID {chain.axid} chain stopped with {chain.left} requests left")
+    back_to_back = 0
+    for side in ("a", "b"):
+        done = sorted(env.completed[side], key=lambda txn: txn.cycle)
+        by_id = {}
+        for txn in done:
+            by_id.setdefault(txn.axid, []).append(txn)
+        for txns in by_id.values():
+            for earlier, later in zip(txns, txns[1:]):
+                end = getattr(earlier, "b_cycle", None) or getattr(earlier, "r_cycle", None)
+                if end is not None and later.cycle - end <= 2:
+                    back_to_back += 1
+    env.log.info(f"requests taken in the cycle after their ID's last completion: {back_to_back}")
+    if back_to_back < 100:
+        env.error(f"only {back_to_back} requests were taken right after their ID's completion")
+    await env.finish()
+
+
+# TAGS OUT AT LINK LOSS
+
+@cocotb.test()
+async def tags_out_at_link_loss(dut):
+    """Every tag held at the peer's memory, with a read and a write waiting on s_axi, when
+    pcs_link_up falls."""
+    env = await setup(dut, scripted=("b",))
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    await env.csr_write("a", R_RESET_QUAR, 3)
+    await env.csr_write("b", R_RESP_LIFETIME, 1)
+    base = 0x58000
+    rows = [(base >> 8) + index for index in range(env.tags)]
+    read_if = env.slave["b"].read_if
+    read_if.hold_rows.update(rows)
+    env.fuzzy["a"] = True
+    for index, row in enumerate(rows):
+        env.req["a"].read(env.remote("a", row << 8), length=1, arid=index % 8)
+    for _ in range(400):
+        if len(read_if.parked) == env.tags:
+            break
+        await env.cycles(8)
+    else:
+        env.error(f"b: {len(read_if.parked)} reads parked at the memory, expected {env.tags}")
+    held = [txn for queue in env.r_expect["a"].values() for txn in queue]
+
+    # no tag left, so these wait at the handshake
+    env.req["a"].read(env.remote("a", base + 0x8000), length=1, arid=9)
+    env.req["a"].write(env.remote("a", base + 0x8100), full_row(rng), awid=10)
+    await env.cycles(60)
+    if env.r_expect["a"][9]:
+        env.error("a: a read was taken with every tag outstanding")
+    marks = before_fault(env)
+    env.link.link_up["a"] = 0
+    while len(env.link_resets["a"]) <= marks["a"]:
+        await env.cycles(1)
+    reset_cycle = env.link_resets["a"][-1]
+    env.link_state["a"] = LINK_DOWN
+    await env.cycles(100)
+    env.link.link_up["a"] = 1
+
+    # the flush, and the waiting requests taken after the link reset
+    await env.cycles(200)
+    late = [txn for txn in held if not txn.done]
+    if late:
+        env.error(f"a: {len(late)} of {len(held)} outstanding reads not flushed 300 cycles after the link reset")
+    wrong = [txn for txn in held if txn.done and txn.status != ST_SLVERR]
+    if wrong:
+        env.error(f"a: {len(wrong)} flushed reads completed with {wrong[0].status}, expected SLVERR")
+    waiting = [txn for txn in env.completed["a"] if txn.axid in (9, 10)]
+    for kind in ("read", "write"):
+        found = [txn for txn in waiting if txn.kind == kind]
+        if not found:
+            env.error(f"a: the waiting {kind} did not complete within 300 cycles of the link reset")
+        elif found[0].status != ST_SLVERR:
+            env.error(f"a: the waiting {kind} completed with {found[0].status}")
+        elif kind == "read" and not reset_cycle + 1 <= found[0].cycle <= reset_cycle + 2:
+            env.error(f"a: the waiting read was taken in cycle {found[0].cycle}, link reset in {reset_cycle}")
+    env.link_state["a"] = LINK_ACTIVE
+
+    # the held reads are dead at b
+    await back_up(env, marks)
+    for row in rows:
+        read_if.release(row)
+    await env.cycles(400)
+    await expect_counter(env, "b", "RSP_DROP", env.tags)
+    await expect_counter(env, "a", "LATE_RSP", 0)
+    await expect_status(env, "a", uncor=1 << ERRU_LINK_DOWN)
+    await traffic_both(env, 40)
+    await env.finish()
+
+
+# WINDOW CHANGES UNDER TRAFFIC
+
+def any_status(env):
+    """Requests in flight across a table change may see either table, so their status is free and
+    the data of their reads and the rows of their writes are not checked."""
+    strict = env._allowed
+
+    def allowed(txn, status, expected):
+        return strict(txn, status, expected) or (txn.fuzzy and status in (ST_OKAY, ST_SLVERR, ST_DECERR))
+    env._allowed = allowed
+
+
+async def loosen(env, side, stop):
+    while not stop():
+        for queue in env.r_expect[side].values():
+            for txn in queue:
+                if txn.fuzzy and txn.kind == "read" and txn.expect is not None:
+                    txn.expect.beats = [(None, lanes, status) for _, lanes, status in txn.expect.beats]
+        for queue in env.b_expect[side].values():
+            for txn in queue:
+                if txn.fuzzy and txn.expect is not None:
+                    for piece in txn.expect.pieces:
+                        env.unknown_rows[PEER[side]].add(piece.row)
+        await env.cycles(2, side)
+
+
+@cocotb.test()
+async def window_change_traffic(dut):
+    """B's window 0 loses its permissions, gets them back, shrinks and grows while A reads and
+    writes it. Requests taken at s_axi 150 cycles or more after a change must see it, and those
+    completed before a change must not."""
+    env = await setup(dut)
+    await env.bring_up()
+    # The issue-order bookkeeping decides from the model's table at arrival, which lags the
+    # APB write, so m_axi issue order and latency are not checked here.
+    env._arrived = lambda side, cycle, message: None
+    any_status(env)
+    rng = random.Random(env.rng.getrandbits(32))
+    base, limit = MAP["rw"]
+    traffic = Traffic(env, "a", random.Random(rng.getrandbits(32)), regions=[("rw", 1)], fixed=0,
+                      exclusive=0, coherent=0)
+    task = cocotb.start_soon(traffic.run(100000))
+    phases = [
+        Window(base, limit, r=False, w=False, a=False),
+        Window(base, limit),
+        Window(base, base + 0x7FFF),
+        Window(base, limit, w=False),
+        Window(base, limit),
+    ]
+    for window in phases:
+        await env.cycles(400)
+        env.mark_outstanding_fuzzy("a")
+        changing = [True]
+        watcher = cocotb.start_soon(loosen(env, "a", lambda: not changing[0]))
+        await env.set_window("b", 0, window)
+        env.log.info(f"b: window 0 set to {window} by cycle {env.now('b')}")
+        await env.cycles(150)
+        env.fuzzy["a"] = False
+        crossing = [txn for queues in (env.b_expect["a"], env.r_expect["a"]) for queue in queues.values()
+                    for txn in queue if txn.fuzzy]
+        while not all(txn.done for txn in crossing):
+            await env.cycles(8)
+        changing[0] = False
+        await watcher
+        env.resync_unknown()
+    await env.cycles(400)
+    task.cancel()
+    await env.drain()
+    kept = [txn for txn in env.completed["a"] if not txn.fuzzy]
+    refused = sum(1 for txn in kept if txn.status != ST_OKAY)
+    env.log.info(f"a: {len(kept)} requests checked strictly, {refused} of them refused")
+    if refused < 40 or len(kept) - refused < 100:
+        env.error(f"a: only {refused} refused and {len(kept) - refused} accepted requests checked strictly")
+    await env.finish()

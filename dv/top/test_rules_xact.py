@@ -1,0 +1,62 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import gsl_runner  # noqa: E402
+
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
+MODULE = "cocotb_rules_xact"
+
+
+def run(testcase, seed, layout=1):
+    name = f"top_layout{layout}"
+    test_dir = gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}"
+    gsl_runner.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        seed=seed,
+        test_dir=test_dir,
+        extra_env={"GSL_LAYOUT": str(layout)},
+    )
+
+
+# REQUESTER
+
+def test_narrow_forms():
+    run("narrow_forms", seed=301)
+
+
+def test_address_edges():
+    run("address_edges", seed=303)
+
+
+def test_id_reuse_at_once():
+    run("id_reuse_at_once", seed=305)
+
+
+# COMPLETER AND ATOMICS
+
+def test_memory_status_mix():
+    run("memory_status_mix", seed=307)
+
+
+def test_atomic_waits_for_writes():
+    run("atomic_waits_for_writes", seed=309)
+
+
+def test_window_change_traffic():
+    run("window_change_traffic", seed=311)
+
+
+# LINK LOSS
+
+def test_tags_out_at_link_loss():
+    run("tags_out_at_link_loss", seed=313)
