@@ -8,10 +8,11 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import gsl_codec as codec
 import gsl_env
 from cocotb_errors import ERRU_LINK_DOWN, back_up, before_fault, expect_counter, expect_status, traffic_both
+from cocotb_top import start_serial
 from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_env import (
-    AGENT, MAP, R_CNT, R_CNT_ATOM, R_RESET_QUAR, R_RESP_LIFETIME, Env,
+    AGENT, CTRL_LINK_EN, CTRL_ROOT, MAP, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME, Env,
 )
 from gsl_linkmodel import PEER
 from gsl_model import (
@@ -168,6 +169,7 @@ async def narrow_forms(dut):
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     forms = FormLog(env, "a")
+    master = MasterLog(env, "b")
     base = 0x30000
     noise = ALL_LANES
     # remote address, AWLEN, AWSIZE, burst, strobe of every beat or None for random
@@ -184,6 +186,8 @@ async def narrow_forms(dut):
         (base + 0x9F00, 3, 6, BURST_INCR, noise),
         (base + 0xA0C0, 3, 6, BURST_WRAP, noise),
         (base + 0xB0FF, 1, 0, BURST_INCR, noise),
+        (base + 0xC000, 1, 7, BURST_INCR, 0),
+        (base + 0xD010, 3, 2, BURST_INCR, 0xF),
     ]
     expected = {}
     for index, (raddr, length, size, burst, strobe) in enumerate(shapes):
@@ -221,6 +225,15 @@ async def narrow_forms(dut):
         if sent != [codec.OP_RD_S] * count:
             env.error(f"a: reads of row {row:#x} went as {[codec.OP_NAMES[op] for op in sent]}, "
                       f"expected {count} RD_S")
+
+    # a piece with no strobe in its lanes is sent but never written to memory
+    written = {entry[2] >> 8 for entry in master.aw}
+    for row, wanted in sorted(expected.items()):
+        if (row in written) != any(strobe for _, strobe in wanted):
+            env.error(f"b: row {row:#x} {'was' if row in written else 'was not'} written on m_axi, its row "
+                      f"strobes are {[hex(strobe) for _, strobe in wanted]}")
+    if any(txn.status != ST_OKAY for txn in env.completed["a"]):
+        env.error("a: a write or read of the narrow shapes did not complete OKAY")
     await env.finish()
 
 
@@ -613,6 +626,209 @@ async def tags_out_at_link_loss(dut):
     await expect_counter(env, "a", "LATE_RSP", 0)
     await expect_status(env, "a", uncor=1 << ERRU_LINK_DOWN)
     await traffic_both(env, 40)
+    await env.finish()
+
+
+# W CHANNEL
+
+def write_raw(env, side, raddr, beats, awid, size=7, burst=BURST_INCR):
+    """A write whose W beats carry the given WLAST values: beats are (data, strobe, last)."""
+    req = env.req[side]
+    aw = req.aw._transaction_obj()
+    aw.awid = awid
+    aw.awaddr = env.remote(side, raddr)
+    aw.awlen = len(beats) - 1
+    aw.awsize = size
+    aw.awburst = burst
+    aw.awlock = 0
+    aw.awcache = 0
+    aw.awprot = 0
+    aw.awuser = 0
+    aw.awatop = 0
+    req.infos["write"].append(None)
+    req.aw.send_nowait(aw)
+    for data, strobe, last in beats:
+        w = req.w._transaction_obj()
+        w.wdata = data
+        w.wstrb = strobe
+        w.wlast = last
+        req.w.send_nowait(w)
+
+
+@cocotb.test()
+async def w_before_aw(dut):
+    """W beats offered 60 cycles before their AW are not taken before it."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    req = env.req["a"]
+    req.aw.pause = True
+    req.write(env.remote("a", 0x60000), full_row(rng), awid=1)
+    req.write(env.remote("a", 0x60140), [(rng.getrandbits(1024), ALL_LANES) for _ in range(4)], awid=2, size=6)
+    req.write(env.remote("a", 0x60300), [(rng.getrandbits(1024), rng.getrandbits(128)) for _ in range(2)], awid=1)
+    await env.cycles(60)
+    req.aw.pause = False
+    await env.drain()
+    req.read(env.remote("a", 0x60000), length=3, arid=6)
+    req.read(env.remote("a", 0x60300), length=1, arid=6)
+    await env.drain()
+    if any(txn.status != ST_OKAY for txn in env.completed["a"]):
+        env.error("a: a write offered W first, or its read-back, did not complete OKAY")
+    await env.finish()
+
+
+@cocotb.test()
+async def wlast_from_awlen(dut):
+    """WLAST early, late, missing and on every beat: the beat count comes from AWLEN alone."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    req = env.req["a"]
+    shapes = [
+        (0x61000, 7, [1, 0, 0, 0]),
+        (0x61400, 7, [0, 0]),
+        (0x61800, 3, [0, 0, 0, 1, 0, 0, 0, 0]),
+        (0x61C00, 7, [1, 1, 1]),
+        (0x62000, 7, [0]),
+    ]
+    for index, (raddr, size, lasts) in enumerate(shapes):
+        beats = [(rng.getrandbits(1024), ALL_LANES, last) for last in lasts]
+        write_raw(env, "a", raddr, beats, awid=3 + index % 2, size=size)
+    req.write(env.remote("a", 0x62400), full_row(rng), awid=3)
+    await env.drain()
+    for raddr, size, lasts in shapes:
+        req.read(env.remote("a", raddr), length=len(lasts) - 1, arid=5, size=size)
+    req.read(env.remote("a", 0x62400), length=1, arid=5)
+    await env.drain()
+
+    # the testbench flags WLAST against AWLEN, which these writes break on purpose
+    env.errors = [text for text in env.errors if "WLAST" not in text]
+    if any(txn.status != ST_OKAY for txn in env.completed["a"]):
+        env.error("a: a write with misplaced WLAST or its read-back did not complete OKAY")
+    await env.finish()
+
+
+# REQUESTS BEHIND AN ATOMIC
+
+@cocotb.test()
+async def requests_behind_atomic(dut):
+    """A read of an atomic's bytes and a write of its row, both arriving while the atomic runs
+    against a 120-cycle memory. Both issue only after the atomic's write has its B, and the read
+    returns the atomic's result or the later write's data."""
+    env = await setup(dut, exclusive=True, mem_latency=120)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    start_serial(env)
+    master = MasterLog(env, "b")
+    seen = {}
+    plain_r = env._r_seen
+
+    def r_seen(side, cycle, rid, rdata, rresp, rlast):
+        seen.setdefault((side, rid), []).append(rdata)
+        plain_r(side, cycle, rid, rdata, rresp, rlast)
+    env._r_seen = r_seen
+    cases = [(ATOP_STORE | 0, 3, 0x18), (ATOP_LOAD | 5, 2, 0x84), (ATOP_SWAP, 3, 0xF8), (ATOP_LOAD | 8 | 1, 3, 0x40)]
+    for index, (atop, size, offset) in enumerate(cases):
+        raddr = 0x64000 + 0x100 * index + offset
+        operand = rng.getrandbits(8 << size)
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(raddr, size, operand, rng)], awid=0x40 + index,
+                           size=size, atop=atop)
+        while not env.b_expect["a"][0x40 + index] or env.b_expect["a"][0x40 + index][0].expect is None:
+            await env.cycles(1)
+        atom = env.b_expect["a"][0x40 + index][0].expect.atomic
+        await env.cycles(8)
+        env.req["a"].read(env.remote("a", raddr), length=0, arid=0x60 + index, size=size)
+        await env.cycles(8)
+        row = [(rng.getrandbits(1024), ALL_LANES) for _ in range(2)]
+        env.req["a"].write(env.remote("a", raddr & ~0xFF), row, awid=0x70 + index)
+        await env.drain()
+
+        lane = raddr % 128
+        mask = (1 << (8 * atom.size)) - 1
+        later = (row[(raddr >> 7) & 1][0] >> (8 * lane)) & mask
+        got = [(data >> (8 * lane)) & mask for data in seen.get(("a", 0x60 + index), [])]
+        if len(got) != 1 or got[0] not in (atom.new, later):
+            env.error(f"a: read behind the atomic at {raddr:#x} returned {[hex(g) for g in got]}, expected "
+                      f"{atom.new:#x} (the atomic's result) or {later:#x} (the later write)")
+        atomic_b = [cycle for cycle, axid, resp in master.b if axid >> 10 and resp == EXOKAY]
+        behind = [cycle for cycle, axid, addr, *_ in master.ar if addr >> 8 == raddr >> 8 and not axid >> 10]
+        behind += [entry[0] for entry in master.aw if entry[2] >> 8 == raddr >> 8 and not entry[1] >> 10]
+        if not atomic_b or len(behind) != 2 or min(behind) <= atomic_b[-1]:
+            env.error(f"a: requests behind the atomic at {raddr:#x} issued at {behind}, the atomic's write "
+                      f"completed at {atomic_b[-1:]}")
+        env.checks["behind_atomic"] += 1
+    await env.finish()
+
+
+# WRITES TO ONE ROW
+
+@cocotb.test()
+async def same_row_writes(dut):
+    """Partial writes of every shape from one source to two rows, all in flight at once on eight
+    IDs, with m_axi backpressure. Memory must end as the writes applied in arrival order."""
+    env = await setup(dut, exclusive=True, mem_latency=30)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    start_serial(env)
+    env.mem["b"].set_backpressure(0.3, 0.3)
+    env.issue_exact["b"] = False
+    rows = [0x66000, 0x66100]
+    for index in range(60):
+        raddr = rng.choice(rows)
+        kind = rng.randrange(4)
+        if kind == 0:
+            beats = [(rng.getrandbits(1024), rng.getrandbits(128)) for _ in range(2)]
+            env.req["a"].write(env.remote("a", raddr), beats, awid=index % 8)
+        elif kind == 1:
+            size = rng.randrange(7)
+            count = rng.randrange(1, 8)
+            offset = rng.randrange(0, 256 - count * (1 << size) + 1) & ~((1 << size) - 1)
+            beats = [(rng.getrandbits(1024), ALL_LANES) for _ in range(count)]
+            env.req["a"].write(env.remote("a", raddr + offset), beats, awid=index % 8, size=size)
+        elif kind == 2:
+            env.req["a"].write(env.remote("a", raddr), full_row(rng), awid=index % 8)
+        else:
+            env.req["a"].read(env.remote("a", raddr), length=1, arid=index % 8)
+        await env.cycles(rng.randrange(3))
+    await env.drain()
+    await env.finish()
+
+
+# LOCAL ATOMICS
+
+@cocotb.test()
+async def local_atomics(dut):
+    """Atomics of every kind with the coherent flag in the memory build, and with the link down,
+    complete at the requester with SLVERR and the R beats of their kind."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    kinds = [(ATOP_STORE | 2, 3, 0), (ATOP_LOAD | 7, 2, 0), (ATOP_SWAP, 3, 0), (ATOP_COMPARE, 4, 0),
+             (ATOP_COMPARE, 3, 3), (ATOP_LOAD | 1, 3, 2)]
+
+    async def issue(user):
+        for index, (atop, size, length) in enumerate(kinds):
+            raddr = 0x68000 + 0x40 * index
+            beats = [atomic_beat(raddr, size, rng.getrandbits(8 << size), rng)] * (length + 1)
+            env.req["a"].write(env.remote("a", raddr), beats, awid=0x10 + index, size=size, atop=atop, user=user)
+        env.req["a"].read(env.remote("a", 0x68000), length=1, arid=0x20, user=user)
+        await env.drain(limit=5000)
+
+    await issue(1)
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, CTRL_ROOT)
+    while len(env.link_resets["a"]) <= marks["a"]:
+        await env.cycles(4)
+    await env.cycles(4)
+    env.link_state["a"] = LINK_DOWN
+    env.fuzzy["a"] = False
+    await issue(0)
+    if any(txn.status != ST_SLVERR for txn in env.completed["a"]):
+        env.error("a: a locally completed request did not end with SLVERR")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+    await back_up(env, marks)
+    await expect_counter(env, "b", "REFUSED", 0)
+    await traffic_both(env, 20)
     await env.finish()
 
 

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -60,3 +62,27 @@ def test_window_change_traffic():
 
 def test_tags_out_at_link_loss():
     run("tags_out_at_link_loss", seed=313)
+
+
+# W CHANNEL, ORDER AND LOCAL ATOMICS
+
+def test_w_before_aw():
+    run("w_before_aw", seed=315)
+
+
+@pytest.mark.xfail(strict=True, reason="the bound checker a_wlast stops the run on a WLAST that disagrees "
+                   "with AWLEN, which the specification says is not used to end a burst")
+def test_wlast_from_awlen():
+    run("wlast_from_awlen", seed=323)
+
+
+def test_requests_behind_atomic():
+    run("requests_behind_atomic", seed=317)
+
+
+def test_same_row_writes():
+    run("same_row_writes", seed=319)
+
+
+def test_local_atomics():
+    run("local_atomics", seed=321)
