@@ -12,7 +12,8 @@ from cocotb_top import start_serial
 from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_ROOT, MAP, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME, Env,
+    AGENT, CTRL_LINK_EN, CTRL_ROOT, LAT_WRITE, MAP, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME,
+    R_TAG_TIMEOUT, Env,
 )
 from gsl_linkmodel import PEER
 from gsl_model import (
@@ -105,7 +106,14 @@ class MasterLog:
             if axid >> 10 and (length or not lock):
                 env.error(f"{self.side}: atomic AR {addr:#x} at cycle {cycle}: len {length} lock {lock}")
         writes = [entry for entry in self.aw if entry[1] >> 10]
+        for cycle, axid, addr, *_ in self.ar + writes:
+            if axid >> 10 and axid & 0x3E0:
+                env.error(f"{self.side}: atomic access {addr:#x} at cycle {cycle} with ID {axid:#x}, which is "
+                          f"not a hazard entry")
         for cycle, axid, addr, length, size, lock, beats in writes:
+            if not any(read[1] == axid and read[2] == addr and read[0] < cycle for read in self.ar):
+                env.error(f"{self.side}: atomic AW {addr:#x} ID {axid:#x} at cycle {cycle} has no read before it "
+                          f"with its ID")
             nbytes = 1 << size
             want = ((1 << nbytes) - 1) << (addr % 128)
             if length or lock != int(exclusive):
@@ -141,6 +149,56 @@ class FormLog:
                                f"{message['dst']:#x}")
             if not message["zero_ok"]:
                 self.env.error(f"{self.side}: {message} has a nonzero unused header field")
+
+
+class CompletionLog:
+    """Each completion the completer side sends, against the request that took its tag."""
+
+    def __init__(self, env, requester):
+        self.env = env
+        self.requester = requester
+        self.completer = PEER[requester]
+        self.open = {}
+        self.count = 0
+        env.link.tx_listeners.append(self._listen)
+
+    def _listen(self, record):
+        env = self.env
+        for message in record.messages:
+            if record.side == self.requester and message.op in codec.REQUESTS:
+                self.open[message["tag"]] = message
+            elif record.side == self.completer and message.op in codec.COMPLETIONS:
+                request = self.open.pop(message["tag"], None)
+                if request is None:
+                    env.error(f"{self.completer}: {message} answers no open request")
+                    continue
+                self.count += 1
+                self._check(request, message)
+
+    def _check(self, request, message):
+        env = self.env
+        status = message["status"]
+        if request.op in codec.READS:
+            wanted = codec.OP_CPL_D if status == ST_OKAY else codec.OP_CPL
+        elif request.op == codec.OP_ATOM and request["kind"] != codec.AK_STORE:
+            wanted = codec.OP_CPL_A if status == ST_OKAY else codec.OP_CPL
+        else:
+            wanted = codec.OP_CPL
+        problems = []
+        if message.op != wanted:
+            problems.append(f"expected {codec.OP_NAMES[wanted]}")
+        if status == 1:
+            problems.append("status 1 is not used")
+        if message["src"] != AGENT[self.completer] or message["dst"] != AGENT[self.requester]:
+            problems.append("wrong agents")
+        if not message["zero_ok"]:
+            problems.append("nonzero unused field")
+        if message.op == codec.OP_CPL_A and not request["size64"]:
+            value = message["value"]
+            if value >> 32 != value & 0xFFFFFFFF:
+                problems.append(f"32-bit value {value:#018x} not in both halves")
+        if problems:
+            env.error(f"{self.completer}: {message} for {request}: {', '.join(problems)}")
 
 
 def write_row_strobes(raddr, length, size, burst, beats):
@@ -256,6 +314,7 @@ async def address_edges(dut):
     fill(env, "b", EDGE_TOP - 0x1000, 0x1000, rng)
     forms = FormLog(env, "a")
     master = MasterLog(env, "b")
+    completions = CompletionLog(env, "a")
     req = env.req["a"]
 
     rows = [(EDGE_LOW - 0x100, codec.OP_WR_S, codec.OP_RD_S), (EDGE_LOW, codec.OP_WR_L, codec.OP_RD_L),
@@ -305,6 +364,8 @@ async def address_edges(dut):
     writes = master.check_atomics(exclusive=False)
     if len(writes) != len(atomics):
         env.error(f"b: {len(writes)} atomic writes on m_axi for {len(atomics)} atomics")
+    if not completions.count:
+        env.error("b: no completion seen on the wire")
     await env.finish()
 
 
@@ -375,6 +436,7 @@ async def memory_status_mix(dut):
         return status
     env.model.memory_status = memory_status
     master = MasterLog(env, "b")
+    completions = CompletionLog(env, "a")
     req = env.req["a"]
 
     # one row each, full and narrow, then a burst over three rows
@@ -410,6 +472,8 @@ async def memory_status_mix(dut):
     errors = await env.csr_read("b", R_CNT_ATOM["ERR"])
     if errors != 3:
         env.error(f"b: CNT_ATOM_ERR {errors}, expected 3")
+    if not completions.count:
+        env.error("b: no completion seen on the wire")
     await env.finish()
 
 
@@ -720,6 +784,7 @@ async def requests_behind_atomic(dut):
     rng = random.Random(env.rng.getrandbits(32))
     start_serial(env)
     master = MasterLog(env, "b")
+    completions = CompletionLog(env, "a")
     seen = {}
     plain_r = env._r_seen
 
@@ -757,6 +822,8 @@ async def requests_behind_atomic(dut):
             env.error(f"a: requests behind the atomic at {raddr:#x} issued at {behind}, the atomic's write "
                       f"completed at {atomic_b[-1:]}")
         env.checks["behind_atomic"] += 1
+    if not completions.count:
+        env.error("b: no completion seen on the wire")
     await env.finish()
 
 
@@ -828,6 +895,104 @@ async def local_atomics(dut):
     await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
     await back_up(env, marks)
     await expect_counter(env, "b", "REFUSED", 0)
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# TAGS AFTER A LINK RESET
+
+class TagLog:
+    """Tags of the requests one side sends, with the cycle their flit starts."""
+
+    def __init__(self, env, side):
+        self.side = side
+        self.sent = []
+        env.link.tx_listeners.append(self._listen)
+
+    def _listen(self, record):
+        if record.side == self.side:
+            for message in record.messages:
+                if message.op in codec.REQUESTS:
+                    self.sent.append((record.cycle, message["tag"], message["addr"] >> 8))
+
+    def tags_of(self, rows):
+        return {tag for _, tag, row in self.sent if row in rows}
+
+
+@cocotb.test()
+async def reset_quarantine_tags(dut):
+    """Twelve tags outstanding and one quarantined by a timeout at a link reset, RESET_QUAR 16. With
+    every other tag held after the link is back, no new request takes one of those thirteen within
+    RESET_QUAR x 256 cycles of the link reset, and all of them are in use again after it."""
+    env = await setup(dut, scripted=("b",))
+    await env.bring_up()
+    quarantine = 16
+    await env.csr_write("a", R_RESET_QUAR, quarantine)
+    tags = TagLog(env, "a")
+    read_if = env.slave["b"].read_if
+
+    # one tag quarantined by a timeout
+    timed_out = 0x6A000 >> 8
+    read_if.hold_rows.add(timed_out)
+    await env.csr_write("a", R_TAG_TIMEOUT, 2000)
+    env.fuzzy["a"] = True
+    env.req["a"].read(env.remote("a", timed_out << 8), length=1, arid=0)
+    await env.drain(limit=5000)
+    await env.csr_write("a", R_TAG_TIMEOUT, 0x100000)
+
+    # twelve outstanding at the link reset
+    held = [timed_out + 1 + index for index in range(12)]
+    read_if.hold_rows.update(held)
+    for index, row in enumerate(held):
+        env.req["a"].read(env.remote("a", row << 8), length=1, arid=index % 4)
+    while len(read_if.parked) < 13:
+        await env.cycles(8)
+    out = tags.tags_of(set(held) | {timed_out})
+    if len(out) != 13:
+        env.error(f"a: {len(out)} distinct tags for the thirteen held reads")
+    marks = before_fault(env)
+    env.link.link_up["a"] = 0
+    while len(env.link_resets["a"]) <= marks["a"]:
+        await env.cycles(1)
+    reset_cycle = env.link_resets["a"][-1]
+    await env.cycles(50)
+    env.link.link_up["a"] = 1
+    await back_up(env, marks)
+    for row in held + [timed_out]:
+        read_if.release(row)
+    await env.cycles(200)
+    await expect_counter(env, "b", "RSP_DROP", 13)
+    start = len(tags.sent)
+
+    # every other tag held, then more
+    fresh = [(0x6C000 >> 8) + index for index in range(env.tags)]
+    read_if.hold_rows.update(fresh)
+    for index, row in enumerate(fresh):
+        env.req["a"].read(env.remote("a", row << 8), length=1, arid=4 + index % 4)
+    end = reset_cycle + quarantine * 256
+    while env.now("a") < end - 40:
+        await env.cycles(16)
+    taken = len(read_if.parked)
+    if taken > env.tags - len(out):
+        env.error(f"a: {taken} reads taken before the reset quarantine ended, {env.tags - len(out)} tags free")
+    for _ in range(300):
+        if len(read_if.parked) == env.tags:
+            break
+        await env.cycles(8)
+    env.log.info(f"a: link reset at cycle {reset_cycle}, {taken} reads taken by cycle {end - 40}, "
+                 f"{len(read_if.parked)} by cycle {env.now('a')}")
+    if len(read_if.parked) != env.tags:
+        env.error(f"a: {len(read_if.parked)} of {env.tags} reads taken 2400 cycles after the reset quarantine")
+    for cycle, tag, row in tags.sent[start:]:
+        if tag in out and cycle - LAT_WRITE < end - 4:
+            env.error(f"a: tag {tag:#x} reused for row {row:#x} at cycle {cycle}, within the reset quarantine "
+                      f"that ends at cycle {end}")
+    reused = {tag for _, tag, _ in tags.sent[start:]} & out
+    if len(reused) != len(out):
+        env.error(f"a: only {len(reused)} of the {len(out)} quarantined tags used again")
+    for row in fresh:
+        read_if.release(row)
+    await env.drain()
     await traffic_both(env, 20)
     await env.finish()
 

@@ -86,3 +86,7 @@ def test_same_row_writes():
 
 def test_local_atomics():
     run("local_atomics", seed=321)
+
+
+def test_reset_quarantine_tags():
+    run("reset_quarantine_tags", seed=325)
