@@ -625,27 +625,35 @@ async def id_reuse_at_once(dut):
 
 @cocotb.test()
 async def tags_out_at_link_loss(dut):
-    """Every tag held at the peer's memory, with a read and a write waiting on s_axi, when
-    pcs_link_up falls."""
+    """Every tag held at the peer's memory (48 reads and 16 writes), with a read and a write waiting
+    on s_axi, when pcs_link_up falls. B and R are not ready on s_axi from before the link loss to
+    300 cycles after it."""
     env = await setup(dut, scripted=("b",))
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     await env.csr_write("a", R_RESET_QUAR, 3)
     await env.csr_write("b", R_RESP_LIFETIME, 1)
     base = 0x58000
+    reads = 48
+    writes = env.tags - reads
     rows = [(base >> 8) + index for index in range(env.tags)]
     read_if = env.slave["b"].read_if
-    read_if.hold_rows.update(rows)
+    read_if.hold_rows.update(rows[:reads])
+    env.slave["b"].write_if.b_channel.pause = True
     env.fuzzy["a"] = True
     for index, row in enumerate(rows):
-        env.req["a"].read(env.remote("a", row << 8), length=1, arid=index % 8)
+        if index < reads:
+            env.req["a"].read(env.remote("a", row << 8), length=1, arid=index % 8)
+        else:
+            env.req["a"].write(env.remote("a", row << 8), full_row(rng), awid=index % 4)
     for _ in range(400):
-        if len(read_if.parked) == env.tags:
+        if len(read_if.parked) == reads and env.m_outstanding["b"]["aw"] == writes:
             break
         await env.cycles(8)
     else:
-        env.error(f"b: {len(read_if.parked)} reads parked at the memory, expected {env.tags}")
-    held = [txn for queue in env.r_expect["a"].values() for txn in queue]
+        env.error(f"b: {len(read_if.parked)} reads and {env.m_outstanding['b']['aw']} writes held at the "
+                  f"memory, expected {reads} and {writes}")
+    held = [txn for queues in (env.r_expect["a"], env.b_expect["a"]) for queue in queues.values() for txn in queue]
 
     # no tag left, so these wait at the handshake
     env.req["a"].read(env.remote("a", base + 0x8000), length=1, arid=9)
@@ -653,6 +661,8 @@ async def tags_out_at_link_loss(dut):
     await env.cycles(60)
     if env.r_expect["a"][9]:
         env.error("a: a read was taken with every tag outstanding")
+    env.req["a"].b.pause = True
+    env.req["a"].r.pause = True
     marks = before_fault(env)
     env.link.link_up["a"] = 0
     while len(env.link_resets["a"]) <= marks["a"]:
@@ -661,31 +671,39 @@ async def tags_out_at_link_loss(dut):
     env.link_state["a"] = LINK_DOWN
     await env.cycles(100)
     env.link.link_up["a"] = 1
+    await env.cycles(200)
+    env.req["a"].b.pause = False
+    env.req["a"].r.pause = False
 
     # the flush, and the waiting requests taken after the link reset
-    await env.cycles(200)
+    await env.cycles(300)
     late = [txn for txn in held if not txn.done]
     if late:
-        env.error(f"a: {len(late)} of {len(held)} outstanding reads not flushed 300 cycles after the link reset")
+        env.error(f"a: {len(late)} of {len(held)} outstanding bursts not flushed 300 cycles after B and R "
+                  f"became ready")
     wrong = [txn for txn in held if txn.done and txn.status != ST_SLVERR]
     if wrong:
-        env.error(f"a: {len(wrong)} flushed reads completed with {wrong[0].status}, expected SLVERR")
+        env.error(f"a: {len(wrong)} flushed bursts completed with {wrong[0].status}, expected SLVERR")
     waiting = [txn for txn in env.completed["a"] if txn.axid in (9, 10)]
     for kind in ("read", "write"):
         found = [txn for txn in waiting if txn.kind == kind]
         if not found:
-            env.error(f"a: the waiting {kind} did not complete within 300 cycles of the link reset")
+            env.error(f"a: the waiting {kind} did not complete within 300 cycles of B and R becoming ready")
         elif found[0].status != ST_SLVERR:
             env.error(f"a: the waiting {kind} completed with {found[0].status}")
         elif kind == "read" and not reset_cycle + 1 <= found[0].cycle <= reset_cycle + 2:
             env.error(f"a: the waiting read was taken in cycle {found[0].cycle}, link reset in {reset_cycle}")
-    env.link_state["a"] = LINK_ACTIVE
 
-    # the held reads are dead at b
+    # the held reads and writes are dead at b
     await back_up(env, marks)
     for row in rows:
         read_if.release(row)
+    # The memory model writes most of the held writes only as their B leaves, so their rows are
+    # read back after that.
+    env.unknown_rows["b"].update(rows[reads:])
+    env.slave["b"].write_if.b_channel.pause = False
     await env.cycles(400)
+    env.resync_unknown()
     await expect_counter(env, "b", "RSP_DROP", env.tags)
     await expect_counter(env, "a", "LATE_RSP", 0)
     await expect_status(env, "a", uncor=1 << ERRU_LINK_DOWN)
@@ -896,6 +914,68 @@ async def local_atomics(dut):
     await back_up(env, marks)
     await expect_counter(env, "b", "REFUSED", 0)
     await traffic_both(env, 20)
+    await env.finish()
+
+
+# LOCAL COMPLETIONS UNDER BACKPRESSURE
+
+@cocotb.test()
+async def local_completions_held(dut):
+    """With B and R not ready on s_axi for 1,500 cycles, 120 bursts on four IDs, two thirds of them
+    completed locally (FIXED, WRAP of an illegal length, coherent flag) and the rest remote. Every
+    one completes once, with its status, in per-ID order."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    req = env.req["a"]
+    req.b.pause = True
+    req.r.pause = True
+    for index in range(120):
+        axid = index % 4
+        raddr = 0x70000 + 0x100 * (index % 32) + 0x2000 * (axid % 2)
+        kind = index % 6
+        if kind == 0:
+            req.write(env.remote("a", raddr), full_row(rng), awid=axid)
+        elif kind == 1:
+            req.write(env.remote("a", raddr), full_row(rng), awid=axid, burst=0)
+        elif kind == 2:
+            req.write(env.remote("a", raddr), [(rng.getrandbits(1024), ALL_LANES) for _ in range(3)], awid=axid,
+                      size=5, burst=BURST_WRAP)
+        elif kind == 3:
+            req.read(env.remote("a", raddr), length=1, arid=axid)
+        elif kind == 4:
+            req.read(env.remote("a", raddr), length=1, arid=axid, user=1)
+        else:
+            req.read(env.remote("a", raddr + 0x40), length=4, arid=axid, size=4, burst=BURST_WRAP)
+    await env.cycles(1500)
+    req.b.pause = False
+    req.r.pause = False
+    await env.drain(limit=20000)
+    statuses = [txn.status for txn in env.completed["a"]]
+    if len(statuses) != 120 or statuses.count(ST_SLVERR) != 80:
+        env.error(f"a: {len(statuses)} bursts completed, {statuses.count(ST_SLVERR)} with SLVERR, expected 120 "
+                  f"and 80")
+    await env.finish()
+
+
+# LONG READS WITH FEW TAGS
+
+@cocotb.test()
+async def long_reads_few_tags(dut):
+    """4 KiB reads of 16 pieces on two IDs behind one another, beside one-piece reads on four other
+    IDs, with R ready in 30% of cycles, so pieces of one burst wait for tags that younger bursts
+    could take."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    req = env.req["a"]
+    req.backpressure(random.Random(rng.getrandbits(32)), ready_gap=0.7)
+    for index in range(48):
+        if index % 3 == 0:
+            req.read(env.remote("a", 0x1000 * (index % 16)), length=31, arid=index % 2)
+        else:
+            req.read(env.remote("a", 0x2000 * (index % 8) + 0x100 * (index % 5)), length=1, arid=2 + index % 4)
+    await env.drain(limit=60000)
     await env.finish()
 
 

@@ -90,3 +90,11 @@ def test_local_atomics():
 
 def test_reset_quarantine_tags():
     run("reset_quarantine_tags", seed=325)
+
+
+def test_local_completions_held():
+    run("local_completions_held", seed=327)
+
+
+def test_long_reads_few_tags():
+    run("long_reads_few_tags", seed=329)
