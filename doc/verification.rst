@@ -679,8 +679,9 @@ coherence messages, and that nothing from before a link reset is delivered
 after it. Messages taken while the link is down must never be delivered.
 Credit conservation covers the SNP channel.
 
-Atomics in these tests are accepted with SLVERR, which the specification
-gives while atomics are not executed, or with the model's result.
+Atomics in these tests must complete with the model's status and result.
+The model refuses a coherent-flagged atomic to a non-coherent window with
+SLVERR, as it does a coherent read or write.
 
 The cases in ``test_coh_mixed.py`` use ``GslCohModelOwnReset``, in which the
 receiver's GO count restarts at its own link reset and not at the peer's.

@@ -325,11 +325,8 @@ class CohEnv(Env):
     # ATOMICS
 
     def _allowed(self, txn, status, expected):
-        # atomics complete with SLVERR until the completer executes them
-        if txn.atop and status == ST_SLVERR and expected == ST_OKAY and txn.expect is not None \
-                and txn.expect.remote:
+        if txn.atop and status == ST_SLVERR and expected == ST_OKAY:
             self.atomic_slverr += 1
-            return True
         if txn.atop and status == expected == ST_OKAY:
             self.atomic_okay += 1
         return super()._allowed(txn, status, expected)

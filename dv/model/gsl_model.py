@@ -241,7 +241,7 @@ class GslModel:
                                              old=0, new=0, lanes=range(start, start + 1))
             return expect
         if atop:
-            return self._expect_atomic(peer, awid, addr, size, atop, wbeats[0])
+            return self._expect_atomic(peer, awid, addr, size, atop, wbeats[0], bool(user))
         pieces = split_pieces(addr, length, size, burst)
         updates = []
         worst = ST_OKAY
@@ -267,12 +267,12 @@ class GslModel:
             atom = expect.atomic
             memory[atom.addr:atom.addr + atom.size] = atom.new.to_bytes(atom.size, "little")
 
-    def _expect_atomic(self, peer, awid, addr, size, atop, wbeat):
+    def _expect_atomic(self, peer, awid, addr, size, atop, wbeat, coherent=False):
         kind, operation, endian, operand = atop_valid(atop, size, 0, BURST_INCR, addr)
         raddr = addr & RADDR_MASK
         row = raddr >> 8
         piece = Piece(row=row, beats=[Beat(0, addr, beat_lanes(addr, size))])
-        piece.status = self.memory_status(peer, row, "atomic")
+        piece.status = self.memory_status(peer, row, "atomic", coherent)
         data, _ = wbeat
         nbytes = 1 << size
         block = (addr & ~(nbytes - 1)) % BEAT_BYTES
