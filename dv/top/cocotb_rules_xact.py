@@ -246,6 +246,7 @@ async def narrow_forms(dut):
         (base + 0xB0FF, 1, 0, BURST_INCR, noise),
         (base + 0xC000, 1, 7, BURST_INCR, 0),
         (base + 0xD010, 3, 2, BURST_INCR, 0xF),
+        (base + 0xE000, 5, 7, BURST_INCR, None),
     ]
     expected = {}
     for index, (raddr, length, size, burst, strobe) in enumerate(shapes):
@@ -254,6 +255,9 @@ async def narrow_forms(dut):
             lanes = strobe if strobe is not None else rng.getrandbits(128)
             if index == 2 and beat == 5:
                 lanes &= ~(1 << 0x53)
+            if raddr == base + 0xE000:
+                # full rows around a row with no strobe
+                lanes = 0 if beat in (2, 3) else ALL_LANES
             beats.append((rng.getrandbits(1024), lanes))
         env.req["a"].write(env.remote("a", raddr), beats, awid=index % 8, size=size, burst=burst)
         for row, row_strobe in write_row_strobes(raddr, length, size, burst, beats):
