@@ -530,6 +530,220 @@ the same after ``rst``, which the specification allows there.
 ``link_reset_one_side`` queues its reads before the link reset and sees one
 taken in the first cycle after it.
 
+Transaction rules
+-----------------
+
+The table below lists the rules of the interface specification for the
+requester, the completer, atomics and request packing, with the tests that
+check them. Where a rule is checked in every test, the scoreboard or the link
+model does it (Checks in every test). The cases written for rules that no
+other test checked are in ``dv/top/test_rules_xact.py`` (pair testbench,
+memory build, ``LAYOUT=1``) and ``dv/coh/test_rules_coh.py`` (coherent-attach
+build). Both reuse the builds of the other tests in their folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - destination agent from address bits 63 to 54, source and destination
+       fields of every request header, unused header fields zero
+     - ``narrow_forms``, ``address_edges``
+   * - a burst is split at 256-byte boundaries in beat order, a WRAP read
+       with its wrap point inside a row is split there
+     - ``directed``, ``narrow_forms`` (pieces and row strobes on the wire)
+   * - local SLVERR for FIXED, reserved and WRAP bursts of a length other
+       than 2, 4, 8 or 16, for bad atomics, for ``AxUSER`` in the memory
+       build and with the link down, zero read data with the full beat count
+     - ``local_errors``, ``atomics``, ``local_atomics``,
+       ``local_completions_held``
+   * - R beats of a locally completed atomic: ``AWLEN+1``, or
+       ``(AWLEN+2)/2`` for AtomicCompare
+     - ``local_errors``, ``local_atomics``
+   * - the beat count of a write comes from ``AWLEN``, not ``WLAST``
+     - ``wlast_from_awlen`` (expected failure)
+   * - W beats are taken only for an AW already taken
+     - every test, ``w_before_aw``
+   * - strobes outside a beat's lanes are ignored, unwritten row bytes are
+       sent as zero with their enables clear
+     - ``narrow_forms``
+   * - short form exactly for a non-coherent request with address bits 53
+       to 39 zero and, for a write, all 256 strobes set
+     - ``request_forms``, ``narrow_forms``, ``address_edges``,
+       ``coherent_flag_paths``
+   * - a long write with no byte enable set completes OKAY with no write on
+       ``m_axi``
+     - ``directed`` (status), ``narrow_forms`` (``m_axi``)
+   * - exclusive accesses answered OKAY
+     - ``directed``
+   * - write latency of exactly 14 cycles, issue latency of exactly 16
+     - every test
+   * - a piece stalls at the handshake while no tag is free
+     - ``tag_exhaustion``, ``tags_out_at_link_loss``
+   * - per-ID order, no interleaved R bursts, B with the worst status of its
+       pieces, each read piece with its own status
+     - every test, ``id_reuse_at_once``, ``local_completions_held``,
+       ``long_reads_few_tags``, ``window_permissions``, ``memory_status_mix``
+   * - tag timeout window and quarantine, late responses
+     - ``tag_timeout``, ``quarantine_threshold``, ``write_timeout_late``,
+       ``completion_timeouts``
+   * - link-reset flush with SLVERR in per-ID order, B after ``WLAST``, an
+       access in the first cycle after the reset taken
+     - ``link_loss_mid_burst``, ``link_reset_mid_write``,
+       ``tags_out_at_link_loss``, ``ar_first_cycle``
+   * - tags outstanding or quarantined at a link reset stay out of use for
+       ``RESET_QUAR`` x 256 cycles
+     - ``two_link_resets_slow_read``, ``reset_quarantine_tags``
+   * - window match on bits 53 to 8 with both bounds included, lowest index
+       first, DECERR on a miss, SLVERR on a permission or non-coherent
+       refusal, refused write data discarded
+     - ``directed``, ``window_permissions``, ``coh_refuse_log``
+   * - a window entry changed under traffic applies to the requests that
+       arrive after the change
+     - ``window_change_traffic``
+   * - ``m_axi`` bursts, ``AxADDR = {10'b0, A}``, ``AWID`` the source
+       agent, ``ARID`` a read slot
+     - every test, ``address_edges`` (top of the 54-bit space)
+   * - a completion carries the ``m_axi`` response, a read takes the worse
+       of its two R beats with EXOKAY as OKAY
+     - ``memory_status_mix``
+   * - the completion message of each request kind, an error always as
+       ``CPL``, a 32-bit ``CPL_A`` value in both halves
+     - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``
+   * - ``AxUSER`` on ``m_axi`` carries the coherent flag
+     - ``coherent_flag_paths``
+   * - every atomic operation, size and endianness, with its result
+     - ``atomics``, ``atomic_operands``
+   * - an atomic's read and write are single beats with the ID of a hazard
+       entry, ``AWLOCK`` set exactly when the read was answered EXOKAY,
+       ``WSTRB`` exactly the operand's bytes
+     - ``address_edges`` (no exclusive support), ``atomic_waits_for_writes``,
+       ``memory_status_mix``
+   * - a failed exclusive write restarts the atomic, a failed compare writes
+       nothing, an ``m_axi`` error ends the atomic with SLVERR and no write
+       after a failed read
+     - ``atomics``, ``atomic_waits_for_writes``, ``memory_status_mix``
+   * - an atomic starts its read only after every earlier write has its B
+     - ``atomic_waits_for_writes``
+   * - a later request to an atomic's row issues after the atomic's write
+       completes
+     - ``hazard_table_full``, ``requests_behind_atomic``
+   * - two atomics to one row run one after the other
+     - ``atomics_mixed``, ``cas_race`` (switch testbench)
+   * - writes from one source to one address land in arrival order
+     - ``same_row_writes``
+   * - per-flit caps, placement order and continuation of row messages
+     - every test, the packing tests
+
+The new cases, with the CPU seconds of one run of both files with two pytest
+workers on the shared 8-core machine (63 seconds in all):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``narrow_forms``
+     - narrow, unaligned and wrapping writes with every ``WSTRB`` bit set,
+       random strobes, rows with no strobe in their lanes and a three-row
+       write whose middle row has none. Each piece's form and row strobes on
+       the wire, no ``m_axi`` write for an empty piece, and the data read back
+       at full width and at the written size
+     - 3.3
+   * - ``address_edges``
+     - rows below and at address bit 39 and at the top of the 54-bit space,
+       atomics on their last bytes, on a memory without exclusive support
+       (``AWLOCK`` 0)
+     - 3.1
+   * - ``memory_status_mix``
+     - ``m_axi`` read beats answered SLVERR, DECERR or EXOKAY one at a time,
+       writes answered SLVERR or DECERR, a three-row burst of each kind, and
+       atomics whose read or write fails. ``CNT_ATOM_ERR`` counts three
+     - 3.0
+   * - ``atomic_waits_for_writes``
+     - a write to one row held 300 cycles at the memory, then an atomic to
+       another row, five times. The atomic's read comes after the write's B.
+       A failed compare issues no write
+     - 4.1
+   * - ``requests_behind_atomic``
+     - a read and a write of an atomic's row arriving while it runs against a
+       120-cycle memory issue after its write's B, and the read returns the
+       atomic's result or the later write's data
+     - 3.9
+   * - ``same_row_writes``
+     - 60 partial writes and reads from one source to two rows on eight IDs
+       at once, with ``m_axi`` backpressure, against memory applied in
+       arrival order
+     - 2.8
+   * - ``id_reuse_at_once``
+     - eight IDs a side, each offering its next request in the cycle after
+       its previous one completes (at least 100 taken within two cycles)
+     - 5.1
+   * - ``local_completions_held``
+     - 120 bursts on four IDs, two thirds of them completed locally, with B
+       and R not ready for 1,500 cycles
+     - 3.4
+   * - ``local_atomics``
+     - atomics of every kind with ``AxUSER`` set and with the link down
+     - 4.0
+   * - ``w_before_aw``
+     - W beats offered 60 cycles before their AW
+     - 2.5
+   * - ``wlast_from_awlen``
+     - ``WLAST`` early, late, missing and on every beat (expected failure)
+     - 2.0
+   * - ``long_reads_few_tags``
+     - 4 KiB reads on two IDs beside one-piece reads, R ready in 30% of
+       cycles
+     - 3.9
+   * - ``tags_out_at_link_loss``
+     - every tag held at B's memory (48 reads, 16 writes), a read and a write
+       waiting on ``s_axi``, B and R not ready, when ``pcs_link_up`` falls.
+       The waiting AR is taken one or two cycles after the link reset, and
+       everything completes with SLVERR once B and R are ready
+     - 4.8
+   * - ``reset_quarantine_tags``
+     - 12 tags outstanding and one quarantined at a link reset with
+       ``RESET_QUAR`` 16. No request takes one of those tags within 4,096
+       cycles of the reset, and all of them are used again after it
+     - 6.4
+   * - ``window_change_traffic``
+     - B's window 0 loses its permissions, gets them back, shrinks and loses
+       W under reads and writes from A. Requests taken 150 cycles after a
+       change and completed before the next one are checked exactly
+     - 7.3
+   * - ``coherent_flag_paths`` (coherent build)
+     - coherent and plain reads, writes and atomics: the long form with the
+       coherent bit, ``AxUSER`` on ``m_axi``, and every atomic OKAY with its
+       result
+     - 3.8
+
+``wlast_from_awlen`` is an expected failure. The bound checker ``a_wlast``
+stops the run at the first W beat whose ``WLAST`` disagrees with ``AWLEN``,
+while the specification says ``WLAST`` is not used to end a burst. Built
+without the checkers, the same case passed, so the logic follows the
+specification and the checker does not.
+
+Some rules are checked only loosely or not at all:
+
+* Requests in flight across a window change may see either table, so
+  ``window_change_traffic`` accepts any status for them and does not check
+  their data, nor ``m_axi`` issue order and latency in that test.
+* A read that meets a write or an atomic to its row is checked in
+  ``atomics_mixed`` and ``same_row_writes`` against any state of the row
+  between the last update completed before the read and the last that
+  arrived before its data returned. Only ``requests_behind_atomic`` fixes
+  the outcome.
+* The specification does not say what a completer does with a request whose
+  destination agent is not its own, nor how a requester treats an address
+  whose agent bits name itself, so no test sends one.
+* ``AR`` one handshake every two cycles and ``AW`` and ``W`` one per cycle
+  are reached by the rate tests but not asserted as rates.
+* The specification gives a lower bound for the reset quarantine of tags but
+  no upper bound. ``reset_quarantine_tags`` only requires every tag back in
+  use within 2,400 cycles after it ends.
+
 Random soak
 -----------
 

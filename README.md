@@ -290,6 +290,10 @@ Targets missed and checks not yet in place:
   but the case failed its own stimulus check, because none of its roughly 12
   exclusive writes drew a forced failure at the 25% rate. The stimulus does
   not yet force one.
+- `dv/top/test_rules_xact.py` `test_wlast_from_awlen` is a strict expected
+  failure. The bound checker `a_wlast` stops the run at a W beat whose
+  `WLAST` disagrees with `AWLEN`, while the specification says `WLAST` is not
+  used to end a burst. Without the checkers the case passes.
 - Mutant m04 is waived, one of the two waivers the project allows. The state
   in which it would drop a staged row is proved unreachable by `make formal`
   (`dv/formal/axi_tx/row_write*.sby`). Elsewhere it only delays a W
@@ -310,8 +314,9 @@ Weaknesses:
   request held by the hazard table also holds later requests to other rows.
 - An atomic has no retry limit on exclusive failures, so a local agent that
   keeps writing the address can starve it until its tag times out. On a slave
-  without exclusive support, atomics are atomic only among link requests, and
-  that path is tested only in `dv/atomic`, not at the top level.
+  without exclusive support, atomics are atomic only among link requests.
+  That path is tested in `dv/atomic` and, at the top level, only by
+  `test_rules_xact.py` `test_address_edges` (seven atomics, no contention).
 - A snoop waiting for a GO lets snoops to other lines pass only while the
   transmit snoop pool (8 entries, 4 at the layout size) has room.
 - A GO or snoop response at the head of RSP ingress holds back the
