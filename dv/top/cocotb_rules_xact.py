@@ -13,7 +13,7 @@ from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_ROOT, LAT_WRITE, MAP, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME,
-    R_TAG_TIMEOUT, Env,
+    R_STATUS, R_TAG_TIMEOUT, Env,
 )
 from gsl_linkmodel import PEER
 from gsl_model import (
@@ -980,6 +980,50 @@ async def long_reads_few_tags(dut):
         else:
             req.read(env.remote("a", 0x2000 * (index % 8) + 0x100 * (index % 5)), length=1, arid=2 + index % 4)
     await env.drain(limit=60000)
+    await env.finish()
+
+
+# TIMEOUT OF ONE PIECE
+
+@cocotb.test()
+async def write_piece_timeout(dut):
+    """A three-row write whose middle row the memory holds 3,000 cycles, with TAG_TIMEOUT 1,000.
+    The burst gets one B with SLVERR within the timeout window of its last piece, the late
+    responses are counted and dropped, and no tag stays quarantined."""
+    env = await setup(dut, exclusive=True)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    timeout = 1000
+    await env.csr_write("a", R_TAG_TIMEOUT, timeout)
+    base = 0x76000
+    env.mem["b"].writes = SlowWrites({(base >> 8) + 1: 3000})
+    env.fuzzy["a"] = True
+    env.req["a"].write(env.remote("a", base), [(rng.getrandbits(1024), ALL_LANES) for _ in range(6)], awid=3)
+    await env.cycles(40)
+    env.fuzzy["a"] = False
+    txn = env.b_expect["a"][3][0]
+    # reads pass the held write, as the memory queues only its writes in order
+    env.req["a"].read(env.remote("a", base + 0x1000), length=1, arid=4)
+    while not txn.done:
+        await env.cycles(8)
+    waited = txn.b_cycle - txn.wcycles[-1]
+    if txn.status != ST_SLVERR or not timeout + 1 <= waited <= timeout + env.tags + 5 + 8:
+        env.error(f"a: held write completed with {txn.status} {waited} cycles after its last W beat, expected "
+                  f"SLVERR within {timeout + 1}..{timeout + env.tags + 5} and a few cycles to B")
+    for _ in range(500):
+        if env.mem["b"].b_out is None and not env.mem["b"].writes:
+            break
+        await env.cycles(8)
+    await env.cycles(100)
+    timeouts = await expect_counter(env, "a", "TIMEOUT", 1, 2)
+    await expect_counter(env, "a", "LATE_RSP", timeouts)
+    if (await env.csr_read("a", R_STATUS)) >> 16 & 0x3FF:
+        env.error("a: tags still quarantined after their late responses")
+    await expect_status(env, "a", uncor=0)
+    env.unknown_rows["b"].update((base >> 8) + index for index in range(3))
+    env.resync_unknown()
+    await env.csr_write("a", R_TAG_TIMEOUT, 0x100000)
+    await traffic_both(env, 20)
     await env.finish()
 
 

@@ -98,3 +98,7 @@ def test_local_completions_held():
 
 def test_long_reads_few_tags():
     run("long_reads_few_tags", seed=329)
+
+
+def test_write_piece_timeout():
+    run("write_piece_timeout", seed=335)
