@@ -481,6 +481,34 @@ async def memory_status_mix(dut):
     await env.finish()
 
 
+# ATOMIC COUNTERS
+
+@cocotb.test()
+async def atomic_retries(dut):
+    """40 atomics one at a time, each exclusive write failed by the memory with probability 0.4.
+    CNT_ATOM_RETRY equals the failed exclusive writes and CNT_ATOM_DONE the atomics completed OKAY."""
+    env = await setup(dut, exclusive=True)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    ram = env.mem["b"]
+    ram.fail_rate = 0.4
+    kinds = [(ATOP_STORE | 0, 3), (ATOP_LOAD | 4, 2), (ATOP_SWAP, 3), (ATOP_LOAD | 8 | 2, 3), (ATOP_STORE | 7, 2)]
+    for index in range(40):
+        atop, size = kinds[index % len(kinds)]
+        raddr = 0x78000 + 0x100 * (index % 8) + (rng.randrange(16) << size)
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(raddr, size, rng.getrandbits(8 << size), rng)],
+                           awid=0x40 + index % 8, size=size, atop=atop)
+        await env.drain(limit=4000)
+    retries = await env.csr_read("b", R_CNT_ATOM["RETRY"])
+    done = await env.csr_read("b", R_CNT_ATOM["DONE"])
+    env.log.info(f"b: memory {ram.counts}, CNT_ATOM_RETRY {retries}, CNT_ATOM_DONE {done}")
+    if retries != ram.counts["ex_fail"] or not retries:
+        env.error(f"b: CNT_ATOM_RETRY {retries}, the memory failed {ram.counts['ex_fail']} exclusive writes")
+    if done != 40:
+        env.error(f"b: CNT_ATOM_DONE {done}, expected 40")
+    await env.finish()
+
+
 # ATOMICS BEHIND WRITES
 
 class SlowWrites(deque):

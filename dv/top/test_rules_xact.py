@@ -102,3 +102,7 @@ def test_long_reads_few_tags():
 
 def test_write_piece_timeout():
     run("write_piece_timeout", seed=335)
+
+
+def test_atomic_retries():
+    run("atomic_retries", seed=339)
