@@ -949,6 +949,43 @@ async def local_atomics(dut):
     await env.finish()
 
 
+# EVERY ID
+
+@cocotb.test()
+async def every_id(dut):
+    """One read and one write on each of the 256 IDs in a shuffled order, then two bursts each on
+    IDs 0x80 to 0xFF, with B and R ready in 60% of cycles and both directions busy."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    # writes on different IDs may meet on a row, so memory follows arrival order
+    start_serial(env)
+    for side in ("a", "b"):
+        env.req[side].backpressure(random.Random(rng.getrandbits(32)), ready_gap=0.4)
+
+    async def issue(side, side_rng):
+        req = env.req[side]
+        order = list(range(256))
+        side_rng.shuffle(order)
+        for axid in order + sorted(range(0x80, 0x100), key=lambda _: side_rng.random()) * 2:
+            raddr = 0x7C000 + 0x100 * (axid % 48)
+            if side_rng.random() < 0.5:
+                req.write(env.remote(side, raddr + 0x3000), full_row(side_rng), awid=axid)
+            else:
+                req.read(env.remote(side, raddr), length=side_rng.randrange(2), arid=axid)
+            while req.aw.count() > 4 or req.ar.count() > 4:
+                await env.cycles(2, side)
+    tasks = [cocotb.start_soon(issue(side, random.Random(rng.getrandbits(32)))) for side in ("a", "b")]
+    for task in tasks:
+        await task
+    await env.drain(limit=40000)
+    for side in ("a", "b"):
+        ids = {txn.axid for txn in env.completed[side]}
+        if len(ids) != 256:
+            env.error(f"{side}: bursts completed on {len(ids)} IDs, expected 256")
+    await env.finish()
+
+
 # LOCAL COMPLETIONS UNDER BACKPRESSURE
 
 @cocotb.test()

@@ -106,3 +106,7 @@ def test_write_piece_timeout():
 
 def test_atomic_retries():
     run("atomic_retries", seed=339)
+
+
+def test_every_id():
+    run("every_id", seed=341)
