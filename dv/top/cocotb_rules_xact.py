@@ -898,7 +898,7 @@ async def same_row_writes(dut):
             env.req["a"].write(env.remote("a", raddr), beats, awid=index % 8)
         elif kind == 1:
             size = rng.randrange(7)
-            count = rng.randrange(1, 8)
+            count = rng.randrange(1, min(8, 256 >> size) + 1)
             offset = rng.randrange(0, 256 - count * (1 << size) + 1) & ~((1 << size) - 1)
             beats = [(rng.getrandbits(1024), ALL_LANES) for _ in range(count)]
             env.req["a"].write(env.remote("a", raddr + offset), beats, awid=index % 8, size=size)
