@@ -12,7 +12,7 @@ from cocotb_top import start_serial
 from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_ROOT, LAT_WRITE, MAP, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME,
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, LAT_WRITE, MAP, R_ATOM_STATUS, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME,
     R_STATUS, R_TAG_TIMEOUT, Env,
 )
 from gsl_linkmodel import PEER
@@ -578,6 +578,70 @@ async def atomic_waits_for_writes(dut):
     if len(writes) != len(cases) - 1:
         env.error(f"b: {len(writes)} atomic writes on m_axi, expected {len(cases) - 1} (a failed compare "
                   f"writes nothing)")
+    await env.finish()
+
+
+# ATOMIC AT A LINK RESET
+
+class SlowLockedReads(deque):
+    """Read queue of the memory that delays every exclusive read, and every read behind it."""
+
+    def __init__(self, delay):
+        super().__init__()
+        self.delay = delay
+
+    def append(self, entry):
+        if entry[4]:
+            entry[0] += self.delay
+        super().append(entry)
+
+
+@cocotb.test()
+async def atomic_dead_at_link_reset(dut):
+    """B takes a link reset while an atomic from A waits 600 cycles for its exclusive read. The
+    atomic completes at A with SLVERR, B's hazard entry is released once its memory answers, and
+    reads, writes and atomics to the same row work after the link is back."""
+    env = await setup(dut, exclusive=True)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    ram = env.mem["b"]
+    ram.reads = SlowLockedReads(600)
+    master = MasterLog(env, "b")
+    raddr = 0x7A040
+    env.fuzzy["a"] = True
+    env.req["a"].write(env.remote("a", raddr), [atomic_beat(raddr, 3, 5, rng)], awid=0x41, size=3,
+                       atop=ATOP_LOAD | 0)
+    while not any(axid >> 10 for _, axid, *_ in master.ar):
+        await env.cycles(4)
+    await env.cycles(20)
+    status = await env.csr_read("b", R_ATOM_STATUS)
+    if status & 0x3F != 1:
+        env.error(f"b: ATOM_STATUS {status:#x} with one atomic waiting for its read")
+    marks = before_fault(env)
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
+    await back_up(env, marks)
+    ram.reads.delay = 0
+    atomic = [txn for txn in env.completed["a"] if txn.atop]
+    if len(atomic) != 1 or atomic[0].status != ST_SLVERR:
+        env.error(f"a: the atomic cut by B's link reset completed as {[t.status for t in atomic]}, expected SLVERR")
+
+    # the dead atomic ends once the memory answers
+    for _ in range(200):
+        status = await env.csr_read("b", R_ATOM_STATUS)
+        if status & 0x13F == 0:
+            break
+        await env.cycles(16)
+    if status & 0x13F:
+        env.error(f"b: ATOM_STATUS {status:#x} long after the dead atomic's read was answered")
+    env.unknown_rows["b"].add(raddr >> 8)
+    env.resync_unknown()
+    start_serial(env)
+    for index in range(3):
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(raddr, 3, rng.getrandbits(64), rng)],
+                           awid=0x42 + index, size=3, atop=(ATOP_LOAD | 0, ATOP_SWAP, ATOP_STORE | 2)[index])
+        env.req["a"].read(env.remote("a", raddr & ~0xFF), length=1, arid=1)
+        env.req["a"].write(env.remote("a", (raddr & ~0xFF) + 0x80), [(rng.getrandbits(1024), ALL_LANES)], awid=2)
+        await env.drain(limit=5000)
     await env.finish()
 
 

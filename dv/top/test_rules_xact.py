@@ -110,3 +110,7 @@ def test_atomic_retries():
 
 def test_every_id():
     run("every_id", seed=341)
+
+
+def test_atomic_dead_at_link_reset():
+    run("atomic_dead_at_link_reset", seed=343)
