@@ -582,11 +582,12 @@ build). Both reuse the builds of the other tests in their folder.
      - ``tag_exhaustion``, ``tags_out_at_link_loss``
    * - per-ID order, no interleaved R bursts, B with the worst status of its
        pieces, each read piece with its own status
-     - every test, ``id_reuse_at_once``, ``local_completions_held``,
-       ``long_reads_few_tags``, ``window_permissions``, ``memory_status_mix``
+     - every test, ``id_reuse_at_once``, ``every_id``,
+       ``local_completions_held``, ``long_reads_few_tags``,
+       ``window_permissions``, ``memory_status_mix``
    * - tag timeout window and quarantine, late responses
      - ``tag_timeout``, ``quarantine_threshold``, ``write_timeout_late``,
-       ``completion_timeouts``
+       ``completion_timeouts``, ``write_piece_timeout``
    * - link-reset flush with SLVERR in per-ID order, B after ``WLAST``, an
        access in the first cycle after the reset taken
      - ``link_loss_mid_burst``, ``link_reset_mid_write``,
@@ -623,6 +624,12 @@ build). Both reuse the builds of the other tests in their folder.
        nothing, an ``m_axi`` error ends the atomic with SLVERR and no write
        after a failed read
      - ``atomics``, ``atomic_waits_for_writes``, ``memory_status_mix``
+   * - ``CNT_ATOM_DONE``, ``CNT_ATOM_RETRY`` and ``CNT_ATOM_ERR``
+     - ``atomics``, ``atomic_retries``, ``memory_status_mix``
+   * - a completer operation in flight at a link reset is dead, and an
+       atomic's hazard entry is released when it ends
+     - ``quarantine_threshold``, ``two_link_resets_slow_read``,
+       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``
    * - an atomic starts its read only after every earlier write has its B
      - ``atomic_waits_for_writes``
    * - a later request to an atomic's row issues after the atomic's write
@@ -636,7 +643,7 @@ build). Both reuse the builds of the other tests in their folder.
      - every test, the packing tests
 
 The new cases, with the CPU seconds of one run of both files with two pytest
-workers on the shared 8-core machine (63 seconds in all):
+workers on the shared 8-core machine (85 seconds in all):
 
 .. list-table::
    :header-rows: 1
@@ -655,22 +662,22 @@ workers on the shared 8-core machine (63 seconds in all):
      - rows below and at address bit 39 and at the top of the 54-bit space,
        atomics on their last bytes, on a memory without exclusive support
        (``AWLOCK`` 0)
-     - 3.1
+     - 3.2
    * - ``memory_status_mix``
      - ``m_axi`` read beats answered SLVERR, DECERR or EXOKAY one at a time,
        writes answered SLVERR or DECERR, a three-row burst of each kind, and
        atomics whose read or write fails. ``CNT_ATOM_ERR`` counts three
-     - 3.0
+     - 3.3
    * - ``atomic_waits_for_writes``
      - a write to one row held 300 cycles at the memory, then an atomic to
        another row, five times. The atomic's read comes after the write's B.
        A failed compare issues no write
-     - 4.1
+     - 4.5
    * - ``requests_behind_atomic``
      - a read and a write of an atomic's row arriving while it runs against a
        120-cycle memory issue after its write's B, and the read returns the
        atomic's result or the later write's data
-     - 3.9
+     - 3.7
    * - ``same_row_writes``
      - 60 partial writes and reads from one source to two rows on eight IDs
        at once, with ``m_axi`` backpressure, against memory applied in
@@ -679,7 +686,7 @@ workers on the shared 8-core machine (63 seconds in all):
    * - ``id_reuse_at_once``
      - eight IDs a side, each offering its next request in the cycle after
        its previous one completes (at least 100 taken within two cycles)
-     - 5.1
+     - 5.5
    * - ``local_completions_held``
      - 120 bursts on four IDs, two thirds of them completed locally, with B
        and R not ready for 1,500 cycles
@@ -692,11 +699,11 @@ workers on the shared 8-core machine (63 seconds in all):
      - 2.5
    * - ``wlast_from_awlen``
      - ``WLAST`` early, late, missing and on every beat (expected failure)
-     - 2.0
+     - 2.1
    * - ``long_reads_few_tags``
      - 4 KiB reads on two IDs beside one-piece reads, R ready in 30% of
        cycles
-     - 3.9
+     - 4.0
    * - ``tags_out_at_link_loss``
      - every tag held at B's memory (48 reads, 16 writes), a read and a write
        waiting on ``s_axi``, B and R not ready, when ``pcs_link_up`` falls.
@@ -707,12 +714,31 @@ workers on the shared 8-core machine (63 seconds in all):
      - 12 tags outstanding and one quarantined at a link reset with
        ``RESET_QUAR`` 16. No request takes one of those tags within 4,096
        cycles of the reset, and all of them are used again after it
-     - 6.4
+     - 6.1
    * - ``window_change_traffic``
      - B's window 0 loses its permissions, gets them back, shrinks and loses
        W under reads and writes from A. Requests taken 150 cycles after a
        change and completed before the next one are checked exactly
-     - 7.3
+     - 7.2
+   * - ``write_piece_timeout``
+     - a three-row write whose middle row the memory holds past
+       ``TAG_TIMEOUT``. One B with SLVERR within the timeout window of the
+       last piece, the late responses counted in ``CNT_LATE_RSP`` and no tag
+       left quarantined
+     - 5.2
+   * - ``atomic_retries``
+     - 40 atomics against a memory that fails exclusive writes at random.
+       ``CNT_ATOM_RETRY`` equals the failed writes and ``CNT_ATOM_DONE`` 40
+     - 5.7
+   * - ``every_id``
+     - a read or a write on each of the 256 IDs, then two more bursts on each
+       of IDs 0x80 to 0xFF, both ways with B and R ready in 60% of cycles
+     - 5.2
+   * - ``atomic_dead_at_link_reset``
+     - B's link reset while an atomic from A waits 600 cycles for its
+       exclusive read. SLVERR at A, B's hazard entry released once the read
+       is answered, then atomics, reads and writes to the row
+     - 4.4
    * - ``coherent_flag_paths`` (coherent build)
      - coherent and plain reads, writes and atomics: the long form with the
        coherent bit, ``AxUSER`` on ``m_axi``, and every atomic OKAY with its
