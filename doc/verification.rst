@@ -582,7 +582,7 @@ build). Both reuse the builds of the other tests in their folder.
      - ``tag_exhaustion``, ``tags_out_at_link_loss``
    * - per-ID order, no interleaved R bursts, B with the worst status of its
        pieces, each read piece with its own status
-     - every test, ``id_reuse_at_once``, ``every_id``,
+     - every test, ``id_reuse_at_once``, ``id_chains_mixed``, ``every_id``,
        ``local_completions_held``, ``long_reads_few_tags``,
        ``window_permissions``, ``memory_status_mix``
    * - tag timeout window and quarantine, late responses
@@ -687,6 +687,12 @@ workers on the shared 8-core machine (85 seconds in all):
      - eight IDs a side, each offering its next request in the cycle after
        its previous one completes (at least 100 taken within two cycles)
      - 5.5
+   * - ``id_chains_mixed``
+     - the chains of ``id_reuse_at_once`` on twelve IDs a side with atomics,
+       locally completed bursts, WRAP reads and sparse unaligned writes among
+       them, with backpressure on ``s_axi`` and ``m_axi`` and 20% of
+       exclusive writes failed
+     - 5.4
    * - ``local_completions_held``
      - 120 bursts on four IDs, two thirds of them completed locally, with B
        and R not ready for 1,500 cycles

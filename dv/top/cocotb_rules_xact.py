@@ -650,13 +650,14 @@ async def atomic_dead_at_link_reset(dut):
 class Chain:
     """Requests on one ID, each queued in the cycle its predecessor completes."""
 
-    def __init__(self, env, side, axid, rows, rng, steps):
+    def __init__(self, env, side, axid, rows, rng, steps, mixed=False):
         self.env = env
         self.side = side
         self.axid = axid
         self.rows = rows
         self.rng = rng
         self.left = steps
+        self.mixed = mixed
         self.issued = []
 
     def next(self):
@@ -667,8 +668,10 @@ class Chain:
         row = self.rng.choice(self.rows)
         raddr = self.env.remote(self.side, row << 8)
         req = self.env.req[self.side]
-        kind = self.rng.randrange(4)
-        if kind == 0:
+        kind = self.rng.randrange(9 if self.mixed else 4)
+        if kind >= 4:
+            self._mixed(kind, raddr, req)
+        elif kind == 0:
             req.write(raddr, full_row(self.rng), awid=self.axid, info=self)
         elif kind == 1:
             offset = self.rng.randrange(64) * 4
@@ -677,6 +680,29 @@ class Chain:
             req.read(raddr, length=1, arid=self.axid, info=self)
         else:
             req.read(raddr + 0x80, length=15, arid=self.axid, size=3, info=self)
+
+    def _mixed(self, kind, raddr, req):
+        rng = self.rng
+        if kind == 4:
+            atop, size = rng.choice([(ATOP_STORE | rng.randrange(16), 3), (ATOP_LOAD | rng.randrange(16), 2),
+                                     (ATOP_SWAP, 3), (ATOP_COMPARE, 4)])
+            offset = rng.randrange(256 >> size) << size
+            operand = rng.getrandbits(8 << size)
+            if atop == ATOP_COMPARE and rng.random() < 0.5:
+                old = int.from_bytes(self.env.model.memory[PEER[self.side]].read((raddr + offset) & (EDGE_TOP - 1), 8),
+                                     "little")
+                operand = old | operand >> 64 << 64
+            req.write(raddr + offset, [atomic_beat(raddr + offset, size, operand, rng)], awid=self.axid, size=size,
+                      atop=atop, info=self)
+        elif kind == 5:
+            req.write(raddr, full_row(rng), awid=self.axid, burst=0, info=self)
+        elif kind == 6:
+            req.read(raddr, length=1, arid=self.axid, user=1, info=self)
+        elif kind == 7:
+            req.read(raddr + 0x40, length=7, arid=self.axid, size=5, burst=BURST_WRAP, info=self)
+        else:
+            beats = [(rng.getrandbits(1024), rng.getrandbits(128)) for _ in range(4)]
+            req.write(raddr + 0x13, beats, awid=self.axid, size=6, info=self)
 
     def release(self):
         self.next()
@@ -714,6 +740,34 @@ async def id_reuse_at_once(dut):
     env.log.info(f"requests taken in the cycle after their ID's last completion: {back_to_back}")
     if back_to_back < 100:
         env.error(f"only {back_to_back} requests were taken right after their ID's completion")
+    await env.finish()
+
+
+@cocotb.test()
+async def id_chains_mixed(dut):
+    """The chains of id_reuse_at_once with atomics, locally completed bursts, WRAP reads and sparse
+    unaligned writes among them, against a memory with backpressure and failed exclusive writes,
+    and with B and R backpressure on s_axi."""
+    env = await setup(dut, exclusive=True)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    chains = []
+    for side in ("a", "b"):
+        env.req[side].backpressure(random.Random(rng.getrandbits(32)), ready_gap=0.3)
+        env.mem[side].set_backpressure(0.2, 0.2)
+        env.mem[side].fail_rate = 0.2
+        env.issue_exact[side] = False
+        for axid in range(12):
+            rows = [(0x50000 >> 8) + 4 * axid + k for k in range(2)]
+            chains.append(Chain(env, side, 0x90 + axid, rows, random.Random(rng.getrandbits(32)), 24, mixed=True))
+    for chain in chains:
+        chain.next()
+    await env.drain(limit=80000)
+    for chain in chains:
+        if chain.left:
+            env.error(f"{chain.side}: ID {chain.axid:#x} chain stopped with {chain.left} requests left")
+    kinds = {(txn.kind, bool(txn.atop), txn.status) for side in ("a", "b") for txn in env.completed[side]}
+    env.log.info(f"completed kinds {sorted(kinds)}")
     await env.finish()
 
 

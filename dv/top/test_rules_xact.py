@@ -114,3 +114,7 @@ def test_every_id():
 
 def test_atomic_dead_at_link_reset():
     run("atomic_dead_at_link_reset", seed=343)
+
+
+def test_id_chains_mixed():
+    run("id_chains_mixed", seed=347)
