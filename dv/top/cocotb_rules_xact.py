@@ -12,13 +12,11 @@ from cocotb_top import start_serial
 from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, LAT_WRITE, MAP, R_ATOM_STATUS, R_CNT_ATOM, R_CTRL, R_RESET_QUAR, R_RESP_LIFETIME,
-    R_STATUS, R_TAG_TIMEOUT, Env,
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, LAT_WRITE, MAP, R_ATOM_STATUS, R_CNT_ATOM, R_CTRL,
+    R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT, Env,
 )
 from gsl_linkmodel import PEER
-from gsl_model import (
-    BURST_INCR, BURST_WRAP, LINK_ACTIVE, LINK_DOWN, ST_DECERR, ST_OKAY, ST_SLVERR, Window, split_pieces,
-)
+from gsl_model import BURST_INCR, BURST_WRAP, LINK_DOWN, ST_DECERR, ST_OKAY, ST_SLVERR, Window, split_pieces
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -229,21 +227,21 @@ async def narrow_forms(dut):
     forms = FormLog(env, "a")
     master = MasterLog(env, "b")
     base = 0x30000
-    noise = ALL_LANES
+    every = ALL_LANES
     # remote address, AWLEN, AWSIZE, burst, strobe of every beat or None for random
     shapes = [
-        (base + 0x0000, 15, 4, BURST_INCR, noise),
-        (base + 0x1000, 31, 3, BURST_INCR, noise),
+        (base + 0x0000, 15, 4, BURST_INCR, every),
+        (base + 0x1000, 31, 3, BURST_INCR, every),
         (base + 0x2000, 15, 4, BURST_INCR, None),
-        (base + 0x30F2, 80, 2, BURST_INCR, noise),
-        (base + 0x4080, 255, 0, BURST_INCR, noise),
-        (base + 0x5060, 7, 5, BURST_WRAP, noise),
-        (base + 0x6080, 1, 7, BURST_WRAP, noise),
-        (base + 0x7013, 0, 7, BURST_INCR, noise),
+        (base + 0x30F2, 80, 2, BURST_INCR, every),
+        (base + 0x4080, 255, 0, BURST_INCR, every),
+        (base + 0x5060, 7, 5, BURST_WRAP, every),
+        (base + 0x6080, 1, 7, BURST_WRAP, every),
+        (base + 0x7013, 0, 7, BURST_INCR, every),
         (base + 0x8037, 60, 1, BURST_INCR, None),
-        (base + 0x9F00, 3, 6, BURST_INCR, noise),
-        (base + 0xA0C0, 3, 6, BURST_WRAP, noise),
-        (base + 0xB0FF, 1, 0, BURST_INCR, noise),
+        (base + 0x9F00, 3, 6, BURST_INCR, every),
+        (base + 0xA0C0, 3, 6, BURST_WRAP, every),
+        (base + 0xB0FF, 1, 0, BURST_INCR, every),
         (base + 0xC000, 1, 7, BURST_INCR, 0),
         (base + 0xD010, 3, 2, BURST_INCR, 0xF),
         (base + 0xE000, 5, 7, BURST_INCR, None),
