@@ -403,7 +403,8 @@ def read_piece_status(statuses):
 
 @cocotb.test()
 async def memory_status_mix(dut):
-    """m_axi answers single beats with SLVERR, DECERR or EXOKAY and writes with DECERR."""
+    """m_axi answers single R beats with SLVERR, DECERR or EXOKAY and writes with SLVERR or DECERR,
+    for plain requests and for the reads and writes of atomics."""
     gsl_env.ExclusiveRam = StatusRam
     try:
         env = await setup(dut, exclusive=True)
