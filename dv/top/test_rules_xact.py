@@ -40,32 +40,6 @@ def test_address_edges():
     run("address_edges", seed=303)
 
 
-def test_id_reuse_at_once():
-    run("id_reuse_at_once", seed=305)
-
-
-# COMPLETER AND ATOMICS
-
-def test_memory_status_mix():
-    run("memory_status_mix", seed=307)
-
-
-def test_atomic_waits_for_writes():
-    run("atomic_waits_for_writes", seed=309)
-
-
-def test_window_change_traffic():
-    run("window_change_traffic", seed=311)
-
-
-# LINK LOSS
-
-def test_tags_out_at_link_loss():
-    run("tags_out_at_link_loss", seed=313)
-
-
-# W CHANNEL, ORDER AND LOCAL ATOMICS
-
 def test_w_before_aw():
     run("w_before_aw", seed=315)
 
@@ -76,24 +50,28 @@ def test_wlast_from_awlen():
     run("wlast_from_awlen", seed=323)
 
 
-def test_requests_behind_atomic():
-    run("requests_behind_atomic", seed=317)
-
-
-def test_same_row_writes():
-    run("same_row_writes", seed=319)
-
-
 def test_local_atomics():
     run("local_atomics", seed=321)
 
 
-def test_reset_quarantine_tags():
-    run("reset_quarantine_tags", seed=325)
-
-
 def test_local_completions_held():
     run("local_completions_held", seed=327)
+
+
+# IDS AND TAGS
+
+def test_id_reuse_at_once():
+    run("id_reuse_at_once", seed=305)
+
+
+@pytest.mark.parametrize("layout", [1, 0])
+def test_id_chains_mixed(layout):
+    run("id_chains_mixed", seed=347, layout=layout)
+
+
+@pytest.mark.parametrize("layout", [1, 0])
+def test_every_id(layout):
+    run("every_id", seed=341, layout=layout)
 
 
 def test_long_reads_few_tags():
@@ -104,17 +82,41 @@ def test_write_piece_timeout():
     run("write_piece_timeout", seed=335)
 
 
+# COMPLETER AND ATOMICS
+
+def test_memory_status_mix():
+    run("memory_status_mix", seed=307)
+
+
+def test_window_change_traffic():
+    run("window_change_traffic", seed=311)
+
+
+def test_same_row_writes():
+    run("same_row_writes", seed=319)
+
+
+def test_atomic_waits_for_writes():
+    run("atomic_waits_for_writes", seed=309)
+
+
+def test_requests_behind_atomic():
+    run("requests_behind_atomic", seed=317)
+
+
 def test_atomic_retries():
     run("atomic_retries", seed=339)
 
 
-def test_every_id():
-    run("every_id", seed=341)
+# LINK RESETS
+
+def test_tags_out_at_link_loss():
+    run("tags_out_at_link_loss", seed=313)
+
+
+def test_reset_quarantine_tags():
+    run("reset_quarantine_tags", seed=325)
 
 
 def test_atomic_dead_at_link_reset():
     run("atomic_dead_at_link_reset", seed=343)
-
-
-def test_id_chains_mixed():
-    run("id_chains_mixed", seed=347)
