@@ -644,8 +644,7 @@ build). Both reuse the builds of the other tests in their folder.
 
 The new cases, with the CPU seconds of one run of both files with two pytest
 workers on the shared 8-core machine while two layouts ran beside it (192
-seconds in all, 85 in an earlier run on a quieter machine without the four
-last cases). ``id_chains_mixed`` and ``every_id`` run at both sizes, the
+seconds in all). ``id_chains_mixed`` and ``every_id`` run at both sizes, the
 layout size first:
 
 .. list-table::
