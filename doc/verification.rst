@@ -538,8 +538,9 @@ requester, the completer, atomics and request packing, with the tests that
 check them. Where a rule is checked in every test, the scoreboard or the link
 model does it (Checks in every test). The cases written for rules that no
 other test checked are in ``dv/top/test_rules_xact.py`` (pair testbench,
-memory build, ``LAYOUT=1``) and ``dv/coh/test_rules_coh.py`` (coherent-attach
-build). Both reuse the builds of the other tests in their folder.
+memory build, ``LAYOUT=1`` unless marked) and ``dv/coh/test_rules_coh.py``
+(coherent-attach build). Both reuse the builds of the other tests in their
+folder.
 
 .. list-table::
    :header-rows: 1
@@ -777,6 +778,13 @@ Some rules are checked only loosely or not at all:
 * The specification gives a lower bound for the reset quarantine of tags but
   no upper bound. ``reset_quarantine_tags`` only requires every tag back in
   use within 2,400 cycles after it ends.
+* The specification does not say whether a read may issue on ``m_axi``
+  while an earlier write waits there for ``AWREADY``. A one-off run with
+  ``AWREADY`` held low saw the reads issue at the 16-cycle figure, but no
+  test requires it.
+* Nor does it say whether an atomic whose read was issued before a link
+  reset still writes after it. ``atomic_dead_at_link_reset`` accepts either
+  and requires only that the hazard entry is released.
 
 Random soak
 -----------
