@@ -10,6 +10,7 @@ from cocotb_rules_xact import FormLog, atomic_beat, fill, full_row
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_env import Env
 from gsl_model import ST_OKAY
+from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 
@@ -98,4 +99,39 @@ async def coherent_flag_paths(dut):
     if bad:
         env.error(f"a: {len(bad)} requests did not complete OKAY, first {bad[0].kind} {bad[0].addr:#x} "
                   f"atop {bad[0].atop:#x} status {bad[0].status}")
+    await env.finish()
+
+
+LAT_COH_TX = {"go": 17, "srsp": 17, "snp": 18}
+LAT_COH_RX = 10
+
+
+@cocotb.test()
+async def coh_latency_under_writes(dut):
+    """GOs, snoops and snoop responses, 60 to 100 cycles apart, while A's flits are full of
+    256-byte writes and B answers reads. Every message is sent and delivered at the figures of
+    the specification, which do not depend on request traffic."""
+    env = await setup(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    writes = cocotb.start_soon(Traffic(env, "a", random.Random(rng.getrandbits(32)), full_rows=True,
+                                       coherent=0, exclusive=0, fixed=0).run(300, outstanding=24, write=True))
+    reads = cocotb.start_soon(Traffic(env, "a", random.Random(rng.getrandbits(32)), full_rows=True,
+                                      coherent=0, exclusive=0, fixed=0).run(100, outstanding=8, write=False))
+    await env.cycles(100)
+    for index in range(24):
+        channel = ("go", "snp", "srsp")[index % 3]
+        env.agent["a"].send(channel, (0x9E000 + 0x100 * index) >> 6)
+        await env.cycles(rng.randrange(60, 100))
+    await writes
+    await reads
+    await env.drain()
+    await env.coh_drain()
+    for way, table, figures in (("send", env.coh.tx_latency, LAT_COH_TX), ("delivery", env.coh.rx_latency, None)):
+        for channel, values in table.items():
+            want = figures[channel] if figures else LAT_COH_RX
+            seen = sorted({latency for latency, _ in values})
+            env.log.info(f"{way} latency of {channel}: {len(values)} messages, {seen}")
+            if not values or seen != [want]:
+                env.error(f"a: {way} latency of {channel} took the values {seen}, the specification states {want}")
     await env.finish()
