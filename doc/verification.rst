@@ -753,6 +753,21 @@ layout size first:
        coherent bit, ``AxUSER`` on ``m_axi``, and every atomic OKAY with its
        result
      - 5.7
+   * - ``coh_latency_under_writes`` (coherent build)
+     - 24 GOs, snoops and snoop responses 60 to 100 cycles apart while A's
+       flits are full of 256-byte writes and B answers reads. Every message
+       must leave at its send figure and arrive at the delivery figure
+       (expected failure)
+     - 13.6
+
+``coh_latency_under_writes`` is an expected failure. Delivery took exactly
+10 cycles for all 24 messages, but with A's flits back to back a GO or SRSP
+left 17 or 18 cycles after its handshake and a snoop 18 or 19. The extra
+cycle came whenever the flit stream started on the other parity from the
+handshake, so no flit began 17 cycles after a GO's handshake. The figures'
+conditions (credits, no replay, nothing ahead in the coherence transmit
+path) all held. Either the figures need an idle link as a condition, or the
+port has to time its handshake to the flit stream as ``s_axi`` does.
 
 ``wlast_from_awlen`` is an expected failure. The bound checker ``a_wlast``
 stops the run at the first W beat whose ``WLAST`` disagrees with ``AWLEN``,

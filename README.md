@@ -294,6 +294,12 @@ Targets missed and checks not yet in place:
   failure. The bound checker `a_wlast` stops the run at a W beat whose
   `WLAST` disagrees with `AWLEN`, while the specification says `WLAST` is not
   used to end a burst. Without the checkers the case passes.
+- `dv/coh/test_rules_coh.py` `test_coh_latency_under_writes` is a strict
+  expected failure. With the outgoing flits back to back under 256-byte
+  writes, GO and SRSP leave 17 or 18 cycles after their `coh_*_tx` handshake
+  and snoops 18 or 19, by the phase of the flit stream, where the
+  specification states exactly 17 and 18. On an idle link they are exact
+  (`test_coh.py` `test_coh_latency`).
 - Mutant m04 is waived, one of the two waivers the project allows. The state
   in which it would drop a staged row is proved unreachable by `make formal`
   (`dv/formal/axi_tx/row_write*.sby`). Elsewhere it only delays a W
