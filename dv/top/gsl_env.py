@@ -361,6 +361,8 @@ class Env:
         self.lat = {"write": [], "read": [], "issue": [], "issue_loose": [], "replay": [], "credit": []}
         self.lat_pending = {"a": [], "b": []}
         self.issue_queue = {"a": {"aw": deque(), "ar": deque()}, "b": {"aw": deque(), "ar": deque()}}
+        self.arrivals = {"a": 0, "b": 0}
+        self.last_issue = {s: {"aw": None, "ar": None} for s in ("a", "b")}
         self.issue_exact = {"a": True, "b": True}
         self.m_handshake = {"a": {"aw": -1, "ar": -1}, "b": {"aw": -1, "ar": -1}}
         self.nak_pending = {"a": [], "b": []}
@@ -566,6 +568,7 @@ class Env:
         self.free_fresh[side] = True
         for queue in self.issue_queue[side].values():
             queue.clear()
+        self.last_issue[side] = {"aw": None, "ar": None}
         self.refused[side].clear()
         self.atomic_spans[side].clear()
         for channel in ("aw", "ar"):
@@ -941,7 +944,16 @@ class Env:
         if channel == "aw" and not lock and axid != message["src"]:
             self.error(f"{side}: m_axi AWID {axid:#x} for a write from agent {message['src']:#x}")
         latency = cycle - r_cycle
-        ahead = any(other[0] < r_cycle for other in self.issue_queue[side]["aw" if channel == "ar" else "ar"])
+        # An earlier request of the other kind, in the same flit too, holds this one while it waits at the
+        # head of REQ ingress, so it is ahead while queued or when it left ingress after this one was due.
+        other = "aw" if channel == "ar" else "ar"
+        arrival = getattr(message, "arrival", 0)
+        ahead = any(entry[0] < r_cycle or getattr(entry[1], "arrival", 0) < arrival
+                    for entry in self.issue_queue[side][other])
+        earlier = self.last_issue[side][other]
+        if earlier is not None and earlier[0] < arrival and earlier[1] > r_cycle + LAT_ISSUE:
+            ahead = True
+        self.last_issue[side][channel] = (arrival, cycle)
         if blocked or ahead or not self.issue_exact[side]:
             self.lat["issue_loose"].append(latency)
             if latency < LAT_ISSUE:
@@ -1086,6 +1098,8 @@ class Env:
                 self._arrived(side, record.cycle, message)
 
     def _arrived(self, side, cycle, message):
+        self.arrivals[side] += 1
+        message.arrival = self.arrivals[side]
         kind = {codec.OP_RD_S: "read", codec.OP_RD_L: "read"}.get(message.op, "write")
         if message.op == codec.OP_ATOM:
             self.atomic_spans[side][("open", message["tag"])] = [cycle, None]
