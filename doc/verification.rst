@@ -644,7 +644,7 @@ folder.
      - every test, the packing tests
 
 The new cases, with the CPU seconds of one run of both files with two pytest
-workers on the shared 8-core machine while two layouts ran beside it (192
+workers on the shared 8-core machine while two layouts ran beside it (177
 seconds in all). ``id_chains_mixed`` and ``every_id`` run at both sizes, the
 layout size first:
 
@@ -660,94 +660,94 @@ layout size first:
        write whose middle row has none. Each piece's form and row strobes on
        the wire, no ``m_axi`` write for an empty piece, and the data read back
        at full width and at the written size
-     - 5.9
+     - 5.8
    * - ``address_edges``
      - rows below and at address bit 39 and at the top of the 54-bit space,
        atomics on their last bytes, on a memory without exclusive support
        (``AWLOCK`` 0)
-     - 5.7
+     - 4.8
    * - ``memory_status_mix``
      - ``m_axi`` read beats answered SLVERR, DECERR or EXOKAY one at a time,
        writes answered SLVERR or DECERR, a three-row burst of each kind, and
        atomics whose read or write fails. ``CNT_ATOM_ERR`` counts three
-     - 6.0
+     - 5.5
    * - ``atomic_waits_for_writes``
      - a write to one row held 300 cycles at the memory, then an atomic to
        another row, five times. The atomic's read comes after the write's B.
        A failed compare issues no write
-     - 8.2
+     - 7.5
    * - ``requests_behind_atomic``
      - a read and a write of an atomic's row arriving while it runs against a
        120-cycle memory issue after its write's B, and the read returns the
        atomic's result or the later write's data
-     - 7.3
+     - 7.1
    * - ``same_row_writes``
      - 60 partial writes and reads from one source to two rows on eight IDs
        at once, with ``m_axi`` backpressure, against memory applied in
        arrival order
-     - 5.2
+     - 5.1
    * - ``id_reuse_at_once``
      - eight IDs a side, each offering its next request in the cycle after
        its previous one completes (at least 100 taken within two cycles)
-     - 11.2
+     - 9.5
    * - ``id_chains_mixed``
      - the chains of ``id_reuse_at_once`` on twelve IDs a side with atomics,
        locally completed bursts, WRAP reads and sparse unaligned writes among
        them, with backpressure on ``s_axi`` and ``m_axi`` and 20% of
        exclusive writes failed
-     - 11.8 and 14.0
+     - 8.6 and 12.3
    * - ``local_completions_held``
      - 120 bursts on four IDs, two thirds of them completed locally, with B
        and R not ready for 1,500 cycles
-     - 7.2
+     - 4.9
    * - ``local_atomics``
      - atomics of every kind with ``AxUSER`` set and with the link down
-     - 7.8
+     - 7.1
    * - ``w_before_aw``
      - W beats offered 60 cycles before their AW
-     - 4.6
+     - 4.4
    * - ``wlast_from_awlen``
      - ``WLAST`` early, late, missing and on every beat (expected failure)
-     - 2.3
+     - 3.6
    * - ``long_reads_few_tags``
      - 4 KiB reads on two IDs beside one-piece reads, R ready in 30% of
        cycles
-     - 7.6
+     - 6.9
    * - ``tags_out_at_link_loss``
      - every tag held at B's memory (48 reads, 16 writes), a read and a write
        waiting on ``s_axi``, B and R not ready, when ``pcs_link_up`` falls.
        The waiting AR is taken one or two cycles after the link reset, and
        everything completes with SLVERR once B and R are ready
-     - 9.0
+     - 4.7
    * - ``reset_quarantine_tags``
      - 12 tags outstanding and one quarantined at a link reset with
        ``RESET_QUAR`` 16. No request takes one of those tags within 4,096
        cycles of the reset, and all of them are used again after it
-     - 10.6
+     - 11.5
    * - ``window_change_traffic``
      - B's window 0 loses its permissions, gets them back, shrinks and loses
        W under reads and writes from A. Requests taken 150 cycles after a
        change and completed before the next one are checked exactly
-     - 14.4
+     - 11.6
    * - ``write_piece_timeout``
      - a three-row write whose middle row the memory holds past
        ``TAG_TIMEOUT``. One B with SLVERR within the timeout window of the
        last piece, the late responses counted in ``CNT_LATE_RSP`` and no tag
        left quarantined
-     - 8.5
+     - 8.8
    * - ``atomic_retries``
      - 40 atomics against a memory that fails exclusive writes at random.
        ``CNT_ATOM_RETRY`` equals the failed writes and ``CNT_ATOM_DONE`` 40
-     - 10.7
+     - 8.4
    * - ``every_id``
      - a read or a write on each of the 256 IDs, then two more bursts on each
        of IDs 0x80 to 0xFF, both ways with B and R ready in 60% of cycles
-     - 10.5 and 12.6
+     - 9.6 and 10.1
    * - ``atomic_dead_at_link_reset``
      - B's link reset while an atomic from A waits 600 cycles for its
        exclusive read. SLVERR at A, B's hazard entry released once the read
        is answered, then atomics, reads and writes to the row
-     - 5.2
+     - 6.0
    * - ``coherent_flag_paths`` (coherent build)
      - coherent and plain reads, writes and atomics: the long form with the
        coherent bit, ``AxUSER`` on ``m_axi``, and every atomic OKAY with its
@@ -758,7 +758,7 @@ layout size first:
        flits are full of 256-byte writes and B answers reads. Every message
        must leave at its send figure and arrive at the delivery figure
        (expected failure)
-     - 13.6
+     - 7.6
 
 ``coh_latency_under_writes`` is an expected failure. Delivery took exactly
 10 cycles for all 24 messages, but with A's flits back to back a GO or SRSP
