@@ -787,9 +787,11 @@ Some rules are checked only loosely or not at all:
   the outcome.
 * The specification does not say what a completer does with a request whose
   destination agent is not its own, nor how a requester treats an address
-  whose agent bits name itself, so no test sends one.
-* ``AR`` one handshake every two cycles and ``AW`` and ``W`` one per cycle
-  are reached by the rate tests but not asserted as rates.
+  whose agent bits name itself, so no test sends one. A one-off run sent
+  reads to agents 0x3FF, 0x000 and the requester's own ID. All three went
+  to the peer, which executed them and answered OKAY.
+* The ``s_axi`` rates (one AR every two cycles, one AW and one W a cycle)
+  are reached by the rate tests but not asserted.
 * The specification gives a lower bound for the reset quarantine of tags but
   no upper bound. ``reset_quarantine_tags`` only requires every tag back in
   use within 2,400 cycles after it ends.
