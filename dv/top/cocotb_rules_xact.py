@@ -657,13 +657,11 @@ class Chain:
         self.rng = rng
         self.left = steps
         self.mixed = mixed
-        self.issued = []
 
     def next(self):
         if self.left == 0:
             return
         self.left -= 1
-        self.issued.append(self.env.now(self.side))
         row = self.rng.choice(self.rows)
         raddr = self.env.remote(self.side, row << 8)
         req = self.env.req[self.side]
