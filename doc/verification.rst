@@ -1047,11 +1047,10 @@ conditions (credits, no replay, nothing ahead in the coherence transmit
 path) all held. Either the figures need an idle link as a condition, or the
 port has to time its handshake to the flit stream as ``s_axi`` does.
 
-``wlast_from_awlen`` is an expected failure. The bound checker ``a_wlast``
-stops the run at the first W beat whose ``WLAST`` disagrees with ``AWLEN``,
-while the specification says ``WLAST`` is not used to end a burst. Built
-without the checkers, the same case passed, so the logic follows the
-specification and the checker does not.
+``wlast_from_awlen`` first stopped at the bound checker of ``gsl_axi_tx``,
+which required ``WLAST`` to match ``AWLEN``. The specification takes the
+beat count from ``AWLEN`` alone, so that assertion was removed from the
+checker.
 
 Some rules are checked only loosely or not at all:
 

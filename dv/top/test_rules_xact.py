@@ -44,8 +44,6 @@ def test_w_before_aw():
     run("w_before_aw", seed=315)
 
 
-@pytest.mark.xfail(strict=True, reason="the bound checker a_wlast stops the run on a WLAST that disagrees "
-                   "with AWLEN, which the specification says is not used to end a burst")
 def test_wlast_from_awlen():
     run("wlast_from_awlen", seed=323)
 

@@ -47,7 +47,6 @@ module gsl_axi_tx_sva (
     input wire                   at_rpc_valid,
     input wire                   at_rpc_local,
     input wire                   piece_last,
-    input wire                   burst_last,
     input wire                   row_ready,
     input wire                   row_pending,
     input wire                   row_fetch,
@@ -80,8 +79,6 @@ module gsl_axi_tx_sva (
   assert property (@(posedge clk) disable iff (rst) ar_hold |=> s_axi_arvalid && $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_aruser}
   ));
-  a_wlast :
-  assert property (@(posedge clk) disable iff (rst) w_take |-> s_axi_wlast == burst_last);
 
   // READY DURING RESETS
   a_rst_ready :
@@ -186,7 +183,6 @@ bind gsl_axi_tx gsl_axi_tx_sva u_sva (
     .at_rpc_valid (at_rpc_valid),
     .at_rpc_local (at_rpc_local),
     .piece_last   (piece_last),
-    .burst_last   (beat_burst_last_reg),
     .row_ready    (row_ready),
     .row_pending  (u_stage.pending_valid_reg),
     .row_fetch    (u_stage.fetch_valid_reg),

@@ -290,10 +290,6 @@ Targets missed and checks not yet in place:
 - `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
   `make ci` because it takes 5.5 minutes alone (run it with `GSL_LONG=1`);
   the 5,000-cycle agreement itself runs in `test_time.py`.
-- `dv/top/test_rules_xact.py` `test_wlast_from_awlen` is a strict expected
-  failure. The bound checker `a_wlast` stops the run at a W beat whose
-  `WLAST` disagrees with `AWLEN`, while the specification says `WLAST` is not
-  used to end a burst. Without the checkers the case passes.
 - `dv/coh/test_rules_coh.py` `test_coh_latency_under_writes` is a strict
   expected failure. With the outgoing flits back to back under 256-byte
   writes, GO and SRSP leave 17 or 18 cycles after their `coh_*_tx` handshake
