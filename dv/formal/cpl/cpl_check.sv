@@ -4,6 +4,7 @@ module cpl_check #(
     parameter TAGS  = 4,
     parameter CHECK = 0,  // 0 tag use, 1 write order, 2 read order, 3 flush, 4 reach
     parameter FLUSH_BOUND = TAGS + 6,
+    parameter INDUCT = 0,  // state invariants for the unbounded proofs
     parameter TW = $clog2(TAGS),
     parameter IW = `GSL_ID_W
 ) (
@@ -199,15 +200,19 @@ module cpl_check #(
                         (return_s && (return_s_tag == watch_tag));
 
   // LINK STATE
-  // A link reset leaves the link down for far longer than these proofs run,
-  // so every piece after it is completed locally.
-  reg link_reset_seen_reg;
+  // After a link reset the link needs at least eight init flits of two beats
+  // each before it can carry a request again, so no remote piece comes in the
+  // 16 cycles after it.
+  localparam DOWN_CYCLES = 16;
+  reg [4:0] link_down_reg;  // cycles since the last link reset, up to DOWN_CYCLES
 
   always @(posedge clk) begin
     if (rst) begin
-      link_reset_seen_reg <= 1'b0;
+      link_down_reg <= DOWN_CYCLES;
     end else if (link_rst) begin
-      link_reset_seen_reg <= 1'b1;
+      link_down_reg <= 5'd0;
+    end else if (link_down_reg != DOWN_CYCLES) begin
+      link_down_reg <= link_down_reg + 5'd1;
     end
   end
 
@@ -250,12 +255,6 @@ module cpl_check #(
   end
 
   // INPUT RULES
-  reg link_reset_late_reg;
-
-  always @(posedge clk) begin
-    link_reset_late_reg <= link_rst;
-  end
-
   always @(*) begin
     if (!started_reg) assume (rst);
     if (started_reg) begin
@@ -287,7 +286,7 @@ module cpl_check #(
       if (xr_rsp_valid && response_in_range) assume (owed_reg[response_tag[TW-1:0]]);
 
       // no remote piece while the link is down
-      if (link_rst || link_reset_late_reg || link_reset_seen_reg) begin
+      if (link_rst || (link_down_reg != DOWN_CYCLES)) begin
         assume (!write_remote && !read_remote);
       end
     end
@@ -489,6 +488,601 @@ module cpl_check #(
   end
 `endif
 
+  // STATE INVARIANTS
+  // The unbounded proofs assert where every entry is. Each entry in use holds
+  // exactly one token that returns it to its free list: a registration stage,
+  // its ID list (outstanding or done), a release stage, a return-flagged slot
+  // of the piece or atomic queue, or, for a quarantined, held or parked tag,
+  // the sweep. Each list entry holds at most one release ticket, only as a
+  // head. The watched-item properties above follow from these.
+  localparam ENTRIES = TAGS + LOCAL;
+  localparam EW = $clog2(ENTRIES);
+
+  generate
+    if (INDUCT != 0) begin : g_induct
+      // entries in use, and their kind, for every entry
+      reg [ENTRIES-1:0] in_use_reg;
+      reg [ENTRIES-1:0] entry_read_reg;
+      reg [ENTRIES-1:0] entry_id_reg;
+      reg [ENTRIES-1:0] behind_reg;  // later piece of a read burst whose first is still gated
+      reg [2:0] since_reset_reg;
+      integer x;
+      wire [EW-1:0] take_write_entry = at_wpc_local ? TAGS[EW-1:0] + u_cpl.local_offer_write :
+                                                      cp_wtag[EW-1:0];
+      wire [EW-1:0] take_read_entry = at_rpc_local ? TAGS[EW-1:0] + u_cpl.local_offer_read :
+                                                     cp_rtag[EW-1:0];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          in_use_reg      <= {ENTRIES{1'b0}};
+          behind_reg      <= {ENTRIES{1'b0}};
+          since_reset_reg <= 3'd0;
+        end else begin
+          if (since_reset_reg != 3'd7) since_reset_reg <= since_reset_reg + 3'd1;
+          if (u_cpl.read_ungate) begin
+            for (x = 0; x < ENTRIES; x = x + 1) begin
+              if (entry_id_reg[x] == u_cpl.read_stage2_id_reg[0]) behind_reg[x] <= 1'b0;
+            end
+          end
+          if (u_cpl.write_return_tag || u_cpl.write_return_local) begin
+            in_use_reg[u_cpl.write_release_entry] <= 1'b0;
+          end
+          if (u_cpl.data_return_valid) in_use_reg[u_cpl.data_return_entry] <= 1'b0;
+          if (u_cpl.sweep_returned) in_use_reg[u_cpl.sweep_tag] <= 1'b0;
+          if (at_wpc_valid) begin
+            in_use_reg[take_write_entry]     <= 1'b1;
+            entry_read_reg[take_write_entry] <= 1'b0;
+            entry_id_reg[take_write_entry]   <= at_wpc_id[0];
+          end
+          if (at_rpc_valid) begin
+            in_use_reg[take_read_entry]     <= 1'b1;
+            entry_read_reg[take_read_entry] <= 1'b1;
+            entry_id_reg[take_read_entry]   <= at_rpc_id[0];
+            behind_reg[take_read_entry]     <= read_open_reg;
+          end
+        end
+      end
+
+      wire [ENTRIES-1:0] outstanding_all = {{LOCAL{1'b0}}, u_cpl.outstanding_reg};
+      wire [ENTRIES-1:0] flags_all = {
+        {LOCAL{1'b0}}, u_cpl.quarantined_reg | u_cpl.held_reg | u_cpl.parked_reg
+      };
+      wire [ENTRIES-1:0] registered_all = outstanding_all | u_cpl.done_reg;
+      wire write_release = u_cpl.u_wrel.release_valid_reg;
+      wire [EW-1:0] write_release_entry = u_cpl.u_wrel.release_entry_reg;
+      wire read_release = u_cpl.u_rrel.release_valid_reg;
+      wire [EW-1:0] read_release_entry = u_cpl.u_rrel.release_entry_reg;
+
+      // registration stages see the current list tails
+      always @(*) begin
+        if (live) begin
+          if (u_cpl.write_stage1_valid_reg) begin
+            assert (u_cpl.write_stage1_local_reg == (u_cpl.write_stage1_entry_reg >= TAGS));
+          end
+          if (u_cpl.write_stage2_valid_reg) begin
+            assert (u_cpl.write_stage2_local_reg == (u_cpl.write_stage2_entry_reg >= TAGS));
+          end
+          if (u_cpl.read_stage1_valid_reg) begin
+            assert (u_cpl.read_stage1_local_reg == (u_cpl.read_stage1_entry_reg >= TAGS));
+          end
+          if (u_cpl.read_stage2_valid_reg) begin
+            assert (u_cpl.read_stage2_local_reg == (u_cpl.read_stage2_entry_reg >= TAGS));
+          end
+          if (u_cpl.write_stage1_valid_reg) begin
+            assert (u_cpl.write_stage1_id_reg == entry_id_reg[u_cpl.write_stage1_entry_reg]);
+          end
+          if (u_cpl.write_stage2_valid_reg) begin
+            assert (u_cpl.write_stage2_id_reg == entry_id_reg[u_cpl.write_stage2_entry_reg]);
+          end
+          if (u_cpl.read_stage1_valid_reg) begin
+            assert (u_cpl.read_stage1_id_reg == entry_id_reg[u_cpl.read_stage1_entry_reg]);
+          end
+          if (u_cpl.read_stage2_valid_reg) begin
+            assert (u_cpl.read_stage2_id_reg == entry_id_reg[u_cpl.read_stage2_entry_reg]);
+          end
+          if (u_cpl.write_stage2_valid_reg) begin
+            assert (u_cpl.write_prev_tail ==
+                    u_cpl.u_write_tail.g_flops.mem[u_cpl.write_stage2_id_reg[0]]);
+          end
+          if (u_cpl.read_stage2_valid_reg) begin
+            assert (u_cpl.read_prev_tail ==
+                    u_cpl.u_read_tail.g_flops.mem[u_cpl.read_stage2_id_reg[0]][EW-1:0]);
+            assert (u_cpl.read_prev_first ==
+                    u_cpl.u_read_tail.g_flops.mem[u_cpl.read_stage2_id_reg[0]][2*EW-1:EW]);
+          end
+        end
+      end
+
+      // the read stream has at most one open burst, its newest
+      wire read_open_any = |u_cpl.read_open_reg;
+      wire newest_open = u_cpl.read_stage1_valid_reg ? !u_cpl.read_stage1_last_reg :
+                         u_cpl.read_stage2_valid_reg ? !u_cpl.read_stage2_last_reg : read_open_any;
+      wire newest_id = u_cpl.read_stage1_valid_reg ? u_cpl.read_stage1_id_reg[0] :
+                       u_cpl.read_stage2_valid_reg ? u_cpl.read_stage2_id_reg[0] :
+                       u_cpl.read_open_reg[1];
+
+      always @(*) begin
+        if (live) begin
+          assert (!(u_cpl.read_open_reg[0] && u_cpl.read_open_reg[1]));
+          assert (read_open_reg == newest_open);
+          if (read_open_reg) assert (read_open_id_reg == newest_id);
+          if (u_cpl.read_stage1_valid_reg && u_cpl.read_stage2_valid_reg &&
+              !u_cpl.read_stage2_last_reg) begin
+            assert (u_cpl.read_stage1_id_reg == u_cpl.read_stage2_id_reg);
+          end
+          if (u_cpl.read_stage2_valid_reg && read_open_any) begin
+            assert (u_cpl.read_open_reg[u_cpl.read_stage2_id_reg[0]]);
+          end
+          if (u_cpl.read_stage1_valid_reg && !u_cpl.read_stage2_valid_reg && read_open_any) begin
+            assert (u_cpl.read_open_reg[u_cpl.read_stage1_id_reg[0]]);
+          end
+        end
+      end
+
+      // release stages
+      always @(*) begin
+        if (live) begin
+          if (write_release) begin
+            assert (u_cpl.done_reg[write_release_entry] && u_cpl.head_reg[write_release_entry]);
+            assert (!entry_read_reg[write_release_entry]);
+            assert (u_cpl.u_wrel.desc == u_cpl.u_wrel.u_desc.g_flops.mem[write_release_entry]);
+            if (u_cpl.linked_reg[write_release_entry]) begin
+              assert (u_cpl.u_wrel.successor == u_cpl.u_wrel.u_next.g_flops.mem[write_release_entry]);
+            end
+          end
+          if (read_release) begin
+            assert (u_cpl.done_reg[read_release_entry] && u_cpl.head_reg[read_release_entry]);
+            assert (entry_read_reg[read_release_entry]);
+            assert (u_cpl.u_rrel.desc == u_cpl.u_rrel.u_desc.g_flops.mem[read_release_entry]);
+            if (u_cpl.linked_reg[read_release_entry]) begin
+              assert (u_cpl.u_rrel.successor == u_cpl.u_rrel.u_next.g_flops.mem[read_release_entry]);
+            end
+          end
+          assert ({1'b0, u_cpl.u_wrel.atomic_count} + write_release <= 4);
+          assert ({1'b0, u_cpl.u_rrel.piece_count} + read_release <= 4);
+          if (u_cpl.u_rrel.await_valid_reg) begin
+            assert (outstanding_all[u_cpl.u_rrel.await_entry_reg]);
+            assert (u_cpl.head_reg[u_cpl.u_rrel.await_entry_reg]);
+            assert (!u_cpl.gate_reg[u_cpl.u_rrel.await_entry_reg]);
+            assert (entry_read_reg[u_cpl.u_rrel.await_entry_reg]);
+          end
+        end
+      end
+
+      // list tails and open read bursts
+      genvar d;
+      for (d = 0; d < 2; d = d + 1) begin : g_id
+        wire [EW-1:0] write_tail = u_cpl.u_write_tail.g_flops.mem[d];
+        wire [EW-1:0] read_tail = u_cpl.u_read_tail.g_flops.mem[d][EW-1:0];
+        wire [EW-1:0] read_first = u_cpl.u_read_tail.g_flops.mem[d][2*EW-1:EW];
+        wire tail_last = u_cpl.u_rrel.u_desc.g_flops.mem[read_tail][20];
+
+        always @(*) begin
+          if (live) begin
+            if (u_cpl.write_live_reg[d]) begin
+              assert (registered_all[write_tail] && !entry_read_reg[write_tail]);
+              assert (entry_id_reg[write_tail] == d);
+              assert (!u_cpl.linked_reg[write_tail]);
+            end
+            if (u_cpl.read_live_reg[d]) begin
+              assert (registered_all[read_tail] && entry_read_reg[read_tail]);
+              assert (entry_id_reg[read_tail] == d);
+              assert (!u_cpl.linked_reg[read_tail]);
+              assert (tail_last == !u_cpl.read_open_reg[d]);
+            end
+            if (u_cpl.read_open_reg[d]) begin
+              assert (u_cpl.read_live_reg[d]);
+              assert (registered_all[read_first] && entry_read_reg[read_first]);
+              assert (entry_id_reg[read_first] == d);
+              assert (u_cpl.gate_reg[read_first]);
+              assert ((read_tail == read_first) || behind_reg[read_tail]);
+            end
+          end
+        end
+      end
+
+      // sweep pipeline
+      always @(*) begin
+        if (live) begin
+          if (since_reset_reg >= 3'd1) begin
+            assert (u_cpl.u_sweep.tag_1_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd1);
+          end
+          if (since_reset_reg >= 3'd2) begin
+            assert (u_cpl.u_sweep.tag_2_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd2);
+          end
+          if (since_reset_reg >= 3'd3) begin
+            assert (u_cpl.u_sweep.tag_3_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd3);
+          end
+          if (since_reset_reg >= 3'd4) begin
+            assert (u_cpl.u_sweep.tag_4_reg == u_cpl.u_sweep.sweep_ptr_reg);
+          end
+
+          // reset state reaches the flags stage by stage
+          if (since_reset_reg == 3'd0) begin
+            assert (!u_cpl.write_stage1_valid_reg && !u_cpl.read_stage1_valid_reg);
+          end
+          if (since_reset_reg <= 3'd1) begin
+            assert (!u_cpl.write_stage2_valid_reg && !u_cpl.read_stage2_valid_reg);
+          end
+          if (since_reset_reg <= 3'd2) begin
+            assert (u_cpl.outstanding_reg == {TAGS{1'b0}});
+            assert (u_cpl.quarantined_reg == {TAGS{1'b0}});
+            assert (u_cpl.held_reg == {TAGS{1'b0}} && u_cpl.parked_reg == {TAGS{1'b0}});
+          end
+          if (since_reset_reg <= 3'd3) assert (!u_cpl.u_sweep.return_4_reg);
+          if (u_cpl.u_sweep.return_4_reg) begin
+            assert (u_cpl.parked_reg[u_cpl.u_sweep.tag_4_reg] ||
+                    u_cpl.held_reg[u_cpl.u_sweep.tag_4_reg]);
+            assert (!u_cpl.outstanding_reg[u_cpl.u_sweep.tag_4_reg]);
+            assert (!u_cpl.done_reg[u_cpl.u_sweep.tag_4_reg]);
+          end
+        end
+      end
+
+      // watched tag: a response still owed keeps it out of every return path
+      always @(*) begin
+        if (live) begin
+          if (owed_reg[watch_tag] && in_use_reg[watch_tag] && !reset_since_take_reg) begin
+            assert (outstanding_all[watch_tag] || u_cpl.quarantined_reg[watch_tag] ||
+                    (u_cpl.write_stage1_valid_reg && (u_cpl.write_stage1_entry_reg == watch_tag)) ||
+                    (u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_entry_reg == watch_tag)) ||
+                    (u_cpl.write_stage2_valid_reg && (u_cpl.write_stage2_entry_reg == watch_tag)) ||
+                    (u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_entry_reg == watch_tag)));
+          end
+          if (u_cpl.held_reg[watch_tag]) assert (reset_since_take_reg);
+          assert (busy_reg == in_use_reg[watch_tag]);
+        end
+      end
+
+      genvar e, f;
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+        localparam [EW-1:0] E = e;
+        localparam REMOTE = (e < TAGS);
+
+        // tokens
+        wire stage_1w = u_cpl.write_stage1_valid_reg && (u_cpl.write_stage1_entry_reg == E);
+        wire stage_1r = u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_entry_reg == E);
+        wire stage_2w = u_cpl.write_stage2_valid_reg && (u_cpl.write_stage2_entry_reg == E);
+        wire stage_2r = u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_entry_reg == E);
+        wire release_w = write_release && (write_release_entry == E);
+        wire release_r = read_release && (read_release_entry == E);
+        wire registered = registered_all[e];
+        wire outstanding = outstanding_all[e];
+        wire done = u_cpl.done_reg[e];
+        wire flags = flags_all[e];
+        wire list_token = registered && !release_w && !release_r;
+        wire sweep_token = flags && !outstanding && !done;
+        wire [3:0] atomic_tokens;
+        wire [3:0] piece_tokens;
+
+        regq_copies #(
+            .WIDTH(EW + `GSL_ID_W + 13),
+            .DEPTH(4),
+            .LSB  (`GSL_ID_W + 13),
+            .VW   (EW),
+            .FLAG (1)
+        ) u_atomic_tokens (
+            .check    (live),
+            .watch    (E),
+            .slots    (u_cpl.u_wrel.u_atomic_queue.slots_reg),
+            .write_ptr(u_cpl.u_wrel.u_atomic_queue.write_ptr_reg),
+            .read_ptr (u_cpl.u_wrel.u_atomic_queue.read_ptr_reg),
+            .count    (u_cpl.u_wrel.u_atomic_queue.count_reg),
+            .copies   (atomic_tokens)
+        );
+
+        regq_copies #(
+            .WIDTH(EW + `GSL_ID_W + 25),
+            .DEPTH(4),
+            .LSB  (`GSL_ID_W + 25),
+            .VW   (EW),
+            .FLAG (1)
+        ) u_piece_tokens (
+            .check    (live),
+            .watch    (E),
+            .slots    (u_cpl.u_rrel.u_piece_queue.slots_reg),
+            .write_ptr(u_cpl.u_rrel.u_piece_queue.write_ptr_reg),
+            .read_ptr (u_cpl.u_rrel.u_piece_queue.read_ptr_reg),
+            .count    (u_cpl.u_rrel.u_piece_queue.count_reg),
+            .copies   (piece_tokens)
+        );
+
+        wire [7:0] tokens = stage_1w + stage_1r + stage_2w + stage_2r + list_token + release_w +
+                            release_r + atomic_tokens + piece_tokens + sweep_token;
+
+        // release tickets
+        wire [3:0] write_done_tickets;
+        wire [3:0] write_ready_tickets;
+        wire [3:0] write_chain_tickets;
+        wire [3:0] read_done_tickets;
+        wire [3:0] read_ready_tickets;
+        wire [3:0] read_chain_tickets;
+        wire await_ticket = u_cpl.u_rrel.await_valid_reg && (u_cpl.u_rrel.await_entry_reg == E);
+
+        if (REMOTE) begin : g_done
+          fifo_copies #(
+              .WIDTH(TW),
+              .DEPTH(TAGS)
+          ) u_write (
+              .check      (live),
+              .watch      (E[TW-1:0]),
+              .write_ptr  (u_cpl.u_wrel.u_done.write_ptr_reg),
+              .read_ptr   (u_cpl.u_wrel.u_done.read_ptr_reg),
+              .stored     (u_cpl.u_wrel.u_done.stored_reg),
+              .contents   (u_cpl.u_wrel.u_done.u_ram.g_flops.mem),
+              .inflight   (u_cpl.u_wrel.u_done.inflight_reg),
+              .rdata      (u_cpl.u_wrel.u_done.ram_rdata),
+              .first      (u_cpl.u_wrel.u_done.first_valid_reg),
+              .first_data (u_cpl.u_wrel.u_done.first_data_reg),
+              .second     (u_cpl.u_wrel.u_done.second_valid_reg),
+              .second_data(u_cpl.u_wrel.u_done.second_data_reg),
+              .copies     (write_done_tickets),
+              .entries    ()
+          );
+
+          fifo_copies #(
+              .WIDTH(TW),
+              .DEPTH(TAGS)
+          ) u_read (
+              .check      (live),
+              .watch      (E[TW-1:0]),
+              .write_ptr  (u_cpl.u_rrel.u_done.write_ptr_reg),
+              .read_ptr   (u_cpl.u_rrel.u_done.read_ptr_reg),
+              .stored     (u_cpl.u_rrel.u_done.stored_reg),
+              .contents   (u_cpl.u_rrel.u_done.u_ram.g_flops.mem),
+              .inflight   (u_cpl.u_rrel.u_done.inflight_reg),
+              .rdata      (u_cpl.u_rrel.u_done.ram_rdata),
+              .first      (u_cpl.u_rrel.u_done.first_valid_reg),
+              .first_data (u_cpl.u_rrel.u_done.first_data_reg),
+              .second     (u_cpl.u_rrel.u_done.second_valid_reg),
+              .second_data(u_cpl.u_rrel.u_done.second_data_reg),
+              .copies     (read_done_tickets),
+              .entries    ()
+          );
+        end else begin : g_no_done
+          assign write_done_tickets = 4'd0;
+          assign read_done_tickets  = 4'd0;
+        end
+
+        fifo_copies #(
+            .WIDTH(EW),
+            .DEPTH(LOCAL)
+        ) u_write_ready (
+            .check      (live),
+            .watch      (E),
+            .write_ptr  (u_cpl.u_wrel.u_ready.write_ptr_reg),
+            .read_ptr   (u_cpl.u_wrel.u_ready.read_ptr_reg),
+            .stored     (u_cpl.u_wrel.u_ready.stored_reg),
+            .contents   (u_cpl.u_wrel.u_ready.u_ram.g_flops.mem),
+            .inflight   (u_cpl.u_wrel.u_ready.inflight_reg),
+            .rdata      (u_cpl.u_wrel.u_ready.ram_rdata),
+            .first      (u_cpl.u_wrel.u_ready.first_valid_reg),
+            .first_data (u_cpl.u_wrel.u_ready.first_data_reg),
+            .second     (u_cpl.u_wrel.u_ready.second_valid_reg),
+            .second_data(u_cpl.u_wrel.u_ready.second_data_reg),
+            .copies     (write_ready_tickets),
+            .entries    ()
+        );
+
+        fifo_copies #(
+            .WIDTH(EW),
+            .DEPTH(ENTRIES)
+        ) u_read_ready (
+            .check      (live),
+            .watch      (E),
+            .write_ptr  (u_cpl.u_rrel.u_ready.write_ptr_reg),
+            .read_ptr   (u_cpl.u_rrel.u_ready.read_ptr_reg),
+            .stored     (u_cpl.u_rrel.u_ready.stored_reg),
+            .contents   (u_cpl.u_rrel.u_ready.u_ram.g_flops.mem),
+            .inflight   (u_cpl.u_rrel.u_ready.inflight_reg),
+            .rdata      (u_cpl.u_rrel.u_ready.ram_rdata),
+            .first      (u_cpl.u_rrel.u_ready.first_valid_reg),
+            .first_data (u_cpl.u_rrel.u_ready.first_data_reg),
+            .second     (u_cpl.u_rrel.u_ready.second_valid_reg),
+            .second_data(u_cpl.u_rrel.u_ready.second_data_reg),
+            .copies     (read_ready_tickets),
+            .entries    ()
+        );
+
+        regq_copies #(
+            .WIDTH(EW),
+            .DEPTH(2),
+            .VW   (EW)
+        ) u_write_chain (
+            .check    (live),
+            .watch    (E),
+            .slots    (u_cpl.u_wrel.u_chain.slots_reg),
+            .write_ptr(u_cpl.u_wrel.u_chain.write_ptr_reg),
+            .read_ptr (u_cpl.u_wrel.u_chain.read_ptr_reg),
+            .count    (u_cpl.u_wrel.u_chain.count_reg),
+            .copies   (write_chain_tickets)
+        );
+
+        regq_copies #(
+            .WIDTH(EW),
+            .DEPTH(2),
+            .VW   (EW)
+        ) u_read_chain (
+            .check    (live),
+            .watch    (E),
+            .slots    (u_cpl.u_rrel.u_chain.slots_reg),
+            .write_ptr(u_cpl.u_rrel.u_chain.write_ptr_reg),
+            .read_ptr (u_cpl.u_rrel.u_chain.read_ptr_reg),
+            .count    (u_cpl.u_rrel.u_chain.count_reg),
+            .copies   (read_chain_tickets)
+        );
+
+        wire [7:0] write_tickets = write_done_tickets + write_ready_tickets + write_chain_tickets;
+        wire [7:0] read_tickets = read_done_tickets + read_ready_tickets + read_chain_tickets;
+
+        // free lists
+        wire [7:0] pool_copies;
+
+        if (REMOTE) begin : g_tag
+          pool_copies #(
+              .COUNT(TAGS)
+          ) u_pool (
+              .check        (live),
+              .watch        (E[TW-1:0]),
+              .init_index   (u_cpl.u_tag_pool.init_index_reg),
+              .slot_count   (u_cpl.u_tag_pool.slot_count_reg),
+              .slots        (u_cpl.u_tag_pool.slot_reg),
+              .a_write_ptr  (u_cpl.u_tag_pool.u_fifo_a.write_ptr_reg),
+              .a_read_ptr   (u_cpl.u_tag_pool.u_fifo_a.read_ptr_reg),
+              .a_stored     (u_cpl.u_tag_pool.u_fifo_a.stored_reg),
+              .a_contents   (u_cpl.u_tag_pool.u_fifo_a.u_ram.g_flops.mem),
+              .a_inflight   (u_cpl.u_tag_pool.u_fifo_a.inflight_reg),
+              .a_rdata      (u_cpl.u_tag_pool.u_fifo_a.ram_rdata),
+              .a_first      (u_cpl.u_tag_pool.u_fifo_a.first_valid_reg),
+              .a_first_data (u_cpl.u_tag_pool.u_fifo_a.first_data_reg),
+              .a_second     (u_cpl.u_tag_pool.u_fifo_a.second_valid_reg),
+              .a_second_data(u_cpl.u_tag_pool.u_fifo_a.second_data_reg),
+              .b_write_ptr  (u_cpl.u_tag_pool.u_fifo_b.write_ptr_reg),
+              .b_read_ptr   (u_cpl.u_tag_pool.u_fifo_b.read_ptr_reg),
+              .b_stored     (u_cpl.u_tag_pool.u_fifo_b.stored_reg),
+              .b_contents   (u_cpl.u_tag_pool.u_fifo_b.u_ram.g_flops.mem),
+              .b_inflight   (u_cpl.u_tag_pool.u_fifo_b.inflight_reg),
+              .b_rdata      (u_cpl.u_tag_pool.u_fifo_b.ram_rdata),
+              .b_first      (u_cpl.u_tag_pool.u_fifo_b.first_valid_reg),
+              .b_first_data (u_cpl.u_tag_pool.u_fifo_b.first_data_reg),
+              .b_second     (u_cpl.u_tag_pool.u_fifo_b.second_valid_reg),
+              .b_second_data(u_cpl.u_tag_pool.u_fifo_b.second_data_reg),
+              .copies       (pool_copies)
+          );
+        end else begin : g_local
+          localparam [EW-1:0] INDEX = e - TAGS;
+
+          pool_copies #(
+              .COUNT(LOCAL)
+          ) u_pool (
+              .check        (live),
+              .watch        (INDEX[$clog2(LOCAL)-1:0]),
+              .init_index   (u_cpl.u_local_pool.init_index_reg),
+              .slot_count   (u_cpl.u_local_pool.slot_count_reg),
+              .slots        (u_cpl.u_local_pool.slot_reg),
+              .a_write_ptr  (u_cpl.u_local_pool.u_fifo_a.write_ptr_reg),
+              .a_read_ptr   (u_cpl.u_local_pool.u_fifo_a.read_ptr_reg),
+              .a_stored     (u_cpl.u_local_pool.u_fifo_a.stored_reg),
+              .a_contents   (u_cpl.u_local_pool.u_fifo_a.u_ram.g_flops.mem),
+              .a_inflight   (u_cpl.u_local_pool.u_fifo_a.inflight_reg),
+              .a_rdata      (u_cpl.u_local_pool.u_fifo_a.ram_rdata),
+              .a_first      (u_cpl.u_local_pool.u_fifo_a.first_valid_reg),
+              .a_first_data (u_cpl.u_local_pool.u_fifo_a.first_data_reg),
+              .a_second     (u_cpl.u_local_pool.u_fifo_a.second_valid_reg),
+              .a_second_data(u_cpl.u_local_pool.u_fifo_a.second_data_reg),
+              .b_write_ptr  (u_cpl.u_local_pool.u_fifo_b.write_ptr_reg),
+              .b_read_ptr   (u_cpl.u_local_pool.u_fifo_b.read_ptr_reg),
+              .b_stored     (u_cpl.u_local_pool.u_fifo_b.stored_reg),
+              .b_contents   (u_cpl.u_local_pool.u_fifo_b.u_ram.g_flops.mem),
+              .b_inflight   (u_cpl.u_local_pool.u_fifo_b.inflight_reg),
+              .b_rdata      (u_cpl.u_local_pool.u_fifo_b.ram_rdata),
+              .b_first      (u_cpl.u_local_pool.u_fifo_b.first_valid_reg),
+              .b_first_data (u_cpl.u_local_pool.u_fifo_b.first_data_reg),
+              .b_second     (u_cpl.u_local_pool.u_fifo_b.second_valid_reg),
+              .b_second_data(u_cpl.u_local_pool.u_fifo_b.second_data_reg),
+              .copies       (pool_copies)
+          );
+        end
+
+        // predecessors in the ID lists
+        reg [3:0] predecessors;
+        integer k;
+
+        always @(*) begin
+          predecessors = 0;
+          for (k = 0; k < ENTRIES; k = k + 1) begin
+            if (u_cpl.linked_reg[k] &&
+                ((entry_read_reg[k] ? u_cpl.u_rrel.u_next.g_flops.mem[k] :
+                                      u_cpl.u_wrel.u_next.g_flops.mem[k]) == E)) begin
+              predecessors = predecessors + 1;
+            end
+          end
+        end
+
+        wire [EW-1:0] read_next = u_cpl.u_rrel.u_next.g_flops.mem[e];
+        wire [EW-1:0] write_next = u_cpl.u_wrel.u_next.g_flops.mem[e];
+        wire desc_last = u_cpl.u_rrel.u_desc.g_flops.mem[e][20];
+        wire [`GSL_ID_W-1:0] read_desc_id = u_cpl.u_rrel.u_desc.g_flops.mem[e][`GSL_ID_W+20:21];
+        wire [`GSL_ID_W-1:0] write_desc_id = u_cpl.u_wrel.u_desc.g_flops.mem[e][`GSL_ID_W+2:3];
+
+        always @(*) begin
+          if (live) begin
+            assert (tokens == {7'd0, in_use_reg[e]});
+            assert (pool_copies + in_use_reg[e] == 8'd1);
+            assert (!(outstanding && done));
+            if (!in_use_reg[e]) assert (!registered && !u_cpl.head_reg[e] && !u_cpl.linked_reg[e]);
+            if (flags && done) assert (u_cpl.status_reg[2*e+:2] != `GSL_ST_OKAY);
+            if (REMOTE && registered) assert (u_cpl.kind_read_reg[e] == entry_read_reg[e]);
+            if (stage_1w || stage_2w) assert (!entry_read_reg[e]);
+            if (stage_1r || stage_2r) assert (entry_read_reg[e]);
+            if (REMOTE && u_cpl.quarantined_reg[e]) begin
+              assert (!outstanding && !u_cpl.held_reg[e] && !u_cpl.parked_reg[e]);
+            end
+            if (REMOTE && u_cpl.parked_reg[e]) assert (!outstanding && !u_cpl.quarantined_reg[e]);
+
+            // tickets
+            assert (write_tickets + read_tickets + await_ticket + release_w + release_r <= 8'd1);
+            if (write_tickets != 8'd0) begin
+              assert (done && u_cpl.head_reg[e] && !entry_read_reg[e]);
+            end
+            if (read_tickets != 8'd0) begin
+              assert (done && u_cpl.head_reg[e] && entry_read_reg[e] && !u_cpl.gate_reg[e]);
+            end
+            if (u_cpl.gate_reg[e]) begin
+              assert (registered && entry_read_reg[e]);
+              assert ((u_cpl.read_open_reg[0] &&
+                       (u_cpl.u_read_tail.g_flops.mem[0][2*EW-1:EW] == E)) ||
+                      (u_cpl.read_open_reg[1] &&
+                       (u_cpl.u_read_tail.g_flops.mem[1][2*EW-1:EW] == E)));
+            end
+
+            // links
+            if (u_cpl.head_reg[e]) assert (registered && (predecessors == 4'd0));
+            if (stage_1r) begin
+              assert (behind_reg[e] == (u_cpl.read_stage2_valid_reg ? !u_cpl.read_stage2_last_reg :
+                                                                      read_open_any));
+            end
+            if (stage_2r) assert (behind_reg[e] == u_cpl.read_open_reg[entry_id_reg[e]]);
+            if (behind_reg[e] && registered) assert (u_cpl.read_open_reg[entry_id_reg[e]]);
+            if (behind_reg[e]) begin
+              assert (entry_read_reg[e] && !u_cpl.head_reg[e]);
+              assert (stage_1r || stage_2r || (registered && !release_r));
+              assert ((read_open_reg && (read_open_id_reg == entry_id_reg[e])) ||
+                      (u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_id_reg == entry_id_reg[e])) ||
+                      (u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_id_reg == entry_id_reg[e])));
+            end
+            if (predecessors != 4'd0) assert (registered && (predecessors == 4'd1));
+            if (registered || stage_2w || stage_2r) begin
+              if (entry_read_reg[e]) assert (read_desc_id == entry_id_reg[e]);
+              else assert (write_desc_id == entry_id_reg[e]);
+            end
+            if (registered && !u_cpl.linked_reg[e]) begin
+              if (entry_read_reg[e]) begin
+                assert (u_cpl.read_live_reg[entry_id_reg[e]]);
+                assert (u_cpl.u_read_tail.g_flops.mem[entry_id_reg[e]][EW-1:0] == E);
+              end else begin
+                assert (u_cpl.write_live_reg[entry_id_reg[e]]);
+                assert (u_cpl.u_write_tail.g_flops.mem[entry_id_reg[e]] == E);
+              end
+            end
+            if (u_cpl.linked_reg[e]) begin
+              assert (registered);
+              if (entry_read_reg[e]) begin
+                assert (entry_read_reg[read_next]);
+                assert (behind_reg[read_next] == (behind_reg[e] || u_cpl.gate_reg[e]));
+                assert (entry_id_reg[read_next] == entry_id_reg[e]);
+                if (u_cpl.gate_reg[read_next]) assert (desc_last);
+              end else begin
+                assert (!entry_read_reg[write_next]);
+                assert (entry_id_reg[write_next] == entry_id_reg[e]);
+              end
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
   // LINK-RESET FLUSH
   // The watched tag completes exactly once for each take, and when a link
   // reset finds it outstanding, within FLUSH_BOUND cycles of the reset.
@@ -509,7 +1103,9 @@ module cpl_check #(
       if ((write_remote && (write_tag == watch_tag)) || (read_remote && (read_tag == watch_tag))) begin
         taken_reg <= 1'b1;
       end
-      if (link_rst && (taken_reg || (write_remote && (write_tag == watch_tag)) ||
+      // A tag that completes in the cycle of the link reset is not flushed.
+      if (link_rst && ((taken_reg && !(complete_now && (complete_tag == watch_tag))) ||
+                       (write_remote && (write_tag == watch_tag)) ||
                        (read_remote && (read_tag == watch_tag)))) begin
         flushing_reg <= 1'b1;
         waited_reg   <= 8'd0;
@@ -525,6 +1121,43 @@ module cpl_check #(
         if (live) begin
           if (complete_now && (complete_tag == watch_tag)) assert (taken_reg);
           assert (!flushing_reg || (waited_reg < FLUSH_BOUND));
+        end
+      end
+    end
+
+    // The watched tag is taken while it is registered or outstanding. A
+    // flush completes it when the sweep next reaches it after the snapshot,
+    // two cycles after the sweep's third stage holds it.
+    if ((CHECK == 3) && (INDUCT != 0)) begin : g_flush_induct
+      wire stage_w = (u_cpl.write_stage1_valid_reg && (u_cpl.write_stage1_entry_reg == watch_tag)) ||
+                     (u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_entry_reg == watch_tag)) ||
+                     (u_cpl.write_stage2_valid_reg && (u_cpl.write_stage2_entry_reg == watch_tag)) ||
+                     (u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_entry_reg == watch_tag));
+      wire stage_2_remote = (u_cpl.write_stage2_valid_reg && !u_cpl.write_stage2_local_reg) ||
+                            (u_cpl.read_stage2_valid_reg && !u_cpl.read_stage2_local_reg);
+      wire stage_1_remote = (u_cpl.write_stage1_valid_reg && !u_cpl.write_stage1_local_reg) ||
+                            (u_cpl.read_stage1_valid_reg && !u_cpl.read_stage1_local_reg);
+      wire [TW-1:0] distance = watch_tag - u_cpl.u_sweep.tag_3_reg;
+      wire claim_pending = u_cpl.u_sweep.claim_4_reg && (u_cpl.u_sweep.tag_4_reg == watch_tag);
+      wire completion_pending = u_cpl.completion_valid_reg && u_cpl.completion_sweep_reg &&
+                                (u_cpl.completion_tag_reg == watch_tag);
+
+      always @(*) begin
+        if (live) begin
+          assert (taken_reg == (stage_w || u_cpl.outstanding_reg[watch_tag]));
+          if (link_down_reg != DOWN_CYCLES) assert (!stage_1_remote);
+          if ((link_down_reg != 5'd0) && (link_down_reg != DOWN_CYCLES)) assert (!stage_2_remote);
+          if (flushing_reg) begin
+            assert (taken_reg && (link_down_reg == waited_reg));
+            if (waited_reg == 8'd0) begin
+              assert (u_cpl.link_reset_late_reg);
+            end else begin
+              assert (u_cpl.held_reg[watch_tag] && u_cpl.outstanding_reg[watch_tag]);
+              assert ((claim_pending && (waited_reg <= 8'd5)) ||
+                      (completion_pending && (waited_reg <= 8'd6)) ||
+                      (waited_reg + distance <= 8'd4));
+            end
+          end
         end
       end
     end
