@@ -1702,7 +1702,7 @@ top-level tests (Results).
        taken in one cycle differ.
      - smtbmc yices, k-induction
      - unbounded (k = 3)
-     - PASS, 20 s
+     - PASS, 12 s
    * - ``gsl_cpl_fifo`` (``fifo``), ``gsl_cpl_regq`` (``regq``, ``regq2``)
      - 2-bit entries, 4 deep (``gsl_cpl_regq`` also 2 deep)
      - An entry leaves the head in push order with its data unchanged, and
@@ -1731,9 +1731,9 @@ top-level tests (Results).
      - A tag is never taken while in use, and the two tags taken in one cycle
        differ. Only a tag in use returns to the free list, and never while its
        response is still owed, unless a link reset came after its take.
-     - abc bmc3
-     - bounded, 11 cycles
-     - PASS, 149 s
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 3)
+     - PASS, 365 s
    * - ``gsl_cpl`` (``write_order``)
      - as above
      - The n-th B of the watched ID answers its n-th write burst, after every
@@ -1741,7 +1741,7 @@ top-level tests (Results).
        B comes without an issued burst.
      - abc bmc3
      - bounded, 11 cycles
-     - PASS, 93 s
+     - PASS, 57 s
    * - ``gsl_cpl`` (``read_order``)
      - as above
      - The n-th R burst of the watched ID answers its n-th read burst, with
@@ -1749,39 +1749,82 @@ top-level tests (Results).
        by then. No R beat comes before its burst's last piece is issued.
      - abc bmc3
      - bounded, 12 cycles
-     - PASS, 58 s
+     - PASS, 35 s
    * - ``gsl_cpl`` (``flush``)
      - as above
      - The watched tag completes once for each take, and within ``TAGS + 6``
        cycles when a link reset finds it taken.
-     - abc bmc3
-     - bounded, 14 cycles
-     - PASS, 64 s
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 3)
+     - PASS, 330 s
    * - ``gsl_cpl`` (``reach``)
      - as above
      - Covers. The second B and the second R burst of the watched ID, and a
        flush completion of the watched tag, are reached.
      - smtbmc yices, cover
      - 10 cycles
-     - PASS, 54 s
+     - PASS, 46 s
 
-The times are from ``make formal`` run on the ``dv/formal/cpl`` and
-``dv/formal/rx_exec`` proofs alone (``FORMAL_SBY`` set to their 16 files,
-``JOBS=2``) on an 8-core build machine under a load of about 26. The 16
-proofs took 7 minutes 8 seconds (6 minutes 45 seconds of processor time),
-the longest ``exec_miss`` with 269 s and ``tag_use`` with 149 s. A run of the
-15 proofs without ``rdata`` an hour earlier, at the same load, took 9 minutes
-12 seconds, with ``exec_miss`` at 321 s and ``tag_use`` at 217 s. Earlier
-runs at a lower load took about half these times.
+The ``gsl_cpl`` times are from ``python3 dv/formal/run.py --jobs 2`` on the
+``dv/formal/cpl`` proofs alone, on the shared 8-core build machine under a
+load of about 12 to 16. ``tag_use`` and ``flush`` ran as one pair (299 s and
+270 s of processor time) and ``write_order``, ``read_order``, ``reach`` and
+``pool`` as a second run. The ``fifo``, ``regq``, ``sweep`` and ``rdata``
+proofs were not run again, and their times are from the earlier run below.
+The completer times are from ``make formal`` run on the ``dv/formal/cpl``
+and ``dv/formal/rx_exec`` proofs alone (``FORMAL_SBY`` set to their 16
+files, ``JOBS=2``) under a load of about 26, when the ``gsl_cpl`` proofs
+were still all bounded. Those 16 proofs took 7 minutes 8 seconds (6 minutes
+45 seconds of processor time), the longest ``exec_miss`` with 269 s. Runs at
+a lower load took about half these times.
 
-The ``gsl_cpl`` proofs are bounded because induction does not close on the
-whole tracker, and BMC slows sharply with depth. Each depth is the largest
-that stays within about a minute and a half on one core of the shared build
-machine. The ``reach`` cover proof shows what 10 cycles from reset contain:
-the second B of the watched ID (cycle 8), its second R burst (cycle 9) and a
-flush completion of the watched tag (cycle 6). The ``flush`` proof at 14
-cycles reaches a flush completion 8 cycles after the link reset, since a
-bound of ``TAGS + 4`` fails there.
+``tag_use`` and ``flush`` are proved by k-induction at depth 3. The harness
+is built with ``INDUCT=1``, which adds invariants on the whole tracker that
+are asserted with the properties and proved with them:
+
+* Every entry in use holds exactly one token that will return it to its free
+  list: a registration stage, its ID list (outstanding or done), a release
+  stage, a return-flagged slot of the piece or atomic queue, or, for a
+  quarantined, held or parked tag, the sweep. An entry not in use is held
+  exactly once by its free list, as in the ``pool`` proof.
+* Every list entry holds at most one release ticket (a done, ready or chain
+  queue, the awaited piece of an open read burst, or a release stage), and
+  only as a head that is not gated.
+* A list entry has at most one predecessor and a head has none. The entry
+  with no successor is its list's tail. Linked entries share kind and ID,
+  and the descriptor RAMs hold the ID and last flag of every registered
+  entry. The registration stages see the current tail.
+* The open read burst is the newest burst of the read stream. Its first
+  piece is gated and its later pieces are not heads.
+* Quarantined excludes held and parked, a flagged entry that is done has an
+  error status, and the sweep returns only a parked or held tag that is
+  neither outstanding nor done.
+* A response still owed for the watched tag keeps it in a registration stage,
+  outstanding or quarantined, unless a link reset came after its take.
+* For ``flush``, the watched tag is taken exactly while it is registered or
+  outstanding, and after a link reset the cycles waited plus the sweep's
+  distance to the tag stay within the bound.
+
+The harness keeps, for every entry, whether it is in use, its kind and ID,
+and whether it is a later piece of a read burst whose first piece is still
+gated. With these invariants the whole tracker states its own tag rule and
+flush bound, including a quarantined tag that comes back after its late
+response or after a link reset, and its reuse after the link returns.
+
+The flush shadow starts a flush only for a tag that does not complete in
+the cycle of the link reset. A tag completing then is not outstanding, and
+counting it would fail the bound about 16 cycles after the reset, beyond the
+depth of the bounded ``flush`` proof it replaces.
+
+``write_order`` and ``read_order`` are still bounded. Their induction needs
+further invariants that we have not written: issue order along each ID list
+in RAM, the B queue and the R slots against the harness issue numbers, and
+issue counters that wrap instead of stopping at 7. BMC slows sharply with
+depth, so each depth is the largest that stays within about a minute and a
+half on one core of the shared build machine. The ``reach`` cover proof
+shows what 10 cycles from reset contain: the second B of the watched ID
+(cycle 8), its second R burst (cycle 9) and a flush completion of the
+watched tag (cycle 6).
 
 Three deeper states are checked once, outside ``make formal``, each turned
 into an assertion (``-D REACH=1`` to ``3``) under abc bmc3. The first two use
@@ -1789,19 +1832,22 @@ the harness built for the covers (``CHECK=4``). The third uses the read-order
 rules (``CHECK=2``), because the harness counts the watched ID's R bursts by
 RLAST and an atomic of that ID also ends one. Without that rule it is
 reached at step 8 by an atomic's R beat, which is not the state wanted.
-The four-tag flush is reached at step 11 under both.
+The four-tag flush is reached at step 11 under both. These were run with the
+earlier link rule, under which no remote piece came after a link reset at
+all. The states below lie within 16 cycles of the reset, where both rules
+agree.
 
 .. list-table::
    :header-rows: 1
 
    * - state
      - first step
-     - proofs whose depth passes it
+     - bounded proofs whose depth passes it
    * - all four tags flushed after one link reset (reads taken in cycles 1
        to 3, a write in cycle 3, the link reset in cycle 4, flush completions
        in steps 8 to 11)
      - 11
-     - ``flush``, ``read_order``, and ``write_order`` run once at 12 cycles
+     - ``read_order``, and ``write_order`` run once at 12 cycles
    * - the last R beat of the watched read burst after one of its pieces was
        flushed
      - not by step 11 (step 12 stopped unfinished after 12 minutes)
@@ -1812,14 +1858,14 @@ The four-tag flush is reached at step 11 under both.
      - 17
      - none
 
-So ``tag_use`` and ``write_order`` stop one step short of the four-tag
-flush in ``make formal``, ``read_order`` does not see a flushed read burst
-answered, and no proof sees a quarantined tag come back. ``write_order`` at
-12 cycles passed once outside ``make formal`` in 27.5 minutes, of which
-step 11 took 26, which is too long for the target. The first timeout completion is at
+So ``write_order`` stops one step short of the four-tag flush in ``make
+formal``, ``read_order`` does not see a flushed read burst answered, and
+neither sees a quarantined tag come back. ``write_order`` at 12 cycles
+passed once outside ``make formal`` in 27.5 minutes, of which step 11 took
+26, which is too long for the target. The first timeout completion is at
 step 10, and we did not check whether any depth reaches a burst held behind
-one that completes late after a timeout. We tried to go
-deeper on ``tag_use``:
+one that completes late after a timeout. Deeper BMC on the same harness
+(measured on the tag rule before its unbounded proof) did not help:
 
 * abc bmc3 took 6 s up to step 9 and 58 s more for step 10, and step 11 was
   stopped unfinished after 41 minutes;
@@ -1829,25 +1875,27 @@ deeper on ``tag_use``:
   not speed it up, and neither did narrowing read pieces and atomics to one
   R beat;
 * abc pdr was stopped undecided after 600 s at frame 8, and on ``flush``
-  after a minute at frame 6.
+  after a minute at frame 6. On the ``INDUCT=1`` harness it had proved 19
+  of its several hundred outputs (one per assertion) after 80 s, when it
+  was stopped.
 
-An unbounded proof of the whole tracker needs invariants that place every
-tag in exactly one of the pool, the registration stages, the ID lists with
-their links in RAM, the release queues, the read data slots and the held or
-parked flags. We have not written them. The flush bound is proved unbounded
-on ``gsl_cpl_sweep``, the tag rule on ``gsl_cpl_pool``, and the beat count
-of every piece, flushed or not, on ``gsl_cpl_rdata``, so the bounded proofs
-add what the whole tracker joins. In simulation ``a_r_issued`` checks the
-beat count of every R burst of an ID that has carried no atomic, across link
-resets too.
+The tag rule and flush bound now hold unbounded on the whole tracker, and
+the beat count of every piece, flushed or not, is proved on
+``gsl_cpl_rdata``, so the bounded order proofs add only the order that the
+release logic keeps. In simulation ``a_r_issued`` checks the beat count of
+every R burst of an ID that has carried no atomic, across link resets too.
 
 Each proof was checked against a planted fault in a copy of ``rtl/`` (a credit
 return off by one, a pool that offers one entry to both kinds, a stuck queue
 pointer, a FIFO that drops its second prefetch entry, a B status that ignores
 earlier pieces, an R burst one beat short, a flush that needs a timeout, and
 a completion stage that no longer checks the tag again). Each made its proof
-fail, with a counterexample or with an induction that no longer closes. The last one is caught by ``flush`` at 11 cycles and deeper, and
-not by the ``dv/cpl`` tests. A read data stage whose beat counter ends each
+fail, with a counterexample or with an induction that no longer closes. The
+last one was caught by the bounded ``flush`` at 11 cycles and deeper, and is
+not caught by the ``dv/cpl`` tests. Of these faults only the last was run
+again against the unbounded ``tag_use`` and ``flush``. Both fail in the
+induction step after about 90 s, ``flush`` on its own assertion (a completion
+of the watched tag that was not taken) and ``tag_use`` on an invariant. A read data stage whose beat counter ends each
 piece of two or more beats one beat early fails the ``rdata`` harness at
 step 3 of a bounded run.
 
@@ -1873,7 +1921,9 @@ Input rules assumed, each from the specification:
   (Requester, Tags); the pieces of a burst come in order; the peer sends one
   response per remote request, and one still owed when its tag is reused has
   passed the completer's response lifetime (Requester, link-reset flush); no
-  remote request is issued while the link is down after a link reset; an
+  remote request is issued in the 16 cycles after a link reset, as the init
+  handshake alone takes eight init flits of two beats before the link can
+  carry one (Link state and link reset); an
   atomic's R beats are ordered freely against reads of its ID (Requester,
   Responses), so the read-order proof gives atomics another ID.
 * ``gsl_cpl_pool``: only a taken entry is returned, once; this is what the

@@ -627,7 +627,8 @@ module cpl_check #(
             assert (!entry_read_reg[write_release_entry]);
             assert (u_cpl.u_wrel.desc == u_cpl.u_wrel.u_desc.g_flops.mem[write_release_entry]);
             if (u_cpl.linked_reg[write_release_entry]) begin
-              assert (u_cpl.u_wrel.successor == u_cpl.u_wrel.u_next.g_flops.mem[write_release_entry]);
+              assert (u_cpl.u_wrel.successor ==
+                      u_cpl.u_wrel.u_next.g_flops.mem[write_release_entry]);
             end
           end
           if (read_release) begin
@@ -635,7 +636,8 @@ module cpl_check #(
             assert (entry_read_reg[read_release_entry]);
             assert (u_cpl.u_rrel.desc == u_cpl.u_rrel.u_desc.g_flops.mem[read_release_entry]);
             if (u_cpl.linked_reg[read_release_entry]) begin
-              assert (u_cpl.u_rrel.successor == u_cpl.u_rrel.u_next.g_flops.mem[read_release_entry]);
+              assert (u_cpl.u_rrel.successor ==
+                      u_cpl.u_rrel.u_next.g_flops.mem[read_release_entry]);
             end
           end
           assert ({1'b0, u_cpl.u_wrel.atomic_count} + write_release <= 4);
@@ -1048,8 +1050,10 @@ module cpl_check #(
               assert (entry_read_reg[e] && !u_cpl.head_reg[e]);
               assert (stage_1r || stage_2r || (registered && !release_r));
               assert ((read_open_reg && (read_open_id_reg == entry_id_reg[e])) ||
-                      (u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_id_reg == entry_id_reg[e])) ||
-                      (u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_id_reg == entry_id_reg[e])));
+                      (u_cpl.read_stage1_valid_reg &&
+                       (u_cpl.read_stage1_id_reg == entry_id_reg[e])) ||
+                      (u_cpl.read_stage2_valid_reg &&
+                       (u_cpl.read_stage2_id_reg == entry_id_reg[e])));
             end
             if (predecessors != 4'd0) assert (registered && (predecessors == 4'd1));
             if (registered || stage_2w || stage_2r) begin
@@ -1129,10 +1133,14 @@ module cpl_check #(
     // flush completes it when the sweep next reaches it after the snapshot,
     // two cycles after the sweep's third stage holds it.
     if ((CHECK == 3) && (INDUCT != 0)) begin : g_flush_induct
-      wire stage_w = (u_cpl.write_stage1_valid_reg && (u_cpl.write_stage1_entry_reg == watch_tag)) ||
-                     (u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_entry_reg == watch_tag)) ||
-                     (u_cpl.write_stage2_valid_reg && (u_cpl.write_stage2_entry_reg == watch_tag)) ||
-                     (u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_entry_reg == watch_tag));
+      wire stage_w = (u_cpl.write_stage1_valid_reg &&
+                      (u_cpl.write_stage1_entry_reg == watch_tag)) ||
+                     (u_cpl.read_stage1_valid_reg &&
+                      (u_cpl.read_stage1_entry_reg == watch_tag)) ||
+                     (u_cpl.write_stage2_valid_reg &&
+                      (u_cpl.write_stage2_entry_reg == watch_tag)) ||
+                     (u_cpl.read_stage2_valid_reg &&
+                      (u_cpl.read_stage2_entry_reg == watch_tag));
       wire stage_2_remote = (u_cpl.write_stage2_valid_reg && !u_cpl.write_stage2_local_reg) ||
                             (u_cpl.read_stage2_valid_reg && !u_cpl.read_stage2_local_reg);
       wire stage_1_remote = (u_cpl.write_stage1_valid_reg && !u_cpl.write_stage1_local_reg) ||
