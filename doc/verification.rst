@@ -1807,9 +1807,15 @@ are asserted with the properties and proved with them:
 
 The harness keeps, for every entry, whether it is in use, its kind and ID,
 and whether it is a later piece of a read burst whose first piece is still
-gated. With these invariants the whole tracker states its own tag rule and
-flush bound, including a quarantined tag that comes back after its late
-response or after a link reset, and its reuse after the link returns.
+gated. As the proofs are unbounded, they cover every reachable state of the
+tracker at this size, including a quarantined tag that comes back after its
+late response or after a link reset, and its reuse once the link is back.
+
+Both proofs take longer than the four minutes we aim for per proof in
+``make formal``. Under the load above ``tag_use`` took 299 s and ``flush``
+270 s of processor time. ``tag_use`` with bitwuzla at depth 2 took 296 s,
+and with boolector at depth 3 it was stopped unfinished after 8 minutes. We
+have not timed them on an idle machine.
 
 The flush shadow starts a flush only for a tag that does not complete in
 the cycle of the link reset. A tag completing then is not outstanding, and
