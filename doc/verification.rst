@@ -1811,11 +1811,13 @@ gated. As the proofs are unbounded, they cover every reachable state of the
 tracker at this size, including a quarantined tag that comes back after its
 late response or after a link reset, and its reuse once the link is back.
 
-Both proofs take longer than the four minutes we aim for per proof in
-``make formal``. Under the load above ``tag_use`` took 299 s and ``flush``
-270 s of processor time. ``tag_use`` with bitwuzla at depth 2 took 296 s,
-and with boolector at depth 3 it was stopped unfinished after 8 minutes. We
-have not timed them on an idle machine.
+Both proofs take longer on the clock than the four minutes we aim for per
+proof in ``make formal``. In the run of the table ``tag_use`` took 299 s and
+``flush`` 270 s of processor time. A second run of the two on the committed
+harness, under a load of about 22, passed in 367 s and 338 s (221 s and
+197 s of processor time). ``tag_use`` with bitwuzla at depth 2 took 296 s
+of processor time, and with boolector at depth 3 it was stopped unfinished
+after 8 minutes. We have not timed them on an idle machine.
 
 The flush shadow starts a flush only for a tag that does not complete in
 the cycle of the link reset. A tag completing then is not outstanding, and
