@@ -261,16 +261,24 @@ Targets missed and checks not yet in place:
   after `rst` falls, not while it is held.
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
-- Bounded proofs (`make formal`, depths and reasons in
-  `doc/verification.rst`). The whole-`gsl_cpl` proofs are bounded at 11 to
-  14 cycles with 4 tags. `flush` and `read_order` pass a four-tag flush
-  (first reached at step 11), while `tag_use` and `write_order` stop one step
-  short of it, and none reaches a quarantined tag coming back (step 17).
-  `write_order` at depth 12 passed once in 27.5 minutes, too long for
-  `make ci`. The beat counts of flushed pieces are proved unbounded on
-  `gsl_cpl_rdata`. The window rule on the whole `gsl_rx_exec` is bounded at
-  20 cycles with no R or B and `link_rst` low, and at 18 cycles with R, B
-  and `link_rst` free.
+- Bounded order proofs (`make formal`, depths and reasons in
+  `doc/verification.rst`). On the whole `gsl_cpl` (4 tags) the tag rule
+  (`tag_use`) and the link-reset flush (`flush`) are proved unbounded by
+  k-induction, but per-ID order is still bounded: `read_order` at 12 cycles
+  passes a four-tag flush (first reached at step 11), `write_order` at 11
+  cycles stops one step short of it, and neither reaches a quarantined tag
+  coming back (step 17). `write_order` at depth 12 passed once in 27.5
+  minutes, too long for `make ci`. `tag_use` and `flush` take about 6
+  minutes each on a loaded machine, the longest proofs of `make formal`. The
+  beat counts of flushed pieces are proved unbounded on `gsl_cpl_rdata`. The
+  window rule on the whole `gsl_rx_exec` is bounded at 20 cycles with no R
+  or B and `link_rst` low, and at 18 cycles with R, B and `link_rst` free.
+- The `gsl_cpl` proofs assume no remote piece in the cycle of a link reset.
+  With `RESET_QUAR` at 0, which the specification does not allow, such a
+  piece could have its tag returned to the free list by the sweep one cycle
+  before it is registered as outstanding. `gsl_axi_tx` offers no piece in
+  that cycle, which its bound checker asserts in simulation but no proof
+  covers.
 - What the proofs leave out. The link proofs use a stand-in for the CRC-32
   (tested against zlib in simulation), and the delivery proof's channel
   flips only check-field bits (header flips are covered by `rx_fields`). The
