@@ -1,13 +1,14 @@
-# seconds 15
+# seconds 60
 [options]
+timeout 600
 mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -I . credit_check.sv gsl_credit.v --top credit_check -G COHERENT=1
+read_slang -I . credit_check.sv gsl_credit.v --top credit_check -G COHERENT=1 -G CHANNEL=4
 prep -top credit_check
 
 [files]

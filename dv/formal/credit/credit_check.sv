@@ -2,8 +2,7 @@
 `include "gsl_defs.vh"
 module credit_check #(
     parameter COHERENT = 1,
-    parameter CHANNEL  = -1,  // one channel, or all when negative
-    parameter INGRESS  = 15  // largest ingress size granted
+    parameter CHANNEL  = -1  // one channel, or all when negative
 ) (
     input wire                    clk,
     input wire                    rst,
@@ -198,6 +197,7 @@ module credit_check #(
       reg [CNT_W-1:0] freed_reg;  // freed at the receiver since the link reset
       reg [CNT_W-1:0] sent_reg;  // last count delivered in a credit unit
       reg [CNT_W-1:0] pending_reg;  // delivered, applied next cycle
+      localparam [W-1:0] GRANT_MAX = (c == 3) ? 15 : 511;  // MGT field is four bits
       wire [W-1:0] credit = credits[W*c+:W];
       wire [2:0] taken = take[3*c+:3];
       wire [1:0] freed = free[2*c+:2];
@@ -213,7 +213,6 @@ module credit_check #(
       // reached and no older one than the last delivered.
       always @(*) begin
         if (started_reg) begin
-          assume (grant_init[W*c+:W] <= INGRESS);
           assume ({6'd0, taken} <= credit);
           assume ({8'd0, freed} <= inflight_reg);
           if (lr_cu_valid) assume (offered <= unsent);
@@ -245,7 +244,7 @@ module credit_check #(
         if (started_reg && !rst && ((CHANNEL < 0) || (c == CHANNEL))) begin
           assert (u_credit.g_chan[c].init_reg == init_reg);
           assert (u_credit.g_chan[c].credit_reg == credit);
-          assert (init_reg <= INGRESS);
+          assert (init_reg <= GRANT_MAX);
           assert (unit_seen[CNT_W*c+:CNT_W] == sent_reg);
           assert ((u_credit.return_valid_reg ? unit_back[CNT_W*c+:CNT_W] : {CNT_W{1'b0}}) ==
                   pending_reg);
@@ -257,7 +256,12 @@ module credit_check #(
           assert (unit_count == freed_reg);
           assert (credit <= init_reg);
           assert (!u_credit.over[c]);
+          // Each term is also bounded on its own, which keeps the induction
+          // at full grant width within minutes.
           if (granted_reg) begin
+            assert (inflight_reg <= {1'b0, init_reg});
+            assert (unsent <= {3'd0, init_reg});
+            assert (pending_reg <= {3'd0, init_reg});
             assert (total == {4'd0, init_reg});
           end else begin
             assert (credit == 0);

@@ -1,10 +1,11 @@
-# seconds 10
+# seconds 240
 [options]
+timeout 600
 mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . credit_check.sv gsl_credit.v --top credit_check -G COHERENT=0
