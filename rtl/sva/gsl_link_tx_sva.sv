@@ -4,34 +4,39 @@ module gsl_link_tx_sva #(
     parameter REPLAY_DEPTH = 256,
     parameter SEQ_W        = `GSL_SEQ_W
 ) (
-    input wire             clk,
-    input wire             rst,
-    input wire             link_rst,
-    input wire             pcs_tx_valid,
-    input wire             pcs_tx_sof,
-    input wire [     31:0] pcs_tx_header,
-    input wire             xt_flit_valid,
-    input wire [SEQ_W-1:0] xt_flit_seq,
-    input wire             xt_flit_cu,
-    input wire [      1:0] busy_at_launch,
-    input wire             lt_stop,
-    input wire             lt_replay_start,
-    input wire             lt_retry_limit,
-    input wire [      3:0] cfg_retry_limit,
-    input wire             linked,
-    input wire             lr_peer_ack_valid,
-    input wire [SEQ_W-1:0] lr_peer_ack,
-    input wire             lr_peer_nak,
-    input wire             launch,
-    input wire             launch_new,
-    input wire             launch_replay,
-    input wire             trigger,
-    input wire             start_now,
-    input wire             start_flits,
-    input wire [SEQ_W-1:0] acked_reg,
-    input wire [SEQ_W-1:0] oldest_reg,
-    input wire [SEQ_W-1:0] newest_reg,
-    input wire [     13:0] gap_age_reg
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   link_rst,
+    input wire                   pcs_tx_valid,
+    input wire                   pcs_tx_sof,
+    input wire [           31:0] pcs_tx_header,
+    input wire                   xt_flit_valid,
+    input wire [      SEQ_W-1:0] xt_flit_seq,
+    input wire                   xt_flit_cu,
+    input wire [            1:0] busy_at_launch,
+    input wire                   lt_stop,
+    input wire                   lt_replay_start,
+    input wire                   lt_retry_limit,
+    input wire [            3:0] cfg_retry_limit,
+    input wire                   linked,
+    input wire                   lr_peer_ack_valid,
+    input wire [      SEQ_W-1:0] lr_peer_ack,
+    input wire                   lr_peer_nak,
+    input wire                   launch,
+    input wire                   launch_new,
+    input wire                   launch_replay,
+    input wire                   trigger,
+    input wire                   start_now,
+    input wire                   start_flits,
+    input wire [      SEQ_W-1:0] acked_reg,
+    input wire [      SEQ_W-1:0] oldest_reg,
+    input wire [      SEQ_W-1:0] newest_reg,
+    input wire [           13:0] gap_age_reg,
+    input wire [`GSL_UNIT_W-1:0] cr_cu,
+    input wire [`GSL_UNIT_W-1:0] cu_sent,
+    input wire [`GSL_UNIT_W-1:0] pcs_tx_unit0,
+    input wire                   cu_fix,
+    input wire                   replay_busy
 );
 
   localparam START_LEAD = `GSL_T_REPLAY - `GSL_LAT_LRX - `GSL_LAT_LTX;
@@ -203,6 +208,74 @@ module gsl_link_tx_sva #(
   gap_in_time :
   assert property (@(posedge clk) disable iff (rst) gap_age_reg < GAP_LIMIT - 2);
 
+  // CREDIT UNITS
+  // While the link is up and no replay is under way, a count on cr_cu that
+  // differs from the last one written to a header gets a credit unit header
+  // within CU_CADENCE cycles and is on pcs_tx within CU_RETURN cycles. The
+  // counts on pcs_tx never move backward or past cr_cu, so the peer adds
+  // every freed credit once.
+  localparam CNT_W = `GSL_CU_CNT_W;
+  localparam [5:0] CU_CADENCE = 6'd24;
+  localparam CU_RETURN = 31;  // the first of the 32 cycles is spent in gsl_credit
+  localparam [CNT_W-1:0] CNT_HALF = 1 << (CNT_W - 1);
+
+  wire tx_cu = tx_flit && ((pcs_tx_header[`GSL_FH_TYPE] == `GSL_FT_IDLE) ||
+      ((pcs_tx_header[`GSL_FH_TYPE] == `GSL_FT_PROT) && (tx_seq_field[2:0] == 3'd0)));
+  wire cu_quiet = linked && !replay_busy;
+
+  reg [5:0] cu_wait;  // cycles cr_cu has waited for a header
+  reg [5:0] cu_quiet_run;  // quiet cycles since reset, saturating
+  reg [`GSL_UNIT_W-1:0] cu_wire;  // counts of the last credit unit on pcs_tx
+
+  always @(posedge clk) begin
+    if (rst || link_rst || !cu_quiet || cu_fix || (cr_cu == cu_sent)) begin
+      cu_wait <= 6'd0;
+    end else if (cu_wait != 6'h3F) begin
+      cu_wait <= cu_wait + 6'd1;
+    end
+    if (rst || link_rst || !cu_quiet) begin
+      cu_quiet_run <= 6'd0;
+    end else if (cu_quiet_run != 6'h3F) begin
+      cu_quiet_run <= cu_quiet_run + 6'd1;
+    end
+    if (rst || link_rst) begin
+      cu_wire <= {`GSL_UNIT_W{1'b0}};
+    end else if (tx_cu) begin
+      cu_wire <= pcs_tx_unit0;
+    end
+  end
+
+  credit_unit_cadence :
+  assert property (@(posedge clk) disable iff (rst || link_rst) cu_wait < CU_CADENCE);
+
+  wire [`GSL_UNIT_W-1:0] cu_wire_now = tx_cu ? pcs_tx_unit0 : cu_wire;
+  reg [`GSL_UNIT_W-1:0] cu_history[0:CU_RETURN-1];  // cr_cu of the last cycles, newest first
+  wire [`GSL_UNIT_W-1:0] cu_due = cu_history[CU_RETURN-1];
+
+  integer h;
+  always @(posedge clk) begin
+    cu_history[0] <= cr_cu;
+    for (h = 1; h < CU_RETURN; h = h + 1) begin
+      cu_history[h] <= cu_history[h-1];
+    end
+  end
+
+  genvar c;
+  generate
+    for (c = 0; c < 5; c = c + 1) begin : g_cu
+      wire [CNT_W-1:0] step = pcs_tx_unit0[CNT_W*c+:CNT_W] - cu_wire[CNT_W*c+:CNT_W];
+      wire [CNT_W-1:0] owed = cr_cu[CNT_W*c+:CNT_W] - cu_wire[CNT_W*c+:CNT_W];
+      wire [CNT_W-1:0] ahead = cu_wire_now[CNT_W*c+:CNT_W] - cu_due[CNT_W*c+:CNT_W];
+
+      credit_unit_forward :
+      assert property (@(posedge clk) disable iff (rst || link_rst) tx_cu |-> step <= owed);
+
+      credit_unit_in_time :
+      assert property (@(posedge clk) disable iff (rst || link_rst)
+          32'(cu_quiet_run) >= CU_RETURN |-> ahead < CNT_HALF);
+    end
+  endgenerate
+
 endmodule
 
 bind gsl_link_tx gsl_link_tx_sva #(
@@ -236,5 +309,10 @@ bind gsl_link_tx gsl_link_tx_sva #(
     .acked_reg        (acked_reg),
     .oldest_reg       (oldest_reg),
     .newest_reg       (newest_reg),
-    .gap_age_reg      (gap_age_reg)
+    .gap_age_reg      (gap_age_reg),
+    .cr_cu            (cr_cu),
+    .cu_sent          (cu_sent_reg),
+    .pcs_tx_unit0     (pcs_tx_data[32+:`GSL_UNIT_W]),
+    .cu_fix           (a_valid_reg && a_cu),
+    .replay_busy      (replay_busy)
 );
