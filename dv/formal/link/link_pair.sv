@@ -26,7 +26,8 @@ module link_pair #(
     input wire [     15:0] replay_timer,
     input wire [      3:0] retry_limit,
     // LINK RESET
-    input wire             link_reset
+    input wire             link_reset,
+    input wire             link_up
 );
 
   localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
@@ -57,13 +58,23 @@ module link_pair #(
 `ifdef CHECK_RETRY
 `define TX_INVARIANTS
 `endif
-`ifdef CHECK_RESTART
+`ifdef CHECK_RX_RESTART
+`define TX_INVARIANTS
+`define DELIVERY_RULES
+  wire link_rst = started && link_reset;
+`elsif CHECK_RESTART
 `define TX_INVARIANTS
   wire link_rst = started && link_reset;
 `else
   wire link_rst = 1'b0;
   wire unused_link_reset = link_reset;
 `endif
+`ifdef CHECK_DELIVERY
+`define DELIVERY_RULES
+`endif
+
+  wire [`GSL_LS_W-1:0] ls_state;
+  wire down;
 
   always @(posedge clk) begin
     started <= 1'b1;
@@ -123,7 +134,7 @@ module link_pair #(
       .clk              (clk),
       .rst              (rst),
       .link_rst         (link_rst),
-      .ls_state         (`GSL_LS_ACTIVE),
+      .ls_state         (ls_state),
       .mg_init_seen     (1'b1),
       .mg_init_echo     (1'b0),
       .cfg_root         (1'b0),
@@ -161,7 +172,7 @@ module link_pair #(
       .clk              (clk),
       .rst              (rst),
       .link_rst         (link_rst),
-      .ls_state         (`GSL_LS_ACTIVE),
+      .ls_state         (ls_state),
       .pcs_rx_valid     (pcs_rx_valid),
       .pcs_rx_sof       (pcs_rx_sof),
       .pcs_rx_data      (pcs_rx_data),
@@ -200,7 +211,7 @@ module link_pair #(
 
   wire [SEQ_W-1:0] schedule_out = schedule_seq_reg - lt_acked_seq;
   wire schedule = started && pk_schedule && !lt_stop && !schedule_hist_reg[0] &&
-      (schedule_out <= DEPTH);
+      (schedule_out <= DEPTH) && !down;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -212,6 +223,9 @@ module link_pair #(
       schedule_hist_reg <= 15'd0;
       schedule_seq_reg  <= {SEQ_W{1'b0}};
       issued_reg        <= SEQ_LAST;
+`ifdef CHECK_RX_RESTART
+      issued_tag_reg    <= {TAG_W{1'b1}};
+`endif
     end else begin
       schedule_hist_reg <= {schedule_hist_reg[13:0], schedule};
       if (schedule) begin
@@ -234,9 +248,27 @@ module link_pair #(
   assign xt_flit_valid = schedule_hist_reg[HANDOVER];
   assign xt_flit_seq = issued_reg + 1'b1;
   assign xt_flit_cu = (xt_flit_seq[2:0] == 3'd0);
+`ifdef CHECK_RX_RESTART
+  // The tags restart with the sequence numbers, and a bit above them tells
+  // the flits of each link apart.
+  reg epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      epoch_reg <= 1'b0;
+    end else if (link_rst) begin
+      epoch_reg <= !epoch_reg;
+    end
+  end
+
+  assign xt_flit_units = {
+    {(`GSL_UNITS_W - TAG_LO - TAG_W - 1) {1'b0}}, epoch_reg, issued_tag_reg + 1'b1, {TAG_LO{1'b0}}
+  };
+`else
   assign xt_flit_units = {
     {(`GSL_UNITS_W - TAG_LO - TAG_W) {1'b0}}, issued_tag_reg + 1'b1, {TAG_LO{1'b0}}
   };
+`endif
 
   // CHANNEL
   // Beats may be dropped on entry and held back while fewer than CH_DEPTH
@@ -300,6 +332,42 @@ module link_pair #(
   assign pcs_rx_data  = ch_data_reg[0] ^ ch_flip_mask;
   assign pcs_rx_err   = ch_pop && ch_err;
 
+  // LINK STATE
+  // Only the receiver restart proof leaves ACTIVE. A link reset holds the
+  // link in DOWN until link_up, which may come once the old link's beats have
+  // left the channel and three more cycles have passed, as LINK_HOLD exceeds
+  // the round trip. DOWN is followed by ACTIVE at once, because the receiver
+  // treats every linked state alike.
+`ifdef CHECK_RX_RESTART
+  reg down_reg;
+  reg [1:0] quiet_reg;  // cycles in DOWN with nothing on the wire, saturating
+
+  wire wire_empty = (ch_count_reg == 2'd0) && !pcs_tx_valid;
+  wire link_leave = down_reg && link_up && (quiet_reg == 2'd3);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      down_reg <= 1'b0;
+    end else if (link_rst) begin
+      down_reg <= 1'b1;
+    end else if (link_leave) begin
+      down_reg <= 1'b0;
+    end
+    if (rst || link_rst || !down_reg || !wire_empty) begin
+      quiet_reg <= 2'd0;
+    end else if (quiet_reg != 2'd3) begin
+      quiet_reg <= quiet_reg + 1'b1;
+    end
+  end
+
+  assign down = down_reg;
+  assign ls_state = down_reg ? `GSL_LS_DOWN : `GSL_LS_ACTIVE;
+`else
+  assign down = 1'b0;
+  assign ls_state = `GSL_LS_ACTIVE;
+  wire unused_link_up = link_up;
+`endif
+
   // PEER ACKS AND NAKS
   // They come in good flits, so at most every second cycle. The ack is never
   // later than the last flit the receiver accepted, or, where the receiver is
@@ -314,14 +382,14 @@ module link_pair #(
     if (started) begin
       assume (!(rv_valid && rv_valid_last_reg));
       assume (!rv_nak || rv_valid);
-`ifdef CHECK_DELIVERY
+`ifdef DELIVERY_RULES
       assume (!rv_valid || ((rv_ack - lt_acked_seq) <= (lr_ack_seq - lt_acked_seq)));
 `else
       assume (!rv_valid || ((rv_ack - lt_acked_seq) <= (issued_reg - lt_acked_seq)));
 `endif
       assume (cfg_replay_timer >= 16'd32);
       assume (!ch_flip || (ch_pop && (ch_sof_reg[0] || !ch_flipped_reg)));
-`ifdef CHECK_DELIVERY
+`ifdef DELIVERY_RULES
       assume (!ch_flip || !ch_sof_reg[0]);
 `endif
       assume (!(ch_push && !pcs_tx_sof && ch_last_sof_reg && !ch_pushed_reg));
@@ -556,6 +624,201 @@ module link_pair #(
           for (j = 0; j < i; j = j + 1) begin
             if (pos_valid[j] && (pos_type[j] == `GSL_FT_PROT)) begin
               assert ((pos_tag[i] - window_lo + TAG_DEPTH - 1'b1) >= (pos_tag[j] - window_lo));
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_RX_RESTART
+  // RECEIVER RESTART
+  // After every link reset the receiver passes on tags 0, 1, 2 and so on of
+  // the new link, each after it was issued, and nothing of the old link.
+  localparam EPOCH_BIT = WIRE_TAG_LO + TAG_W;
+  localparam POS = 7;
+  localparam [TAG_W-1:0] TAG_DEPTH = REPLAY_DEPTH;
+  localparam [TAG_W-1:0] TAG_SPAN = 2 * REPLAY_DEPTH - 1;
+
+  reg [TAG_W-1:0] delivered_reg;  // tag of the next flit due
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      delivered_reg <= {TAG_W{1'b0}};
+    end else if (lr_flit_valid) begin
+      delivered_reg <= delivered_reg + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started && lr_flit_valid) begin
+      assert (lr_flit_units[TAG_LO+:TAG_W] == delivered_reg);
+      assert (lr_flit_units[TAG_LO+TAG_W] == epoch_reg);
+      assert ((issued_tag_reg - delivered_reg) < TAG_HALF);
+    end
+  end
+
+  // State for the proof to reach: a flit of the new link delivered after a
+  // link reset that found a flit unacknowledged.
+  reg reset_with_flit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_with_flit_reg <= 1'b0;
+    end else if (link_rst && (issued_reg != lt_acked_seq)) begin
+      reset_with_flit_reg <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+`ifdef REACH
+      assert (!(reset_with_flit_reg && lr_flit_valid));
+`else
+      cover (reset_with_flit_reg && lr_flit_valid);
+`endif
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Those of the delivery proof hold for the flits of the current link.
+  // While linked every flit in flight belongs to it, except a first beat
+  // left waiting in the receiver from the old link, which the next beat
+  // replaces because that beat starts a flit.
+  wire [TAG_W-1:0] due_tag = delivered_reg + lr_flit_valid;
+  wire [TAG_W-1:0] window_lo = due_tag - TAG_DEPTH;
+
+  reg [POS-1:0] pos_valid;
+  reg [POS-1:0] pos_epoch;
+  reg [TAG_W-1:0] pos_tag[0:POS-1];
+  reg [SEQ_W-1:0] pos_seq[0:POS-1];
+  reg [1:0] pos_type[0:POS-1];
+
+  always @(*) begin
+    pos_valid[0] = u_rx.check1_reg || u_rx.check2_reg;
+    pos_type[0]  = u_rx.flit_reg[1:0];
+    pos_seq[0]   = u_rx.flit_reg[4+:SEQ_W];
+    pos_tag[0]   = u_rx.flit_reg[WIRE_TAG_LO+:TAG_W];
+    pos_epoch[0] = u_rx.flit_reg[EPOCH_BIT];
+    pos_valid[1] = u_rx.beat0_pending_reg;
+    pos_type[1]  = u_rx.beat0_data_reg[1:0];
+    pos_seq[1]   = u_rx.beat0_data_reg[4+:SEQ_W];
+    pos_tag[1]   = u_rx.beat0_data_reg[WIRE_TAG_LO+:TAG_W];
+    pos_epoch[1] = u_rx.beat0_data_reg[EPOCH_BIT];
+    pos_valid[2] = (ch_count_reg != 2'd0) && ch_sof_reg[0];
+    pos_type[2]  = ch_data_reg[0][1:0];
+    pos_seq[2]   = ch_data_reg[0][4+:SEQ_W];
+    pos_tag[2]   = ch_data_reg[0][WIRE_TAG_LO+:TAG_W];
+    pos_epoch[2] = ch_data_reg[0][EPOCH_BIT];
+    pos_valid[3] = (ch_count_reg == 2'd2) && ch_sof_reg[1];
+    pos_type[3]  = ch_data_reg[1][1:0];
+    pos_seq[3]   = ch_data_reg[1][4+:SEQ_W];
+    pos_tag[3]   = ch_data_reg[1][WIRE_TAG_LO+:TAG_W];
+    pos_epoch[3] = ch_data_reg[1][EPOCH_BIT];
+    pos_valid[4] = pcs_tx_valid && pcs_tx_sof;
+    pos_type[4]  = pcs_tx_data[1:0];
+    pos_seq[4]   = pcs_tx_data[4+:SEQ_W];
+    pos_tag[4]   = pcs_tx_data[WIRE_TAG_LO+:TAG_W];
+    pos_epoch[4] = pcs_tx_data[EPOCH_BIT];
+    pos_valid[5] = u_tx.b_valid_reg || u_tx.b_second_reg;
+    pos_type[5]  = u_tx.b_body_reg[1:0];
+    pos_seq[5]   = u_tx.b_body_reg[4+:SEQ_W];
+    pos_tag[5]   = u_tx.b_body_reg[WIRE_TAG_LO+:TAG_W];
+    pos_epoch[5] = u_tx.b_body_reg[EPOCH_BIT];
+    pos_valid[6] = u_tx.a_valid_reg;
+    pos_type[6]  = a_body[1:0];
+    pos_seq[6]   = a_body[4+:SEQ_W];
+    pos_tag[6]   = a_body[WIRE_TAG_LO+:TAG_W];
+    pos_epoch[6] = a_body[EPOCH_BIT];
+  end
+
+  // The epoch bit can repeat while a first beat waits through two link
+  // resets, so that beat counts as current only if it arrived while linked.
+  reg beat0_fresh_reg;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      beat0_fresh_reg <= 1'b0;
+    end else if (pcs_rx_valid && pcs_rx_sof) begin
+      beat0_fresh_reg <= !down;
+    end
+  end
+
+  wire [POS-1:0] pos_current;
+  wire stale_beat0 = pos_valid[1] && (pos_type[1] == `GSL_FT_PROT) && !beat0_fresh_reg;
+
+  genvar p;
+  generate
+    for (p = 0; p < POS; p = p + 1) begin : g_pos
+      assign pos_current[p] = pos_valid[p] && (pos_type[p] == `GSL_FT_PROT) &&
+          (pos_epoch[p] == epoch_reg) && ((p != 1) || beat0_fresh_reg);
+    end
+  endgenerate
+
+  integer j;
+
+  always @(*) begin
+    if (started) begin
+      assert (ch_count_reg <= CH_DEPTH);
+      if ((ch_count_reg == 2'd0) && u_rx.beat0_pending_reg) begin
+        assert (ch_last_sof_reg);
+      end
+      if (ch_count_reg != 2'd0) begin
+        assert (ch_last_sof_reg == ch_sof_reg[ch_count_reg-1'b1]);
+      end
+      for (i = 0; i < REPLAY_DEPTH; i = i + 1) begin
+        entry_age = (issued_reg - i) & INDEX_MASK;
+        if (entry_age < since_reset_reg) begin
+          assert (entry[i][EPOCH_BIT] == epoch_reg);
+        end
+      end
+
+      if (down) begin
+        assert (delivered_reg == 0);
+        assert (issued_tag_reg == {TAG_W{1'b1}});
+        assert ((issued_reg == SEQ_LAST) && (lt_acked_seq == SEQ_LAST));
+        assert (since_reset_reg == 0);
+        assert (!beat0_fresh_reg);
+        assert ((u_tx.start_line_reg == 0) && !u_tx.replay_run_reg);
+        assert (!xt_flit_valid && (schedule_hist_reg == 15'd0));
+        assert (!u_tx.a_valid_reg && !u_tx.b_valid_reg && !u_tx.b_second_reg);
+        assert (!(pcs_tx_valid && pcs_tx_sof));
+        assert (!lr_flit_valid);
+        assert (u_rx.expected_reg == 0);
+        assert (lr_ack_seq == SEQ_LAST);
+        if (quiet_reg != 2'd0) begin
+          assert (!pcs_tx_valid && (ch_count_reg == 2'd0));
+        end
+        if (quiet_reg == 2'd3) begin
+          assert (!u_rx.check1_reg && !u_rx.check2_reg);
+        end
+      end else begin
+        assert ((issued_tag_reg - (due_tag - 1'b1)) <= unacked);
+        assert (u_rx.expected_reg == due_tag[SEQ_W-1:0]);
+        assert (lr_ack_seq == due_tag[SEQ_W-1:0] - 1'b1);
+        for (i = 0; i < POS; i = i + 1) begin
+          if (pos_valid[i] && (pos_type[i] == `GSL_FT_PROT) && ((i != 1) || beat0_fresh_reg)) begin
+            assert (pos_epoch[i] == epoch_reg);
+          end
+        end
+        if (stale_beat0) begin
+          if (ch_count_reg == 2'd0) begin
+            assert (ch_last_sof_reg && !ch_pushed_reg);
+          end else begin
+            assert (ch_sof_reg[0]);
+          end
+        end
+
+        for (i = 0; i < POS; i = i + 1) begin
+          if (pos_current[i]) begin
+            assert (pos_tag[i][SEQ_W-1:0] == pos_seq[i]);
+            assert ((pos_tag[i] - window_lo) <= TAG_SPAN);
+            assert ((issued_tag_reg - pos_tag[i]) <= TAG_SPAN);
+            for (j = 0; j < i; j = j + 1) begin
+              if (pos_current[j]) begin
+                assert ((pos_tag[i] - window_lo + TAG_DEPTH - 1'b1) >= (pos_tag[j] - window_lo));
+              end
             end
           end
         end
