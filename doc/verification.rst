@@ -1423,10 +1423,16 @@ parts:
   or check field.
 * Acks and NAKs for the transmitter come from free inputs, and
   ``REPLAY_TIMER`` and ``RETRY_LIMIT`` are free values taken in reset.
-* The link stays in ``ACTIVE``. Only the restart proof takes a link reset,
+* The link stays in ``ACTIVE``. Only the restart proofs take a link reset,
   from a free input, on both units and the packer model. The packer then
-  drops the flits it has scheduled and numbers from 0 again, and the link is
-  back in ``ACTIVE`` in the next cycle, sooner than any bring-up.
+  drops the flits it has scheduled and numbers from 0 again. In the
+  transmitter's ``restart`` proof the link is back in ``ACTIVE`` in the next
+  cycle, sooner than any bring-up. In the receiver's ``rx_restart`` proof the
+  link stays in ``DOWN`` until a free input brings it back, which it may do
+  only once the channel is empty and nothing has been on ``pcs_tx`` for three
+  cycles. The link then goes straight to ``ACTIVE``, because the receiver
+  treats every state from ``BOOT`` on alike, and nothing is scheduled in
+  ``DOWN``.
 
 The flit is 2,048 bits wide, so the proofs read ``gsl_crc32_header.v`` in place
 of ``gsl_crc32``. Its check value is the flit header itself, so the receiver
@@ -1460,10 +1466,17 @@ The proofs assume these rules on the inputs:
        beat of the next one
      - the receiver would join the two halves into one flit, which only the
        CRC-32 tells apart
-   * - in the delivery proof, the flipped bit is in the check field
+   * - in the delivery and ``rx_restart`` proofs, the flipped bit is in the
+       check field
      - a flipped header bit fails the same compare, and the receiver uses no
        field of a bad flit (Replay), so it takes the same flits either way.
        Header flips are covered by ``rx_fields``
+   * - in ``rx_restart``, ``DOWN`` is left only when the old link's beats
+       have left the channel and the receiver's three check cycles have
+       passed
+     - ``DOWN`` is left only after ``LINK_HOLD`` cycles, which must exceed
+       the round trip, and everything received in ``DOWN`` is dropped (Link
+       state and link reset)
    * - the packer schedules only as above (built into the model)
      - scheduling against ``lt_stop`` and ``REPLAY_DEPTH``, and the 14-cycle
        calendar (Replay, Slot calendar and latencies)
@@ -1472,8 +1485,8 @@ The replay start is proved from ``lr_peer_nak`` to the first replayed beat on
 ``pcs_tx`` (21 cycles) and the link fields from the last beat on ``pcs_rx`` to
 ``lr_peer_nak`` (3 cycles), which together give ``T_REPLAY``.
 
-The ``buffer``, ``restart``, ``retry_limit`` and ``delivery`` proofs are
-k-inductions at depth 10, so they hold for every number of replays and every
+The ``buffer``, ``restart``, ``retry_limit``, ``delivery`` and ``rx_restart``
+proofs are k-inductions at depth 10, so they hold for every number of replays and every
 sequence wrap. Their properties alone are not inductive, and the harness
 asserts these invariants with them, each proved with the property:
 
@@ -1516,9 +1529,31 @@ are numbered from 0 again, and every protocol flit sent later, new or
 replayed, was handed over after the link reset and carries its own tag, so
 the replay buffer starts empty. Its harness carries a cover of a replay after
 a link reset that found a flit unacknowledged, which was reached at step 45
-with the cover turned into an assertion (``-D REACH``). The restart of the
-receiver is not proved, because in the pair it would need the ``DOWN`` hold
-that keeps flits of the old link out.
+with the cover turned into an assertion (``-D REACH``).
+
+The ``rx_restart`` proof takes the delivery property across link resets.
+After each link reset the receiver passes on the flits handed over since,
+from the first one and in order, each once, and no flit of an earlier link.
+The packer's tags restart with the sequence numbers, and a bit above the tag
+marks the link a flit belongs to. The delivery invariants are kept for the
+flits of the current link, and the harness adds these:
+
+* In ``DOWN`` the transmitter holds no flit, nothing is scheduled, the
+  receiver expects number 0 and nothing has been passed on.
+* While linked every flit between stage A and the receiver's check stage
+  belongs to the current link. The one exception is a first beat of the old
+  link still waiting in the receiver for its second beat. The next beat to
+  reach the receiver then starts a flit, as the channel never drops both the
+  second beat of a flit and the first beat of the next, so the old beat is
+  replaced and never joined to a beat of the new link.
+
+Its harness carries a cover of a flit of the new link passed on after a link
+reset that found a flit unacknowledged, which was reached at step 36 with
+the cover turned into an assertion (``-D REACH``). Its time in the table is
+from a ``dv/formal/run.py`` run of the six proofs on ``link_pair.sv``, two at
+a time under a load of about 15, in which the other five passed as well
+(``delivery`` 28 s, ``replay_time`` 20 s, ``buffer`` 12 s, ``retry_limit``
+10 s, ``restart`` 10 s).
 
 The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
 ``mgmt_reset.sv``), at full size and with every input free. The only
@@ -1605,6 +1640,15 @@ Each proof was also run once by hand against a planted fault, outside
      - smtbmc yices, k-induction
      - unbounded (induction depth 10)
      - pass, 29 s
+   * - ``gsl_link_tx`` with ``gsl_link_rx``
+     - ``REPLAY_DEPTH=4``, ``SEQ_W=3``, any link resets
+     - after every link reset the receiver expects number 0 again and passes
+       on the flits handed over since, each once and in order, across any
+       number of replays, and no flit of an earlier link (``rx_restart``,
+       with ``restart_from_zero`` and ``accept_in_sequence``)
+     - smtbmc bitwuzla, k-induction
+     - unbounded (induction depth 10)
+     - pass, 32 s
    * - ``gsl_link_tx``
      - ``REPLAY_DEPTH=8``, ``SEQ_W=4``
      - the first replayed beat leaves ``T_REPLAY - 3`` cycles after a NAK that
@@ -1663,17 +1707,55 @@ ID's write and read bursts, and the assertions speak only of them.
 
 The same properties are written as concurrent SVA in ``gsl_credit_sva``
 (``a_zero_before_grant``, ``a_agent_set``, ``a_agent_kept``,
-``a_freed_count``), ``gsl_cpl_sva`` (``a_*_take_free``, ``a_*_return_busy``,
+``a_freed_count``), ``gsl_link_tx_sva`` (``credit_unit_cadence``,
+``credit_unit_in_time``, ``credit_unit_forward``), ``gsl_cpl_sva`` (``a_*_take_free``, ``a_*_return_busy``,
 ``a_b_issued``, ``a_r_issued``, ``a_flush_bound``), ``gsl_cpl_fifo_sva`` and
 ``gsl_cpl_regq_sva`` (``a_order``), and run with the unit and top-level tests
 under ``make test``. Credit conservation needs the peer, so the simulation
 checks it in the testbench (see Checks in every test).
 
-The credit proof limits grants to 15 credits a channel, because induction at
-the full 9-bit width did not finish in three minutes. It covers the step from
-``rx_free_*`` to ``cr_cu`` only. The 32-cycle credit return to ``pcs_tx``
-runs through the link layer and the slot calendar and is measured by the
-top-level tests (Results).
+The credit proofs take grants over the whole 9-bit range (the ``MGT``
+field is four bits). At that width the induction closes only when each term
+of the conservation sum is also bounded by the grant on its own, so the
+harness asserts those bounds too, and the proofs run on ``bitwuzla``. The
+per-channel logic of ``gsl_credit`` does not depend on ``COHERENT``, so the
+``memory`` proof checks all four channels of the memory build and the
+``coherent`` proof checks the ``SNP`` channel and the bootstrap of the
+coherent build.
+
+The return proof (``credit_return``) follows a freed credit from
+``rx_free_*`` to the credit unit on ``pcs_tx``. The transmitter is replaced by
+free inputs: a header that takes ``cr_cu`` into its credit unit may be fixed
+in any cycle, and its first beat is on ``pcs_tx`` three cycles later, as in
+``gsl_link_tx``, unless a link reset comes first. The harness watches one
+free event, picked by a free input on any channel, and asserts that a credit
+unit counting it is on ``pcs_tx`` within 32 cycles. For every channel it also
+asserts that the counts on ``pcs_tx`` only move forward, by at most what was
+freed and not yet sent, and that fewer than 256 credits are owed, so the
+peer's modular difference adds every freed credit once. It assumes one rule
+of the specification, the credit unit cadence:
+
+* While the link is up and not replaying, a count that differs from the one
+  last written to a credit unit gets a credit unit header within 24 cycles.
+  Idle flits fill every free slot of two cycles while the counts differ, and
+  every protocol flit numbered a multiple of 8 carries a credit unit (Credit
+  unit, Replay), so at most seven protocol flits,
+  each within three cycles of the last, and the one empty slot in 4,096
+  (Slot calendar and latencies) come between.
+
+The bound is not claimed while the link is down or a replay is under way.
+After a link reset the counts start again from zero and credits freed before
+it are not returned, which the specification allows. With a cadence of 29
+cycles the return still fits in 32. With 30 the induction no longer closes.
+``gsl_link_tx_sva`` checks the cadence (``credit_unit_cadence``) and the
+return from ``cr_cu`` to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``)
+on the real transmitter in every test, outside replays and the 31 cycles
+after one, and ``credit_unit_forward`` in every cycle. The top-level tests
+measure the return at every freed credit, replays included (Results).
+
+The times in the ``gsl_credit`` rows come from ``dv/formal/run.py`` run on
+the three credit proofs alone, two at a time, on the shared 8-core build
+machine under a load of about 15.
 
 .. list-table::
    :header-rows: 1
@@ -1684,17 +1766,33 @@ top-level tests (Results).
      - engine
      - depth
      - result
-   * - ``gsl_credit`` (``memory``, ``coherent``)
-     - both builds, grants up to 15 credits a channel, 12-bit counts
+   * - ``gsl_credit`` (``memory``)
+     - memory build, any grant, 12-bit counts
      - On a loopback link, for every channel, credits never exceed the grant
        or wrap below zero, and credits, messages not yet freed, freed counts
        not yet sent and counts delivered but not yet applied add up to the
        grant. Credits are zero until the first grant. The endpoint's agent ID
        is that of the last applied grant. No over-return is reported. Every
        free is counted in ``cr_cu`` once, in the next cycle.
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - unbounded (k = 1)
-     - PASS
+     - PASS, 156 s
+   * - ``gsl_credit`` (``coherent``)
+     - coherent build, any grant, 12-bit counts, ``SNP`` channel
+     - The same for the ``SNP`` channel, and the bootstrap and agent ID of the
+       coherent build.
+     - smtbmc bitwuzla, k-induction
+     - unbounded (k = 1)
+     - PASS, 51 s
+   * - ``gsl_credit`` (``credit_return``)
+     - coherent build, transmitter as free inputs, any link resets
+     - Every freed credit is counted in a credit unit whose first beat is on
+       ``pcs_tx`` within 32 cycles of its ``rx_free_*`` pulse, and the counts
+       on ``pcs_tx`` only move forward, by no more than was freed, so each
+       credit is returned once. Assumes the credit unit cadence above.
+     - smtbmc yices, k-induction
+     - unbounded (k = 6)
+     - PASS, 63 s
    * - ``gsl_cpl_pool`` (``pool``)
      - 4 entries
      - Every entry is held exactly once (initial fill, a FIFO, a slot, or
@@ -1862,7 +1960,9 @@ register add up to the slot's beat index.
 
 Input rules assumed, each from the specification:
 
-* ``gsl_credit``: a message is scheduled only on credits held (Channels and
+* ``gsl_credit``: in ``credit_return`` only the credit unit cadence above, with
+  the link up and not replaying. In ``memory`` and ``coherent``: a message is
+  scheduled only on credits held (Channels and
   credits); a receiver frees only entries it holds; a credit unit carries a
   count the receiver has reached, never older than one already delivered,
   because the credit unit is a link field written fresh when a flit is sent

@@ -16,6 +16,7 @@ module gsl_link_rx_sva #(
     input wire             discard_start,
     input wire             nak_again,
     input wire [SEQ_W-1:0] expected_reg,
+    input wire [SEQ_W-1:0] flit_seq,
     input wire             lr_flit_valid,
     input wire             lr_init_valid,
     input wire             lr_cu_valid,
@@ -94,6 +95,29 @@ module gsl_link_rx_sva #(
   ack_after_duplicate :
   assert property (@(posedge clk) disable iff (rst || link_rst) duplicate |=> lr_ack_due);
 
+  // RESTART AFTER A LINK RESET
+  // The flits passed on after a link reset are numbered from 0 again, one
+  // after another, and only while linked.
+  localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
+
+  reg [SEQ_W-1:0] restart_next;  // number of the next flit since the link reset
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      restart_next <= {SEQ_W{1'b0}};
+    end else if (accept) begin
+      restart_next <= restart_next + 1'b1;
+    end
+  end
+
+  restart_from_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      link_rst |=> expected_reg == 0 && lr_ack_seq == SEQ_LAST && !lr_flit_valid);
+
+  accept_in_sequence :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      accept |-> linked && flit_seq == restart_next);
+
 endmodule
 
 bind gsl_link_rx gsl_link_rx_sva #(
@@ -112,6 +136,7 @@ bind gsl_link_rx gsl_link_rx_sva #(
     .discard_start    (discard_start),
     .nak_again        (nak_again),
     .expected_reg     (expected_reg),
+    .flit_seq         (flit_seq),
     .lr_flit_valid    (lr_flit_valid),
     .lr_init_valid    (lr_init_valid),
     .lr_cu_valid      (lr_cu_valid),

@@ -1,4 +1,4 @@
-# seconds 120
+# seconds 60
 [options]
 timeout 600
 mode prove

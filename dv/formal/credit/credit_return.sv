@@ -4,19 +4,19 @@ module credit_return #(
     parameter COHERENT = 0,
     parameter CADENCE  = 24  // cycles a count may wait for a credit unit header
 ) (
-    input wire        clk,
+    input wire       clk,
     // RECEIVE FREES
-    input wire [ 1:0] rx_free_req,
-    input wire        rx_free_rsp,
-    input wire        rx_free_dat,
-    input wire        rx_free_mgt,
-    input wire        rx_free_snp,
+    input wire [1:0] rx_free_req,
+    input wire       rx_free_rsp,
+    input wire       rx_free_dat,
+    input wire       rx_free_mgt,
+    input wire       rx_free_snp,
     // TRANSMITTER
-    input wire        cu_fix,
-    input wire        link_reset,
+    input wire       cu_fix,
+    input wire       link_reset,
     // WATCHED FREE
-    input wire        watch,
-    input wire [ 2:0] watch_channel  // REQ when above SNP
+    input wire       watch,
+    input wire [2:0] watch_channel  // REQ when above SNP
 );
 
   localparam CH = 5;
@@ -222,8 +222,8 @@ module credit_return #(
   genvar c;
   generate
     for (c = 0; c < CH; c = c + 1) begin : g_chan
-      reg [CNT_W-1:0] freed_reg;
-      reg [CNT_W-1:0] wire_reg;
+      reg  [CNT_W-1:0] freed_reg;
+      reg  [CNT_W-1:0] wire_reg;
       wire [CNT_W-1:0] unit_count = cr_cu[CNT_W*c+:CNT_W];
       wire [CNT_W-1:0] fixed_count = fixed_reg[CNT_W*c+:CNT_W];
       wire [CNT_W-1:0] tx_count = tx_unit0[CNT_W*c+:CNT_W];
@@ -289,9 +289,13 @@ module credit_return #(
         end else begin
           assert (pipe_covers != 3'd0);
         end
-        if (pipe_covers[2]) assert (age_reg <= FIX_AGE_MAX + 6'd2);
-        else if (pipe_covers[1]) assert (age_reg <= FIX_AGE_MAX + 6'd1);
-        else if (pipe_covers[0]) assert (age_reg <= FIX_AGE_MAX);
+        if (pipe_covers[2]) begin
+          assert (age_reg <= FIX_AGE_MAX + 6'd2);
+        end else if (pipe_covers[1]) begin
+          assert (age_reg <= FIX_AGE_MAX + 6'd1);
+        end else if (pipe_covers[0]) begin
+          assert (age_reg <= FIX_AGE_MAX);
+        end
       end
     end
   end

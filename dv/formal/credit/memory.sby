@@ -1,4 +1,4 @@
-# seconds 240
+# seconds 160
 [options]
 timeout 600
 mode prove

@@ -1,4 +1,4 @@
-# seconds 180
+# seconds 40
 [options]
 timeout 600
 mode prove
