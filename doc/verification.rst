@@ -1596,6 +1596,10 @@ Each proof was also run once by hand against a planted fault, outside
   harness fails that invariant at cycle 30, in the first replay;
 * ``restart`` with the flit in stage B still sent after a link reset fails in
   ``abc bmc3`` at cycle 5, where a first beat follows the link reset;
+* ``rx_restart`` with a receiver that keeps its expected number across a
+  link reset fails in ``abc bmc3`` at cycle 21, and with one that takes
+  protocol flits in ``DOWN`` at cycle 20, both where the receiver is no
+  longer at number 0 in ``DOWN``;
 * ``replay_time`` expecting the replayed beat one cycle late fails;
 * ``retry_limit`` expecting the limit one retry later no longer passes: the
   induction step fails on the property;
@@ -1745,8 +1749,11 @@ of the specification, the credit unit cadence:
 
 The bound is not claimed while the link is down or a replay is under way.
 After a link reset the counts start again from zero and credits freed before
-it are not returned, which the specification allows. With a cadence of 29
-cycles the return still fits in 32. With 30 the induction no longer closes.
+it are not returned, which the specification allows. The proof also
+passes with a cadence of 29 cycles, and with 30 ``smtbmc`` finds a return of
+33 cycles at step 33 of a bounded run, so the bound leaves five cycles for
+the cadence. Against a ``gsl_credit`` that counts only one of two ``REQ``
+frees in a cycle, the proof fails at step 2.
 ``gsl_link_tx_sva`` checks the cadence (``credit_unit_cadence``) and the
 return from ``cr_cu`` to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``)
 on the real transmitter in every test, outside replays and the 31 cycles
