@@ -1736,23 +1736,27 @@ free event, picked by a free input on any channel, and asserts that a credit
 unit counting it is on ``pcs_tx`` within 32 cycles. For every channel it also
 asserts that the counts on ``pcs_tx`` only move forward, by at most what was
 freed and not yet sent, and that fewer than 256 credits are owed, so the
-peer's modular difference adds every freed credit once. It assumes one rule
-of the specification, the credit unit cadence:
+peer's modular difference adds every freed credit once. The three cycles
+from header to first beat are those of ``gsl_link_tx`` (stage A to
+``pcs_tx``). The only assumption is a credit unit cadence that follows from
+the specification's rules:
 
 * While the link is up and not replaying, a count that differs from the one
   last written to a credit unit gets a credit unit header within 24 cycles.
   Idle flits fill every free slot of two cycles while the counts differ, and
   every protocol flit numbered a multiple of 8 carries a credit unit (Credit
-  unit, Replay), so at most seven protocol flits,
-  each within three cycles of the last, and the one empty slot in 4,096
-  (Slot calendar and latencies) come between.
+  unit, Replay), so at most seven protocol flits, each within three cycles
+  of the last, and the one empty slot in 4,096 (Slot calendar and
+  latencies) come between.
 
 The bound is not claimed while the link is down or a replay is under way.
-After a link reset the counts start again from zero and credits freed before
-it are not returned, which the specification allows. The proof also
-passes with a cadence of 29 cycles, and with 30 ``smtbmc`` finds a return of
-33 cycles at step 33 of a bounded run, so the bound leaves five cycles for
-the cadence. Against a ``gsl_credit`` that counts only one of two ``REQ``
+After a link reset the counts start again from zero (Channels and credits),
+so credits freed before it are not returned. The proof also passes with a
+cadence of 29 cycles, and with 30 ``smtbmc`` finds a return of 33 cycles at
+step 33 of a bounded run, so the bound leaves five cycles of margin over the
+assumed cadence. The cadence itself is not proved on ``gsl_link_tx``: an
+``abc pdr`` run of it on the ``link_pair.sv`` harness, with the packer free,
+was stopped undecided after 7 minutes. Against a ``gsl_credit`` that counts only one of two ``REQ``
 frees in a cycle, the proof fails at step 2.
 ``gsl_link_tx_sva`` checks the cadence (``credit_unit_cadence``) and the
 return from ``cr_cu`` to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``)
