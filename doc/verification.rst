@@ -1741,32 +1741,43 @@ from header to first beat are those of ``gsl_link_tx`` (stage A to
 ``pcs_tx``). The only assumption is a credit unit cadence that follows from
 the specification's rules:
 
-* While the link is up and not replaying, a count that differs from the one
-  last written to a credit unit gets a credit unit header within 24 cycles.
-  Idle flits fill every free slot of two cycles while the counts differ, and
-  every protocol flit numbered a multiple of 8 carries a credit unit (Credit
-  unit, Replay), so at most seven protocol flits, each within three cycles
-  of the last, and the one empty slot in 4,096 (Slot calendar and
-  latencies) come between.
+* While the link is up, not replaying and owes the peer no init flit, a
+  count that differs from the one last written to a credit unit gets a
+  credit unit header within 29 cycles.
+
+The specification's rules give at most 26. The last header may have just
+missed the count. Idle flits fill every free slot of two cycles while the
+counts differ, and every protocol flit numbered a multiple of 8 carries a
+credit unit (Credit unit, Replay), so at most seven protocol flits, each
+within three cycles of the last, and one gap stretched by two cycles by the
+empty slot in 4,096 (Slot calendar and latencies) come before the next
+header. A counterexample to an induction on the ``link_pair.sv`` harness,
+not checked for reachability, waits 24 cycles right after a replay, with the
+empty slot among them. An init flit
+echoed to a peer still closing ``INIT`` takes a free slot without a credit
+unit, so the cadence is not claimed while one is owed. The proof assumes
+29, the most for which the return bound holds. With 30 ``smtbmc`` finds a
+return of 33 cycles at step 33 of a bounded run.
 
 The bound is not claimed while the link is down or a replay is under way.
 After a link reset the counts start again from zero (Channels and credits),
-so credits freed before it are not returned. The proof also passes with a
-cadence of 29 cycles, and with 30 ``smtbmc`` finds a return of 33 cycles at
-step 33 of a bounded run, so the bound leaves five cycles of margin over the
-assumed cadence. The cadence itself is not proved on ``gsl_link_tx``: an
-``abc pdr`` run of it on the ``link_pair.sv`` harness, with the packer free,
-was stopped undecided after 7 minutes. Against a ``gsl_credit`` that counts only one of two ``REQ``
-frees in a cycle, the proof fails at step 2.
-``gsl_link_tx_sva`` checks the cadence (``credit_unit_cadence``) and the
-return from ``cr_cu`` to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``)
-on the real transmitter in every test, outside replays and the 31 cycles
-after one, and ``credit_unit_forward`` in every cycle. The top-level tests
-measure the return at every freed credit, replays included (Results).
+so credits freed before it are not returned. Against a ``gsl_credit`` that
+counts only one of two ``REQ`` frees in a cycle, the proof fails at step 2.
+
+The cadence itself is not proved on ``gsl_link_tx``. An ``abc pdr`` run of
+it on the ``link_pair.sv`` harness, with the packer free, was stopped
+undecided after 7 minutes, and a k-induction at depth 28 does not close
+without invariants we have not written. ``gsl_link_tx_sva`` checks the
+cadence of 29 cycles (``credit_unit_cadence``) and the return from ``cr_cu``
+to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``) on the real
+transmitter in every test, outside replays, owed init flits and the 31
+cycles after them, and ``credit_unit_forward`` in every cycle. The top-level
+tests measure the return at every freed credit, replays included (Results).
 
 The times in the ``gsl_credit`` rows come from ``dv/formal/run.py`` run on
 the three credit proofs alone, two at a time, on the shared 8-core build
-machine under a load of about 15.
+machine under a load of about 15, and for ``credit_return`` from a later run
+of it alone.
 
 .. list-table::
    :header-rows: 1
@@ -1800,10 +1811,11 @@ machine under a load of about 15.
      - Every freed credit is counted in a credit unit whose first beat is on
        ``pcs_tx`` within 32 cycles of its ``rx_free_*`` pulse, and the counts
        on ``pcs_tx`` only move forward, by no more than was freed, so each
-       credit is returned once. Assumes the credit unit cadence above.
+       credit is returned once. Assumes the credit unit cadence of 29
+       cycles above.
      - smtbmc yices, k-induction
      - unbounded (k = 6)
-     - PASS, 63 s
+     - PASS, 81 s
    * - ``gsl_cpl_pool`` (``pool``)
      - 4 entries
      - Every entry is held exactly once (initial fill, a FIFO, a slot, or

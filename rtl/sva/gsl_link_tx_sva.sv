@@ -36,7 +36,8 @@ module gsl_link_tx_sva #(
     input wire [`GSL_UNIT_W-1:0] cu_sent,
     input wire [`GSL_UNIT_W-1:0] pcs_tx_unit0,
     input wire                   cu_fix,
-    input wire                   replay_busy
+    input wire                   replay_busy,
+    input wire                   echo_pend
 );
 
   localparam START_LEAD = `GSL_T_REPLAY - `GSL_LAT_LRX - `GSL_LAT_LTX;
@@ -209,19 +210,20 @@ module gsl_link_tx_sva #(
   assert property (@(posedge clk) disable iff (rst) gap_age_reg < GAP_LIMIT - 2);
 
   // CREDIT UNITS
-  // While the link is up and no replay is under way, a count on cr_cu that
+  // While the link is up, no replay is under way and no init flit is owed to
+  // the peer, a count on cr_cu that
   // differs from the last one written to a header gets a credit unit header
   // within CU_CADENCE cycles and is on pcs_tx within CU_RETURN cycles. The
   // counts on pcs_tx never move backward or past cr_cu, so the peer adds
   // every freed credit once.
   localparam CNT_W = `GSL_CU_CNT_W;
-  localparam [5:0] CU_CADENCE = 6'd24;
+  localparam [5:0] CU_CADENCE = 6'd29;
   localparam CU_RETURN = 31;  // the first of the 32 cycles is spent in gsl_credit
   localparam [CNT_W-1:0] CNT_HALF = 1 << (CNT_W - 1);
 
   wire tx_cu = tx_flit && ((pcs_tx_header[`GSL_FH_TYPE] == `GSL_FT_IDLE) ||
       ((pcs_tx_header[`GSL_FH_TYPE] == `GSL_FT_PROT) && (tx_seq_field[2:0] == 3'd0)));
-  wire cu_quiet = linked && !replay_busy;
+  wire cu_quiet = linked && !replay_busy && !echo_pend;
 
   reg [5:0] cu_wait;  // cycles cr_cu has waited for a header
   reg [5:0] cu_quiet_run;  // quiet cycles since reset, saturating
@@ -314,5 +316,6 @@ bind gsl_link_tx gsl_link_tx_sva #(
     .cu_sent          (cu_sent_reg),
     .pcs_tx_unit0     (pcs_tx_data[32+:`GSL_UNIT_W]),
     .cu_fix           (a_valid_reg && a_cu),
-    .replay_busy      (replay_busy)
+    .replay_busy      (replay_busy),
+    .echo_pend        (echo_pend_reg)
 );

@@ -2,7 +2,7 @@
 `include "gsl_defs.vh"
 module credit_return #(
     parameter COHERENT = 0,
-    parameter CADENCE  = 24  // cycles a count may wait for a credit unit header
+    parameter CADENCE  = 29  // cycles a count may wait for a credit unit header
 ) (
     input wire       clk,
     // RECEIVE FREES
@@ -121,11 +121,14 @@ module credit_return #(
   wire tx_cu = pipe_valid_reg[2];
   wire [`GSL_UNIT_W-1:0] tx_unit0 = pipe_count_reg[2];
 
-  // While the link is up and not retrying, a count that differs from the
-  // last one sent gets a credit unit header within CADENCE cycles. Idle flits
-  // fill every free slot of two cycles and every eighth protocol flit carries
-  // a credit unit, so at most seven protocol flits three cycles apart and one
-  // empty slot come between (Credit unit, Slot calendar and latencies).
+  // While the link is up, not retrying and owes the peer no init flit, a
+  // count that differs from the last one sent gets a credit unit header within
+  // CADENCE cycles. The last header may have just missed the count, every
+  // eighth protocol flit carries a credit unit and idle flits fill every free
+  // slot, so at most seven protocol flits three cycles apart and one gap
+  // stretched by the empty slot come between, 26 cycles in all (Credit unit,
+  // Replay, Slot calendar and latencies). The default is 29, the most for
+  // which the return bound holds.
   always @(*) begin
     if (started && owed && (run_reg == RUN_LAST)) begin
       assume (cu_fix);
