@@ -280,14 +280,21 @@ Targets missed and checks not yet in place:
   that cycle, which its bound checker asserts in simulation but no proof
   covers.
 - What the proofs leave out. The link proofs use a stand-in for the CRC-32
-  (tested against zlib in simulation), and the delivery proof's channel
-  flips only check-field bits (header flips are covered by `rx_fields`). The
-  receiver's restart after a link reset is not proved. The specification
-  gives no cycle count from a link reset's cause to the reset; the design
-  notes and the `gsl_mgmt` proof state one cycle. The credit proof limits
-  grants to 15 credits a channel, covers the step from a freed entry to the
-  outgoing count but not the 32-cycle return (measured by the tests), and
-  proves "nothing before the first grant" as credits staying zero until it.
+  (tested against zlib in simulation), and the channel in the delivery and
+  receiver restart proofs flips only check-field bits (header flips are
+  covered by `rx_fields`). The receiver restart proof takes the link from
+  DOWN straight to ACTIVE once the old link's beats have left the channel,
+  in place of the bring-up and `LINK_HOLD`. The specification gives no cycle
+  count from a link reset's cause to the reset; the design notes and the
+  `gsl_mgmt` proof state one cycle. The credit return proof replaces the
+  transmitter with free inputs that send a credit-unit header within 29
+  cycles of a count changing while the link is up, not replaying and owing
+  no init flit. That cadence is not proved on `gsl_link_tx`, only checked in
+  simulation by its bound checker, and the return bound is not claimed while
+  the link is down or replaying. "Nothing before the first grant" is proved
+  as credits staying zero until it.
+- `gsl_link_rx` keeps a lone first beat across a link reset, so the first
+  beat of the new link counts one bad flit in INIT.
 - Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. `gsl_xfr_rx` never receives a 64-bit compare atomic whose message ends in the next flit. Coverage about doubles the compile time of each
   test build.
 - Cover points. A GRANT in a continuation slot cannot happen (GRANT is sent
