@@ -105,17 +105,25 @@ pnr:
 	syn/pnr/pnr.sh $(PNR_DIR) $(PNR_UNITS)
 
 # GATES
-# Gate-level runs of gsl_top at the layout size in the memory build, outside CI:
-# the reset check from X, then one pair test with u_a as the netlist and u_b as
-# the RTL, both in Icarus.
+# Gate-level runs at the layout size in Icarus, outside CI. The reset check takes
+# the whole netlist of the memory build from X. Each unit row then puts the netlist
+# of one unit in instance A of the pair, the routed one where GATES_LAYOUT has it,
+# and runs the row's pair tests, GATES_JOBS rows at a time. GATES_SYNTH names
+# finished make synth LAYOUT=1 output to use instead of synthesizing afresh.
 GATES_DIR := $(BUILD)/gates
-GATES_TEST ?= short_traffic
+GATES_SYNTH ?=
+GATES_LAYOUT ?= $(PNR_DIR)
+GATES_JOBS ?= 3
+GATES_NETLISTS := $(or $(GATES_SYNTH),$(BUILD)/synth/layout)
 
 .PHONY: gates
 gates:
-	syn/synth.sh $(BUILD)/synth/layout 1 $(SYN_JOBS) mem
-	$(PYTHON) dv/gates/run.py $(BUILD)/synth/layout/mem $(GATES_DIR) reset
-	$(PYTHON) dv/gates/run.py $(BUILD)/synth/layout/mem $(GATES_DIR) pair --testcase $(GATES_TEST)
+	$(if $(GATES_SYNTH),,syn/synth.sh $(GATES_NETLISTS) 1 $(SYN_JOBS) mem coh)
+	status=0; \
+	$(PYTHON) dv/gates/run.py reset $(GATES_NETLISTS) $(GATES_DIR) || status=1; \
+	$(PYTHON) dv/gates/run.py rows $(GATES_NETLISTS) $(GATES_DIR) $(addprefix --layout ,$(GATES_LAYOUT)) \
+	    --jobs $(GATES_JOBS) || status=1; \
+	exit $$status
 
 # MODEL
 include model/model.mk

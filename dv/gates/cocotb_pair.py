@@ -1,3 +1,5 @@
+import json
+import os
 import random
 import re
 from pathlib import Path
@@ -5,12 +7,18 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+import cocotb_regs
+import cocotb_time
 from cocotb_top import LAYOUT, SEED, atomic_beat, full_row
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_SWAP
 from gsl_env import Env
 from gsl_model import ST_OKAY
 
 ROOT = Path(__file__).resolve().parents[2]
+BENCH = Path(os.environ.get("GSL_GATES_BENCH", ROOT / "dv" / "top" / "tb_pair.v"))
+UNIT = os.environ.get("GSL_GATES_UNIT", "")
+UNIT_CONTROL = os.environ.get("GSL_GATES_CONTROL", "").split()
+REPORT = os.environ.get("GSL_GATES_REPORT")
 INPUT = re.compile(r"^\s*input\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", re.M)
 OUTPUT = re.compile(r"^\s*output\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", re.M)
 CONTROL = re.compile(r"(valid|ready)$|^pcs_tx_sof$|^s_apb_pslverr$|^irq$|^err_(cor|uncor)$")
@@ -19,6 +27,9 @@ PERIOD_PS = 2500
 RESET_CYCLES = 4
 WATCHDOG_CYCLES = 12000
 DRAIN_CYCLES = 2000
+SYNC_DELAY = 100
+SYNC_K = 9
+SYNC_EXCHANGES = 6
 
 # Fields that must be known while their valid is high
 PAYLOAD = {
@@ -40,7 +51,7 @@ async def reset_from_x(dut):
     inputs from the first clock edge on, so the outputs must be known by then. The clocks
     are toggled here by hand because the environment starts its own clock drivers.
     """
-    for name in INPUT.findall((ROOT / "dv" / "top" / "tb_pair.v").read_text()):
+    for name in INPUT.findall(BENCH.read_text()):
         getattr(dut, name).value = 1 if name.endswith(("_rst", "_link_up")) else 0
     for _ in range(RESET_CYCLES):
         await Timer(PERIOD_PS // 2, unit="ps")
@@ -69,6 +80,7 @@ def power_up(instance, rng):
     that need no reset (their entries are only trusted behind a reset valid bit)
     read as X in Icarus and stall the pair, so the RTL instance is brought to the
     same start as in Verilator. Nets are left alone, as their drivers set them.
+    The netlist unit (a gates_* module) is skipped, so it keeps its X start.
     """
     regs = declared_regs()
     count = 0
@@ -79,6 +91,8 @@ def power_up(instance, rng):
             kind = type(handle).__name__
             if kind in ("HierarchyObject", "HierarchyArrayObject"):
                 definition = handle._def_name if kind == "HierarchyObject" else ""
+                if definition.startswith("gates_"):
+                    continue
                 visit(handle, definition if definition in regs else module)
             elif handle._name not in regs.get(module, ()):
                 continue
@@ -91,7 +105,7 @@ def power_up(instance, rng):
                 if not handle.value.is_resolvable:
                     handle.value = rng.getrandbits(len(handle))
                     count += 1
-    visit(instance, instance._def_name)
+    visit(instance, "gsl_top")
     return count
 
 
@@ -134,6 +148,83 @@ async def watch_unknowns(dut, side):
             raise AssertionError(f"{side}: unknown after reset in cycle {cycle}: {', '.join(bad)}")
 
 
+class UnitWatch:
+    """Records every cycle after rst in which a control output of the netlist unit is X or Z."""
+
+    def __init__(self, dut):
+        self.unit = dut.u_a
+        for name in UNIT.split("."):
+            self.unit = getattr(self.unit, name)
+        self.ports = [getattr(self.unit, name) for name in UNIT_CONTROL]
+        self.cycles = 0
+        self.unknown = []
+        self.names = {}
+
+    async def run(self):
+        rst = self.unit.rst
+        while True:
+            await RisingEdge(self.unit.clk)
+            await ReadOnly()
+            if not rst.value.is_resolvable:
+                self.unknown.append((self.cycles, ["rst"]))
+                continue
+            if int(rst.value):
+                continue
+            self.cycles += 1
+            bad = [port._name for port in self.ports if not port.value.is_resolvable]
+            if bad:
+                if not self.unknown:
+                    self.unknown.append((self.cycles, bad))
+                for name in bad:
+                    self.names.setdefault(name, self.cycles)
+
+    def problem(self):
+        if not self.names:
+            return ""
+        first = ", ".join(f"{name} (cycle {cycle})" for name, cycle in sorted(self.names.items(),
+                                                                               key=lambda item: item[1]))
+        return f"unknown control outputs of {UNIT} after rst: {first}"
+
+
+async def gate_start(dut):
+    """Reset from X, the RTL start of the Verilator tests, and the monitors."""
+    await reset_from_x(dut)
+    rng = random.Random(SEED)
+    for side in ("a", "b"):
+        instance = getattr(dut, f"u_{side}")
+        dut._log.info(f"{side}: {power_up(instance, rng)} unknown regs and memory words set at random")
+    watch = UnitWatch(dut)
+    if len(watch.ports) != len(UNIT_CONTROL) or not watch.ports:
+        raise AssertionError(f"control outputs of {UNIT} not found: {UNIT_CONTROL}")
+    dut._log.info(f"{UNIT}: watching {len(watch.ports)} control outputs: {' '.join(UNIT_CONTROL)}")
+    cocotb.start_soon(watch.run())
+    for side in ("a", "b"):
+        cocotb.start_soon(watch_unknowns(dut, side))
+    return watch
+
+
+async def gate_test(dut, body):
+    """Runs one test body and writes the row report, failing on the test or on an unknown output."""
+    report = {"cycles": 0}
+    watch = None
+    try:
+        watch = await gate_start(dut)
+        await body(dut)
+    except BaseException as error:
+        report["error"] = f"{type(error).__name__}: {error}"
+        raise
+    finally:
+        if watch is not None:
+            report["cycles"] = watch.cycles
+            report["unknown"] = watch.problem()
+            if watch.problem() and "error" not in report:
+                report["error"] = watch.problem()
+        if REPORT:
+            Path(REPORT).write_text(json.dumps(report, indent=1))
+    if watch.problem():
+        raise AssertionError(watch.problem())
+
+
 async def drain(env):
     await env.drain(limit=DRAIN_CYCLES)
     if env.errors:
@@ -144,20 +235,7 @@ async def drain(env):
 # Reads, writes and atomics over the link after bring-up, one at a time so that the
 # model gives every expected value.
 
-@cocotb.test()
-async def short_traffic(dut):
-    await reset_from_x(dut)
-    rng = random.Random(SEED)
-    for side in ("a", "b"):
-        instance = getattr(dut, f"u_{side}")
-        if instance._def_name == "gsl_top":
-            dut._log.info(f"{side}: {power_up(instance, rng)} unknown regs and memory words set at random")
-    for side in ("a", "b"):
-        cocotb.start_soon(watch_unknowns(dut, side))
-    env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, watchdog=WATCHDOG_CYCLES)
-    await env.start()
-    await env.bring_up()
-    env.log.info(f"link up in both directions at cycle {env.now()}")
+async def traffic(env):
     rng = random.Random(5)
     base = 0x2000
     for side in ("a", "b"):
@@ -190,10 +268,76 @@ async def short_traffic(dut):
         req.read(at(base), length=0, arid=5)
         await drain(env)
         env.log.info(f"{side}: traffic done at cycle {env.now()}")
-    await env.finish()
+
+
+def check_atomics(env):
     for side in ("a", "b"):
         atomics = sum(1 for txn in env.completed[side] if txn.atop and txn.status == ST_OKAY)
         if atomics != 3:
             raise AssertionError(f"{side}: {atomics} of 3 atomics completed OKAY")
     if not env.checks["rows"]:
         raise AssertionError("no memory row compared")
+
+
+@cocotb.test()
+async def short_traffic(dut):
+    async def body(dut):
+        env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, watchdog=WATCHDOG_CYCLES)
+        await env.start()
+        await env.bring_up()
+        env.log.info(f"link up in both directions at cycle {env.now()}")
+        await traffic(env)
+        await env.finish()
+        check_atomics(env)
+    await gate_test(dut, body)
+
+
+# TIME SYNC
+# Exchanges at the shortest path delay of the specification's range. The timebases
+# are compared from the third exchange on.
+
+@cocotb.test()
+async def sync_exchange(dut):
+    async def body(dut):
+        bench = cocotb_time.TimeBench(dut, delay=SYNC_DELAY, ppm=100, k=SYNC_K)
+        await bench.start()
+        await bench.bring_up()
+        await bench.until_done(SYNC_EXCHANGES, "agreement")
+        if bench.compare.checked < 10:
+            bench.error(f"only {bench.compare.checked} comparator samples after the third exchange")
+        await bench.check_counters()
+        bench.report()
+        bench.finish()
+    await gate_test(dut, body)
+
+
+# REGISTERS
+
+@cocotb.test()
+async def register_fields(dut):
+    await gate_test(dut, cocotb_regs.register_fields.func)
+
+
+# COHERENT BUILD
+# The same traffic with snoops, snoop responses and GOs both ways, some to one line.
+
+@cocotb.test()
+async def coh_traffic(dut):
+    from gsl_cohagent import CohEnv
+
+    async def body(dut):
+        env = CohEnv(dut, coherent=True, seed=SEED, layout=LAYOUT, exclusive=True, watchdog=WATCHDOG_CYCLES)
+        await env.start()
+        await env.bring_up()
+        env.log.info(f"link up in both directions at cycle {env.now()}")
+        line = (0x9000 >> 6) & ((1 << 48) - 1)
+        for side in ("a", "b"):
+            agent = env.agent[side]
+            for channel in ("go", "snp", "srsp", "go", "snp"):
+                agent.send(channel, line)
+        if not await env.coh_drain(limit=DRAIN_CYCLES):
+            raise AssertionError("coherence messages not all delivered")
+        await traffic(env)
+        await env.finish()
+        check_atomics(env)
+    await gate_test(dut, body)

@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import os
 import re
+import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-for folder in (HERE, ROOT / "dv" / "top", ROOT / "dv" / "model", ROOT / "dv" / "common"):
+for folder in (HERE, ROOT / "dv" / "top", ROOT / "dv" / "coh", ROOT / "dv" / "model", ROOT / "dv" / "common"):
     sys.path.insert(0, str(folder))
 
 from cocotb_tools.runner import get_results, get_runner  # noqa: E402
@@ -16,6 +20,35 @@ import gsl_runner  # noqa: E402
 
 STDCELL = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
 MODULE = re.compile(r"^module\s+(\w+)", re.M)
+CELL = re.compile(r"^\s*(\w+_ASAP7_75t_R|fakeram\w+|fakeregfile\w+)\s+\S+\s*\(", re.M)
+PHYSICAL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
+OUTPUT = re.compile(r"^\s*output\s+(?:wire\s+)?(\[[^\]]*\]\s*)?(\w+)\s*;", re.M)
+CONTROL = re.compile(r"valid|ready|err|irq|grant|pop|push|take|_we$|^link_rst$")
+
+# UNITS
+# Instance in gsl_top, module, build, and the pair tests of its row.
+TRAFFIC = "short_traffic"
+UNITS = [
+    ("u_axi_tx", "gsl_axi_tx", "mem", [TRAFFIC]),
+    ("u_cpl", "gsl_cpl", "mem", [TRAFFIC]),
+    ("u_rx_exec", "gsl_rx_exec", "mem", [TRAFFIC]),
+    ("u_xfr_tx", "gsl_xfr_tx", "mem", [TRAFFIC]),
+    ("u_xfr_rx", "gsl_xfr_rx", "mem", [TRAFFIC]),
+    ("u_credit", "gsl_credit", "mem", [TRAFFIC]),
+    ("u_link_tx", "gsl_link_tx", "mem", [TRAFFIC]),
+    ("u_link_rx", "gsl_link_rx", "mem", [TRAFFIC]),
+    ("u_mgmt", "gsl_mgmt", "mem", [TRAFFIC]),
+    ("u_time", "gsl_time", "mem", [TRAFFIC, "sync_exchange"]),
+    ("u_csr", "gsl_csr", "mem", [TRAFFIC, "register_fields"]),
+    ("u_coh", "gsl_coh", "coh", ["coh_traffic"]),
+]
+BENCH = {
+    "mem": (ROOT / "dv" / "top" / "tb_pair.v", "tb_pair", "gsl_mem.f", {"COHERENT": 0, "LAYOUT": 1}),
+    "coh": (ROOT / "dv" / "coh" / "tb_pair_coh.v", "tb_pair_coh", "gsl_coh.f",
+            {"COHERENT": 1, "COHERENT_B": 1, "LAYOUT": 1}),
+}
+# u_coh sits in a generate block of the coherent build
+PATH = {"u_coh": "g_coh.u_coh"}
 
 
 def write_changed(path, text):
@@ -25,7 +58,22 @@ def write_changed(path, text):
     return path
 
 
-def netlist(synth, out):
+def models(sequential=True):
+    names = sorted(STDCELL.glob("*RVT*.v"))
+    if not sequential:
+        names = [path for path in names if "_SEQ_" not in path.name]
+    return names + [STDCELL / "empty.v", ROOT / "dv" / "ram" / "fakeram_models.v"]
+
+
+def check(results):
+    total, failed = get_results(results)
+    if total == 0 or failed:
+        raise SystemExit(f"{results}: {failed} of {total} failed")
+
+
+# RESET CHECK OF THE WHOLE NETLIST
+
+def whole_netlist(synth, out):
     """One file of the unit netlists and the glue of gsl_top, every module renamed gates_*."""
     units = (synth / "jobs").read_text().split()
     text = "\n".join((synth / f"{unit}.v").read_text() for unit in units)
@@ -33,22 +81,15 @@ def netlist(synth, out):
     if "gsl_top" not in names:
         raise SystemExit(f"no gsl_top in the netlists of {synth}")
     text = re.sub(r"\b(" + "|".join(names) + r")\b", r"gates_\1", text)
-    # The pair testbench sets these two on each instance.
-    text = re.sub(r"^(module gates_gsl_top\b)", r"\1 #(parameter COHERENT = 0, parameter LAYOUT = 1)", text,
-                  flags=re.M)
     out.mkdir(parents=True, exist_ok=True)
     return write_changed(out / "gsl_top_gates.v", text)
 
 
-def cells(names):
-    return [STDCELL / name for name in names]
-
-
-def reset_check(gates, out):
-    models = sorted(STDCELL.glob("*RVT*.v")) + cells(["empty.v"])
+def reset_check(synth, out):
+    gates = whole_netlist(synth / "mem", out)
     runner = get_runner("icarus")
     runner.build(
-        sources=[*models, ROOT / "dv" / "ram" / "fakeram_models.v", gates],
+        sources=[*models(), gates],
         hdl_toplevel="gates_gsl_top",
         build_dir=out / "reset",
         timescale=("1ps", "1ps"),
@@ -59,74 +100,240 @@ def reset_check(gates, out):
     check(results)
 
 
-def random_macros(out):
-    """The RAM macro models with contents and read data at random from time zero, like the flip-flops."""
-    text = (ROOT / "dv" / "ram" / "fakeram_models.v").read_text()
+# NETLIST OF ONE UNIT
 
-    def words(width):
-        return "{" + str((width + 31) // 32) + "{$random}}"
-
-    def fill(module):
-        read = re.search(r"output reg \[(\d+):0\] (\w+)", module)
-        memory = re.search(r"^(\s*)reg \[(\d+):0\] (\w+)\[0:(\d+)\];$", module, flags=re.M)
-        if not read or not memory:
-            raise SystemExit("unexpected RAM macro model: " + module.splitlines()[0])
-        indent, width, name, last = memory.group(1), int(memory.group(2)) + 1, memory.group(3), memory.group(4)
-        lines = [memory.group(0),
-                 f"{indent}integer word;",
-                 f"{indent}initial {read.group(2)} = {words(int(read.group(1)) + 1)};",
-                 f"{indent}initial for (word = 0; word <= {last}; word = word + 1) {name}[word] = {words(width)};"]
-        return module.replace(memory.group(0), "\n".join(lines))
-    body = re.sub(r"^module\b.*?^endmodule$", lambda match: fill(match.group(0)), text, flags=re.M | re.S)
-    return write_changed(out / "fakeram_random.v", body)
+def find_netlist(instance, build, synth, layouts):
+    """The routed netlist of the whole unit from the first layout folder that has one, else the synthesis one."""
+    for folder in layouts:
+        routed = folder / "results" / "asap7" / instance / "base" / "6_final.v"
+        if routed.is_file():
+            return "routed", routed
+    return "synthesis", synth / build / f"{instance}.v"
 
 
-def pair_test(gates, out, testcase):
-    # Plain flip-flops with a random start replace the library's, and only the
-    # netlist instance uses the cell and macro models.
-    models = [path for path in sorted(STDCELL.glob("*RVT*.v")) if "_SEQ_" not in path.name]
-    models += cells(["empty.v"]) + [HERE / "cells.v", random_macros(out)]
-    bench = (ROOT / "dv" / "top" / "tb_pair.v").read_text()
-    bench, count = re.subn(r"\bgsl_top(\s*#\((?:[^()]|\([^()]*\))*\)\s*u_a\b)", r"gates_gsl_top\1", bench)
+def instantiation(top, instance):
+    match = re.search(r"\b(gsl_\w+)(\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*" + instance + r"\s*\()", top)
+    if not match:
+        raise SystemExit(f"instance {instance} not found in gsl_top")
+    end = re.compile(r"\n\s*\);").search(top, match.end())
+    return match, top[match.start():end.start()]
+
+
+def unit_netlist(path, module, instance, top):
+    """The unit netlist with its modules renamed gates_*, taking gsl_top's parameters of the instance."""
+    text = path.read_text()
+    names = sorted({name for name in MODULE.findall(text) if name.startswith("gsl_")})
+    if module not in names:
+        raise SystemExit(f"no module {module} in {path}")
+    text = re.sub(r"\b(" + "|".join(names) + r")\b", r"gates_\1", text)
+    _, body = instantiation(top, instance)
+    header = re.match(r"\w+\s*#\s*\(((?:[^()]|\([^()]*\))*)\)", body)
+    params = re.findall(r"\.(\w+)\s*\(", header.group(1)) if header else []
+    if params:
+        declared = ", ".join(f"parameter {name} = 0" for name in params)
+        text, count = re.subn(r"^(module gates_" + module + r")\b", r"\1 #(" + declared + ")", text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"module {module} not found once in {path}")
+    cells = {}
+    for name in CELL.findall(text):
+        if not PHYSICAL.match(name):
+            cells[name] = cells.get(name, 0) + 1
+    return text, sum(cells.values()), sum(count for name, count in cells.items() if name.startswith("fake"))
+
+
+def control_ports(text, module, instance, top):
+    """Valid, ready, error and interrupt outputs of the unit, with the handshake strobes and link_rst.
+
+    Error outputs are those named err and those that gsl_top wires into the
+    CSR error events, whatever their name (cp_timeout, lr_bad_flit).
+    """
+    body = re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
+    outputs = [name for _, name in OUTPUT.findall(body)]
+    events = set()
+    for group in re.findall(r"\.ev_err_(?:cor|uncor)\s*\(\s*\{([^}]*)\}", top):
+        events.update(re.findall(r"\w+", group))
+    _, connections = instantiation(top, instance)
+    wired = {port for port, net in re.findall(r"\.(\w+)\s*\(\s*(\w+)\s*\)", connections) if net in events}
+    return [name for name in outputs if CONTROL.search(name) or name in wired]
+
+
+def gates_top(top, module, instance):
+    """gsl_top as gates_top with the one unit instance taken from the netlist."""
+    match, _ = instantiation(top, instance)
+    if match.group(1) != module:
+        raise SystemExit(f"{instance} is a {match.group(1)}, not a {module}")
+    text = top[:match.start()] + "gates_" + top[match.start():]
+    text, count = re.subn(r"^module gsl_top\b", "module gates_top", text, flags=re.M)
     if count != 1:
-        raise SystemExit("instance u_a not found in tb_pair")
-    write_changed(out / "tb_pair.v", bench)
-    sources = gsl_runner.file_list("gsl_mem.f") + [out / "tb_pair.v"] + models + [gates]
+        raise SystemExit("module gsl_top not found in rtl/gsl_top.v")
+    return text
+
+
+def bench(build, out):
+    path, toplevel, _, _ = BENCH[build]
+    text, count = re.subn(r"\bgsl_top(\s*#\((?:[^()]|\([^()]*\))*\)\s*u_a\b)", r"gates_top\1", path.read_text())
+    if count != 1:
+        raise SystemExit(f"instance u_a not found in {path.name}")
+    return write_changed(out / path.name, text)
+
+
+# ONE ROW
+
+def run_row(instance, synth, layouts, out):
+    """Build the pair with one unit as its netlist in instance A and run the row's tests."""
+    module, build, tests = next((m, b, t) for i, m, b, t in UNITS if i == instance)
+    row = {"unit": module, "instance": instance, "tests": [], "result": "FAIL", "reason": ""}
+    out.mkdir(parents=True, exist_ok=True)
+    summary = out / "row.json"
+
+    def finish(reason=""):
+        row["reason"] = reason
+        summary.write_text(json.dumps(row, indent=1))
+        return row
+
+    kind, path = find_netlist(instance, build, synth, layouts)
+    row.update(netlist=kind, path=str(path))
+    print(f"{instance}: {kind} netlist {path}", flush=True)
+    if not path.is_file():
+        return finish(f"no netlist at {path}")
+    top = (ROOT / "rtl" / "gsl_top.v").read_text()
+    text, cells, macros = unit_netlist(path, module, instance, top)
+    row.update(cells=cells, macros=macros)
+    control = control_ports(text, module, instance, top)
+    row["control"] = control
+    netlist = write_changed(out / f"{instance}_gates.v", text)
+    wrapper = write_changed(out / "gates_top.v", gates_top(top, module, instance))
+    tb_file = bench(build, out)
+    _, toplevel, file_list, parameters = BENCH[build]
+
+    # BUILD
+    start = time.time()
     runner = get_runner("icarus")
-    runner.build(
-        sources=sources,
-        includes=[ROOT / "rtl"],
-        hdl_toplevel="tb_pair",
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        build_dir=out / "pair",
-        timescale=("1ps", "1ps"),
-    )
-    results = out / "pair" / f"results_{testcase}.xml"
-    runner.test(test_module="cocotb_pair", hdl_toplevel="tb_pair", testcase=testcase, build_dir=out / "pair",
-                test_dir=out / "pair" / f"run_{testcase}", extra_env={"GSL_LAYOUT": "1"}, seed=1,
-                results_xml=str(results))
-    check(results)
+    try:
+        runner.build(
+            sources=gsl_runner.file_list(file_list) + [wrapper, tb_file, *models(), netlist],
+            includes=[ROOT / "rtl"],
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            build_dir=out / "sim",
+            timescale=("1ps", "1ps"),
+        )
+    except Exception as error:  # noqa: BLE001
+        row["build_seconds"] = round(time.time() - start)
+        return finish(f"Icarus build failed: {error}")
+    row["build_seconds"] = round(time.time() - start)
+
+    # TESTS
+    reasons = []
+    for testcase in tests:
+        start = time.time()
+        results = out / f"results_{testcase}.xml"
+        report = out / f"report_{testcase}.json"
+        results.unlink(missing_ok=True)
+        report.unlink(missing_ok=True)
+        env = {"GSL_LAYOUT": "1", "GSL_COHERENT": str(parameters["COHERENT"]),
+               "GSL_COHERENT_B": str(parameters.get("COHERENT_B", 0)), "GSL_GATES_UNIT": PATH.get(instance, instance),
+               "GSL_GATES_CONTROL": " ".join(control), "GSL_GATES_BENCH": str(BENCH[build][0]),
+               "GSL_GATES_REPORT": str(report)}
+        try:
+            runner.test(test_module="cocotb_pair", hdl_toplevel=toplevel, testcase=testcase, build_dir=out / "sim",
+                        test_dir=out / f"run_{testcase}", extra_env=env, seed=1, results_xml=str(results))
+            total, failed = get_results(results)
+            passed = total > 0 and not failed
+        except Exception as error:  # noqa: BLE001
+            passed = False
+            reasons.append(f"{testcase} did not finish: {error}")
+        entry = {"test": testcase, "seconds": round(time.time() - start), "passed": passed}
+        if report.is_file():
+            entry.update(json.loads(report.read_text()))
+        elif passed:
+            passed = entry["passed"] = False
+            reasons.append(f"{testcase} wrote no report")
+        row["tests"].append(entry)
+        if not passed and entry.get("error"):
+            reasons.append(f"{testcase}: {entry['error']}")
+        elif not passed and not reasons:
+            reasons.append(f"{testcase} failed, see {out / f'run_{testcase}'}")
+    if not reasons and all(test["passed"] for test in row["tests"]):
+        row["result"] = "pass"
+    return finish("; ".join(reasons))
 
 
-def check(results):
-    total, failed = get_results(results)
-    if total == 0 or failed:
-        raise SystemExit(f"{results}: {failed} of {total} failed")
+# ALL ROWS
+
+def run_rows(units, synth, layouts, out, jobs, limit):
+    """Each row in its own process, jobs at a time, so that a crash or a hang fails only its row."""
+    def one(instance):
+        folder = out / instance
+        folder.mkdir(parents=True, exist_ok=True)
+        (folder / "row.json").unlink(missing_ok=True)
+        command = [sys.executable, str(Path(__file__).resolve()), "row", str(synth), str(out), "--unit", instance]
+        for layout in layouts:
+            command += ["--layout", str(layout)]
+        start = time.time()
+        with open(folder / "row.log", "w") as log:
+            try:
+                subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=limit, check=False)
+                reason = f"row stopped without a result, see {folder / 'row.log'}"
+            except subprocess.TimeoutExpired:
+                reason = f"wall-clock limit of {limit} s reached, see {folder / 'row.log'}"
+        if (folder / "row.json").is_file():
+            row = json.loads((folder / "row.json").read_text())
+        else:
+            module = next(m for i, m, _, _ in UNITS if i == instance)
+            row = {"unit": module, "instance": instance, "tests": [], "result": "FAIL", "reason": reason}
+        row["seconds"] = round(time.time() - start)
+        (folder / "row.json").write_text(json.dumps(row, indent=1))
+        print(f"{instance}: {row['result']} {row['reason']}", flush=True)
+        return row
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        fresh = list(pool.map(one, units))
+    write_summary(out)
+    return all(row["result"] == "pass" for row in fresh)
+
+
+def write_summary(out):
+    """One line per unit from the latest run of its row; a unit never run fails."""
+    lines = ["| unit | instance | netlist | tests | cycles | result | minutes | reason |",
+             "|---|---|---|---|---|---|---|---|"]
+    for instance, module, _, _ in UNITS:
+        path = out / instance / "row.json"
+        row = json.loads(path.read_text()) if path.is_file() else {
+            "unit": module, "instance": instance, "tests": [], "result": "FAIL", "reason": "not run"}
+        tests = ", ".join(f"{t['test']} ({'pass' if t['passed'] else 'FAIL'})" for t in row["tests"]) or "none run"
+        cycles = ", ".join(str(t.get("cycles", "?")) for t in row["tests"]) or "-"
+        netlist = f"{row['netlist']}, {row['cells']} cells" if "cells" in row else row.get("netlist", "-")
+        minutes = f"{row['seconds'] / 60:.1f}" if "seconds" in row else "-"
+        lines.append(f"| {row['unit']} | {row['instance']} | {netlist} | {tests} | {cycles} | {row['result']} | "
+                     f"{minutes} | {row['reason'] or '-'} |")
+    table = out / "summary.md"
+    table.write_text("\n".join(lines) + "\n")
+    print(table.read_text())
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("synth", type=Path, help="make synth output of the memory build at LAYOUT=1")
+    parser.add_argument("step", choices=["reset", "rows", "row"])
+    parser.add_argument("synth", type=Path, help="make synth LAYOUT=1 output, with mem/ and coh/")
     parser.add_argument("out", type=Path)
-    parser.add_argument("step", choices=["reset", "pair"])
-    parser.add_argument("--testcase", default="short_traffic")
+    parser.add_argument("--layout", type=Path, action="append", default=[],
+                        help="a make pnr folder; a unit's routed netlist there replaces its synthesis netlist")
+    parser.add_argument("--unit", action="append", default=[], help="instance in gsl_top; every unit when none")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--limit", type=int, default=3600, help="wall-clock seconds per row")
     args = parser.parse_args()
     out = args.out.resolve()
-    gates = netlist(args.synth.resolve(), out)
+    synth = args.synth.resolve()
+    layouts = [path.resolve() for path in args.layout]
     if args.step == "reset":
-        reset_check(gates, out)
+        reset_check(synth, out)
+    elif args.step == "row":
+        row = run_row(args.unit[0], synth, layouts, out / args.unit[0])
+        sys.exit(0 if row["result"] == "pass" else 1)
     else:
-        pair_test(gates, out, args.testcase)
+        units = args.unit or [instance for instance, _, _, _ in UNITS]
+        sys.exit(0 if run_rows(units, synth, layouts, out, args.jobs, args.limit) else 1)
 
 
 if __name__ == "__main__":
