@@ -220,8 +220,19 @@ class CohEnv(Env):
             await edge
             agent.drive()
             await settle
-            flags = int(agent.mon.value)
+            value = agent.mon.value
             cycle = port.cycle
+            if value.is_resolvable:
+                flags = int(value)
+            else:
+                # Only a netlist in four-state simulation gets here. Its payload fields may be
+                # unknown while no valid is high, so that top bit is taken as zero in the
+                # coherent build. Every other flag must be known.
+                text = str(value)
+                if not set(text[1:]) <= {"0", "1"} or not self.side_coherent[side]:
+                    self.error(f"{side}: coherence port flags {text} unknown at cycle {cycle}")
+                    continue
+                flags = int(text[1:], 2)
             in_rst = int(port.mon.value) >> 16 & 1
             if in_rst:
                 self.rst_last[side] = cycle

@@ -18,6 +18,7 @@ ROOT = Path(__file__).resolve().parents[2]
 BENCH = Path(os.environ.get("GSL_GATES_BENCH", ROOT / "dv" / "top" / "tb_pair.v"))
 UNIT = os.environ.get("GSL_GATES_UNIT", "")
 UNIT_CONTROL = os.environ.get("GSL_GATES_CONTROL", "").split()
+UNIT_INPUTS = os.environ.get("GSL_GATES_INPUTS", "").split()
 REPORT = os.environ.get("GSL_GATES_REPORT")
 INPUT = re.compile(r"^\s*input\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", re.M)
 OUTPUT = re.compile(r"^\s*output\s+wire\s*(?:\[[^\]]*\])?\s*(\w+)", re.M)
@@ -30,6 +31,7 @@ DRAIN_CYCLES = 2000
 SYNC_DELAY = 100
 SYNC_K = 9
 SYNC_EXCHANGES = 6
+FIRST_UNKNOWN = []
 
 # Fields that must be known while their valid is high
 PAYLOAD = {
@@ -145,7 +147,8 @@ async def watch_unknowns(dut, side):
             if lanes:
                 bad.append(f"m_axi_wdata lanes {lanes[0]}..{lanes[-1]}")
         if bad:
-            raise AssertionError(f"{side}: unknown after reset in cycle {cycle}: {', '.join(bad)}")
+            FIRST_UNKNOWN.append(f"{side}: unknown after reset in cycle {cycle}: {', '.join(bad)}")
+            raise AssertionError(FIRST_UNKNOWN[-1])
 
 
 class UnitWatch:
@@ -159,6 +162,8 @@ class UnitWatch:
         self.cycles = 0
         self.unknown = []
         self.names = {}
+        self.sources = []
+        self.inputs = []
 
     async def run(self):
         rst = self.unit.rst
@@ -175,8 +180,34 @@ class UnitWatch:
             if bad:
                 if not self.unknown:
                     self.unknown.append((self.cycles, bad))
+                    self.sources = self.unknown_sources()
+                    self.inputs = [name for name in UNIT_INPUTS
+                                   if not getattr(self.unit, name).value.is_resolvable]
                 for name in bad:
                     self.names.setdefault(name, self.cycles)
+
+    def unknown_sources(self):
+        """Flip-flops and macros of the unit whose outputs are unknown, by instance name.
+
+        The pins are found by iterating each cell, because a look-up by name fails
+        under the escaped, dotted instance names of a flattened netlist.
+        """
+        names = []
+        for handle in self.unit:
+            if type(handle).__name__ != "HierarchyObject" or not handle._def_name.startswith(("DFF", "fake")):
+                continue
+            try:
+                pins = [pin for pin in handle if pin._name in ("Q", "QN", "rd_out")]
+                if any(not pin.value.is_resolvable for pin in pins):
+                    names.append(handle._name)
+            except (AttributeError, ValueError) as error:
+                names.append(f"{handle._name} (not read: {error})")
+        return names
+
+    def snapshot(self):
+        """Control outputs of the unit unknown now, in or out of rst."""
+        bad = [port._name for port in self.ports if not port.value.is_resolvable]
+        return f"rst {self.unit.rst.value}, unknown now: {', '.join(bad) or 'none'}"
 
     def problem(self):
         if not self.names:
@@ -211,12 +242,19 @@ async def gate_test(dut, body):
         watch = await gate_start(dut)
         await body(dut)
     except BaseException as error:
-        report["error"] = f"{type(error).__name__}: {error}"
+        # A monitor's failure reaches the test as a cancellation, so its message is taken instead.
+        report["error"] = FIRST_UNKNOWN[0] if FIRST_UNKNOWN else f"{type(error).__name__}: {error}"
+        if watch is not None:
+            report["at_failure"] = watch.snapshot()
+            report["at_failure_sources"] = len(watch.unknown_sources())
         raise
     finally:
         if watch is not None:
             report["cycles"] = watch.cycles
             report["unknown"] = watch.problem()
+            report["unknown_sources"] = watch.sources
+            report["first_unknown"] = watch.unknown[0][1] if watch.unknown else []
+            report["unknown_inputs"] = watch.inputs
             if watch.problem() and "error" not in report:
                 report["error"] = watch.problem()
         if REPORT:

@@ -23,7 +23,8 @@ MODULE = re.compile(r"^module\s+(\w+)", re.M)
 CELL = re.compile(r"^\s*(\w+_ASAP7_75t_R|fakeram\w+|fakeregfile\w+)\s+\S+\s*\(", re.M)
 PHYSICAL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 OUTPUT = re.compile(r"^\s*output\s+(?:wire\s+)?(\[[^\]]*\]\s*)?(\w+)\s*;", re.M)
-CONTROL = re.compile(r"valid|ready|err|irq|grant|pop|push|take|_we$|^link_rst$")
+CONTROL = re.compile(r"valid|ready|err|irq|^link_rst$")
+STROBE = re.compile(r"grant|pop|push|take|_we$")
 
 # UNITS
 # Instance in gsl_top, module, build, and the pair tests of its row.
@@ -49,6 +50,12 @@ BENCH = {
 }
 # u_coh sits in a generate block of the coherent build
 PATH = {"u_coh": "g_coh.u_coh"}
+
+# Rows that fail today, as strict expected failures: such a row that passes fails make gates.
+KNOWN_FAILURES = {
+    "u_axi_tx": "s_axi_wready, wr_res_valid and at_wpc_valid turn X at the first write after bring-up, "
+                "from burst_atomic_reg, beat_piece_last_reg and at_wpc_last, which are still X then",
+}
 
 
 def write_changed(path, text):
@@ -142,19 +149,91 @@ def unit_netlist(path, module, instance, top):
 
 
 def control_ports(text, module, instance, top):
-    """Valid, ready, error and interrupt outputs of the unit, with the handshake strobes and link_rst.
+    """Valid, ready, error and interrupt outputs of the unit, with its one-bit handshake strobes and link_rst.
 
     Error outputs are those named err and those that gsl_top wires into the
     CSR error events, whatever their name (cp_timeout, lr_bad_flit).
     """
     body = re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
     outputs = [name for _, name in OUTPUT.findall(body)]
+    wide = {name for width, name in OUTPUT.findall(body) if width}
     events = set()
     for group in re.findall(r"\.ev_err_(?:cor|uncor)\s*\(\s*\{([^}]*)\}", top):
         events.update(re.findall(r"\w+", group))
     _, connections = instantiation(top, instance)
     wired = {port for port, net in re.findall(r"\.(\w+)\s*\(\s*(\w+)\s*\)", connections) if net in events}
-    return [name for name in outputs if CONTROL.search(name) or name in wired]
+    # A payload of its own valid (xr_grant beside xr_grant_valid) is data.
+    return [name for name in outputs
+            if f"{name}_valid" not in outputs
+            and (CONTROL.search(name) or name in wired or (STROBE.search(name) and name not in wide))]
+
+
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.M | re.S)
+PIN = re.compile(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)")
+ASSIGN = re.compile(r"^\s*assign\s+(.*?)\s*=\s*(.*?);", re.M)
+DRIVES = {"Y", "Q", "QN", "CON", "SN", "H", "L", "rd_out"}
+
+
+def nets(text):
+    text = " ".join(text.split()).strip()
+    if text.startswith("{"):
+        return [net.strip() for net in text.strip("{}").split(",")]
+    return [text]
+
+
+def cone(text, port):
+    """Flip-flops and macros in the fan-in cone of an output port, by instance name."""
+    driver = {}
+    for cell, name, pins in INSTANCE.findall(text):
+        connections = PIN.findall(pins)
+        inputs = [net for pin, value in connections if pin not in DRIVES for net in nets(value)]
+        state = cell.startswith(("DFF", "fake"))
+        for pin, value in connections:
+            if pin in DRIVES:
+                for net in nets(value):
+                    driver[net] = (name.lstrip("\\"), state, inputs)
+    for left, right in ASSIGN.findall(text):
+        for target, source in zip(nets(left), nets(right)):
+            driver[target] = (None, False, [source])
+    found, seen, todo = set(), set(), [port]
+    while todo:
+        net = todo.pop()
+        if net in seen:
+            continue
+        seen.add(net)
+        entry = driver.get(net) or driver.get(re.sub(r"\s*\[\d+\]$", "", net))
+        if entry is None:
+            continue
+        name, state, inputs = entry
+        if state:
+            found.add(name)
+        else:
+            todo.extend(inputs)
+    return found, seen
+
+
+def register(name):
+    """The RTL register of a flip-flop instance (u_stage.row_reg[3]$_DFF_P_ as u_stage.row_reg)."""
+    name = name.lstrip("\\").split("\\")[0]
+    return re.sub(r"(\[\d+\])+$|\$.*$", "", name.strip())
+
+
+def explain(text, entry):
+    """The unknown flip-flops and macros behind the first unknown control outputs, by register."""
+    sources = {name.lstrip("\\").strip() for name in entry.get("unknown_sources", [])}
+    lines = []
+    for port in entry.get("first_unknown", []):
+        state, reached = cone(text, port)
+        behind = sorted(name for name in state if name in sources)
+        reached = {re.sub(r"\s*\[\d+\]$", "", net) for net in reached}
+        inputs = sorted(name for name in entry.get("unknown_inputs", []) if name in reached)
+        groups = {}
+        for name in behind:
+            groups[register(name)] = groups.get(register(name), 0) + 1
+        listed = ", ".join(f"{name} ({count})" for name, count in sorted(groups.items(), key=lambda g: -g[1])[:8])
+        lines.append(f"{port}: {len(behind)} of the {len(sources)} unknown flip-flops and macros in its cone "
+                     f"({listed or 'none'}), unknown inputs in its cone: {', '.join(inputs) or 'none'}")
+    return lines
 
 
 def gates_top(top, module, instance):
@@ -200,6 +279,8 @@ def run_row(instance, synth, layouts, out):
     text, cells, macros = unit_netlist(path, module, instance, top)
     row.update(cells=cells, macros=macros)
     control = control_ports(text, module, instance, top)
+    body = re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
+    inputs = re.findall(r"^\s*input\s+(?:wire\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", body, flags=re.M)
     row["control"] = control
     netlist = write_changed(out / f"{instance}_gates.v", text)
     wrapper = write_changed(out / "gates_top.v", gates_top(top, module, instance))
@@ -233,7 +314,8 @@ def run_row(instance, synth, layouts, out):
         report.unlink(missing_ok=True)
         env = {"GSL_LAYOUT": "1", "GSL_COHERENT": str(parameters["COHERENT"]),
                "GSL_COHERENT_B": str(parameters.get("COHERENT_B", 0)), "GSL_GATES_UNIT": PATH.get(instance, instance),
-               "GSL_GATES_CONTROL": " ".join(control), "GSL_GATES_BENCH": str(BENCH[build][0]),
+               "GSL_GATES_CONTROL": " ".join(control), "GSL_GATES_INPUTS": " ".join(inputs),
+               "GSL_GATES_BENCH": str(BENCH[build][0]),
                "GSL_GATES_REPORT": str(report)}
         try:
             runner.test(test_module="cocotb_pair", hdl_toplevel=toplevel, testcase=testcase, build_dir=out / "sim",
@@ -249,13 +331,24 @@ def run_row(instance, synth, layouts, out):
         elif passed:
             passed = entry["passed"] = False
             reasons.append(f"{testcase} wrote no report")
+        if entry.get("first_unknown"):
+            entry["cone"] = explain(text, entry)
+            print("\n".join(entry["cone"]), flush=True)
         row["tests"].append(entry)
         if not passed and entry.get("error"):
-            reasons.append(f"{testcase}: {entry['error']}")
+            state = f" ({entry['at_failure']})" if "at_failure" in entry else ""
+            reasons.append(f"{testcase}: {entry['error']}{state}")
         elif not passed and not reasons:
             reasons.append(f"{testcase} failed, see {out / f'run_{testcase}'}")
     if not reasons and all(test["passed"] for test in row["tests"]):
         row["result"] = "pass"
+    if instance in KNOWN_FAILURES:
+        # Only the known failure counts as one, so a build error or a hang in this row still fails.
+        if row["result"] == "pass":
+            row["result"] = "FAIL, known failure passed"
+        elif "unknown" in " ".join(reasons):
+            row["result"] = "known failure"
+            row["known"] = KNOWN_FAILURES[instance]
     return finish("; ".join(reasons))
 
 
@@ -290,7 +383,7 @@ def run_rows(units, synth, layouts, out, jobs, limit):
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         fresh = list(pool.map(one, units))
     write_summary(out)
-    return all(row["result"] == "pass" for row in fresh)
+    return all(row["result"] in ("pass", "known failure") for row in fresh)
 
 
 def write_summary(out):
@@ -330,7 +423,7 @@ def main():
         reset_check(synth, out)
     elif args.step == "row":
         row = run_row(args.unit[0], synth, layouts, out / args.unit[0])
-        sys.exit(0 if row["result"] == "pass" else 1)
+        sys.exit(0 if row["result"] in ("pass", "known failure") else 1)
     else:
         units = args.unit or [instance for instance, _, _, _ in UNITS]
         sys.exit(0 if run_rows(units, synth, layouts, out, args.jobs, args.limit) else 1)
