@@ -1342,42 +1342,60 @@ Not laid out, or not finished:
 Gate level
 ~~~~~~~~~~
 
-``make gates`` synthesizes ``gsl_top`` at ``LAYOUT=1`` in the memory build
-with ``make synth``'s script (450,105 cells with 166 macros), then runs two
-checks on that netlist outside CI. The netlist modules are renamed
-``gates_*`` so that a netlist instance and an RTL instance can share one
-simulation. The standard cells are the flow's ``verilog/stdcell`` models and
-the macros are the models of RAMs.
+``make gates`` runs outside CI, in Icarus, at ``LAYOUT=1``. It first
+synthesizes both builds with ``make synth``'s script, unless ``GATES_SYNTH``
+names finished output, and then runs two kinds of check. Netlist modules are
+renamed ``gates_*`` so that a netlist and the RTL of the same unit can share
+one simulation. The standard cells are the flow's ``verilog/stdcell`` models,
+whose flip-flops start at X, and the macros are the RAM models of
+``dv/ram``, which also start at X.
 
-* Reset from X (Icarus, ``dv/gates/cocotb_reset.py``). Every register and
-  macro starts unknown, every input but ``clk`` is held at 0, and ``rst``
-  is held for 16 cycles and then released. Each of the 24 control outputs
-  (every valid and ready, ``pcs_tx_valid``, ``pcs_tx_sof``, the APB
-  outputs, ``irq``, ``err_cor`` and ``err_uncor``) must be known at every
-  edge of the next 32 cycles.
-* Pair test (Icarus, ``dv/gates/cocotb_pair.py``). ``tb_pair`` runs
-  ``short_traffic`` (``GATES_TEST``) with ``u_a`` as the netlist and ``u_b``
-  as the RTL, without the bound checkers. After bring-up each side sends
-  three writes, four reads and three atomics, one at a time, checked against
-  the model. The netlist's flip-flops (``dv/gates/cells.v``) and RAM models
-  start from random values, and the unknown registers and memory words of
-  ``u_b`` are set at random before reset, as Verilator does for the RTL
-  tests. An unknown control output, or an unknown field of a transfer whose
-  valid is high, fails the test. The pair runs in Icarus because Verilator
-  had not finished elaborating the netlist pair after 78 minutes.
+* Reset from X (``dv/gates/cocotb_reset.py``). The whole memory-build
+  netlist of ``gsl_top`` starts unknown, every input but ``clk`` is held at
+  0, and ``rst`` is held for 16 cycles and then released. Each of the 24
+  control outputs (every valid and ready, ``pcs_tx_valid``, ``pcs_tx_sof``,
+  the APB outputs, ``irq``, ``err_cor`` and ``err_uncor``) must be known at
+  every edge of the next 32 cycles.
+* Unit rows (``dv/gates/run.py rows``, ``dv/gates/cocotb_pair.py``). Each
+  row builds the pair with a copy of ``gsl_top`` as instance A in which the
+  one unit instance is its netlist. That is the unit's routed ``6_final.v``
+  when a folder of ``GATES_LAYOUT`` has one for the whole unit, and
+  otherwise the synthesis netlist. The netlist takes the instance's
+  parameters as unused ones. Rows run in their own processes, three at a
+  time (``GATES_JOBS``), with a wall-clock limit of an hour each, and
+  ``build/gates/summary.md`` gets one line per unit from its latest run.
+  A unit that has no netlist, does not build or does not finish gets a
+  failing line with its reason.
 
-.. list-table::
-   :header-rows: 1
+In a row, both instances are clocked for four cycles with ``rst`` held
+before the environment starts, then the unknown registers and memory words
+of the RTL are set at random, as Verilator does. The netlist keeps its X
+start. Two monitors run from the first edge after ``rst`` falls. The pair's
+own monitor fails the test at any unknown control output of either instance
+or any unknown field of a transfer whose valid is high. The unit monitor
+watches the unit's control outputs, which are:
 
-   * - check
-     - result
-   * - reset from X
-     - passed: all 24 control outputs known for 32 cycles after reset (4.7 min, 1.7 GB
-       with the compiled netlist reused; the Icarus compile takes about 7 min and 4.5 GB)
-   * - pair test ``short_traffic``
-     - passed: 3,471 cycles in 6.6 min; ``make gates`` took 24 min with the
-       Icarus builds reused, and the first build of the pair takes 23 min
+* every output named valid, ready, err or irq, and ``link_rst``;
+* the one-bit handshake strobes (grant, pop, push, take, write enables);
+* the outputs that ``gsl_top`` wires into the CSR error events, whatever
+  their name (``cp_timeout``, ``lr_bad_flit``, ``lt_replay_start``).
 
-After reset the data outputs of the AXI ports (IDs, addresses, data,
-strobes, responses and ``s_axi_rlast``) and ``pcs_tx_data`` are still
-unknown. None of them is sampled while its valid is low.
+An output that is the payload of its own valid (``xr_grant`` beside
+``xr_grant_valid``) is left out. At the first unknown control output the
+monitor lists the unit's flip-flops and macros whose outputs are unknown,
+and the row reports those in the fan-in cone of that output, with the
+unknown unit inputs in it. Known failures are strict: such a row that
+passes fails ``make gates``.
+
+The coherence agent model reads its port flags as one vector. A netlist may
+leave the payload fields of the coherence port unknown while no valid is
+high, so the model takes that one flag as zero in the coherent build and
+still requires the others to be known.
+
+The reset check passed on the netlist of the current RTL: all 24 control
+outputs known for 32 cycles after reset, in 2.8 minutes with its Icarus
+compile, which peaks at 4.5 GB. After reset the data outputs of the AXI
+ports (IDs, addresses, user bits, data, strobes, responses and
+``s_axi_rlast``) and ``pcs_tx_data`` are still unknown. None of them is
+sampled while its valid is low. The unit rows are in the README (Gate
+level).

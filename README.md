@@ -90,7 +90,7 @@ These run outside `make ci`:
 | `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
-| `make gates` | synthesizes `gsl_top` at the layout size, then in Icarus checks that the netlist leaves reset from X with every control output known and runs the pair test `short_traffic` with instance A as the netlist and instance B as the RTL |
+| `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, and runs one row per unit with that unit's netlist in instance A of the pair (Gate level) |
 | `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
 | `make model` | the Murphi models with rumur |
 | `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill |
@@ -140,7 +140,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build) | `make synth LAYOUT=1` |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
-| the same netlist as instance A of one pair test | test passes | `short_traffic` passes: bring-up, then from each side three writes, four reads and three atomics, checked against the model; 3,471 cycles in 6.6 minutes. `make gates` took 24 minutes with both Icarus builds reused, and the first build of the pair takes 23 minutes | `make gates` |
+| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 11 of 12 rows pass; `gsl_axi_tx` fails (Gate level) | `make gates` |
 
 ## Coverage
 
@@ -194,6 +194,54 @@ and fast (BC) corners.
 | `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
 | `u_xfr_tx.u_row`, `u_xfr_tx` without `u_row` | | | | | | | not laid out |
 
+## Gate level
+
+`make gates` runs one row per unit in Icarus at the layout size, outside
+`make ci`. A row puts the netlist of one unit in place of its RTL in
+instance A of the pair and keeps the rest of A, and all of B, in RTL. The
+netlist is the unit's routed `6_final.v` where a layout folder
+(`GATES_LAYOUT`, `build/pnr` by default) has one for the whole unit, and
+otherwise its `make synth LAYOUT=1` netlist. The three units that
+`make pnr` splits into blocks go in whole, from synthesis. Cells are the
+PDK's `verilog/stdcell` models and macros the RAM models of `dv/ram`.
+
+The netlist's flip-flops and macros start at X and are clocked with `rst`
+held from the first edge, while the unknown registers of the RTL are set at
+random, as Verilator does. A row passes only if its tests pass and no
+control output of the unit (valid, ready, error, interrupt and handshake
+strobe outputs, listed in the design notes, Gate level) is X or Z at any
+edge after `rst` falls.
+
+The tests reuse the pair environment and its scoreboard:
+
+- `short_traffic`: bring-up, then from each side three writes, four reads
+  and three atomics, one at a time, checked against the model.
+- `sync_exchange` (`u_time`): six time-sync exchanges at a 100-cycle path
+  delay with clocks 100 ppm apart, the timebases compared from the third.
+- `register_fields` (`u_csr`): reset values and every field of every
+  register against the register model.
+- `coh_traffic` (`u_coh`, coherent build): GOs, snoops and a snoop response
+  both ways to one line, then the requests of `short_traffic`.
+
+Cycles are counted on side A's clock after `rst` falls. Run time is the
+whole row with its Icarus build, three rows at a time on a shared machine.
+Every row was measured by `make gates`.
+
+| unit | netlist | tests | cycles | result | minutes |
+|---|---|---|---|---|---|
+| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,423 cells with 9 macros | `short_traffic` | 1,626 | fail (known failure, below) | 2.5 |
+| `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 5.0 |
+| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,279 cells with 74 macros | `short_traffic` | 3,460 | pass | 5.1 |
+| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 77,474 cells with 31 macros | `short_traffic` | 3,460 | pass | 5.0 |
+| `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 119,466 cells with 25 macros | `short_traffic` | 3,460 | pass | 6.1 |
+| `gsl_credit` (`u_credit`) | synthesis, 1,431 cells | `short_traffic` | 3,460 | pass | 1.8 |
+| `gsl_link_tx` (`u_link_tx`) | synthesis, 40,495 cells with 8 macros | `short_traffic` | 3,460 | pass | 4.0 |
+| `gsl_link_rx` (`u_link_rx`) | synthesis, 29,822 cells | `short_traffic` | 3,460 | pass | 3.4 |
+| `gsl_mgmt` (`u_mgmt`) | synthesis, 3,020 cells | `short_traffic` | 3,460 | pass | 1.2 |
+| `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.5 |
+| `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 3.4 |
+| `gsl_coh` (`u_coh`, coherent build) | routed, 14,986 cells | `coh_traffic` | 3,508 | pass | 2.2 |
+
 ## Known issues
 
 Targets missed and checks not yet in place:
@@ -241,19 +289,29 @@ Targets missed and checks not yet in place:
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
   `u_credit`, 131 to 149 ps in `u_mgmt`), so the chip's clock tree has to
   balance them to within the 20 ps hold budget.
-- The gate-level pair test of `make gates` is one short test in Icarus,
-  because Verilator had not finished building the netlist pair after 78
-  minutes. Its netlist flip-flops and RAM models and the unknown registers of
-  its RTL instance start from random values, as in the Verilator tests, so
-  only the reset check starts from X. The reset check looks at the outputs
-  after `rst` falls, not while it is held.
+- Gate level, `gsl_axi_tx` (strict known failure of `make gates`). In
+  `short_traffic`, at the first 256-byte write from side A after bring-up
+  (cycle 1,626 after `rst`), `s_axi_wready`, `wr_res_valid` and
+  `at_wpc_valid` of the netlist turn X, where they must be known. No input
+  of the unit in their fan-in is X, and the only flip-flops in it that are
+  X at that edge are `burst_atomic_reg`, `beat_piece_last_reg` and
+  `at_wpc_last`. Either the first write's handshake depends on their
+  power-up values, or the netlist is pessimistic there. Which of the two was
+  not checked. The RTL tests cannot see it, because Verilator starts them
+  from random values.
+- Gate-level runs are in Icarus, because Verilator had not finished
+  building a netlist pair after 78 minutes. Only one unit at a time is a
+  netlist, and the RTL around it starts from random values. The reset check
+  of the whole netlist looks at the outputs after `rst` falls, not while it
+  is held.
 - With the RTL starting from X in Icarus, the first remote write never gets
   its B. The B-order table of `gsl_rx_exec_bord` needs no reset, so the
   first append reads an unknown tail slot, `linked_reg[tail]` gives X rather
   than 0, the list head is written as X and the B completes an unknown write
   slot. In hardware and in Verilator the tail is a definite slot that is not
-  linked, and the write completes. The pair test of `make gates` sets such
-  state at random to get past it.
+  linked, and the write completes. `make gates` sets such RTL state at
+  random to get past it. The `gsl_rx_exec` netlist, started from X, passes
+  its row.
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
 - Bounded proofs (`make formal`, depths and reasons in
