@@ -48,7 +48,8 @@ BENCH = {
     "coh": (ROOT / "dv" / "coh" / "tb_pair_coh.v", "tb_pair_coh", "gsl_coh.f",
             {"COHERENT": 1, "COHERENT_B": 1, "LAYOUT": 1}),
 }
-# u_coh sits in a generate block of the coherent build
+# u_coh sits in a generate block of the coherent build, and make synth names its
+# netlist by this path. make pnr names it u_coh.
 PATH = {"u_coh": "g_coh.u_coh"}
 
 # Rows that fail today, as strict expected failures: such a row that passes fails make gates.
@@ -65,11 +66,8 @@ def write_changed(path, text):
     return path
 
 
-def models(sequential=True):
-    names = sorted(STDCELL.glob("*RVT*.v"))
-    if not sequential:
-        names = [path for path in names if "_SEQ_" not in path.name]
-    return names + [STDCELL / "empty.v", ROOT / "dv" / "ram" / "fakeram_models.v"]
+def models():
+    return sorted(STDCELL.glob("*RVT*.v")) + [STDCELL / "empty.v", ROOT / "dv" / "ram" / "fakeram_models.v"]
 
 
 def check(results):
@@ -115,7 +113,7 @@ def find_netlist(instance, build, synth, layouts):
         routed = folder / "results" / "asap7" / instance / "base" / "6_final.v"
         if routed.is_file():
             return "routed", routed
-    return "synthesis", synth / build / f"{instance}.v"
+    return "synthesis", synth / build / f"{PATH.get(instance, instance)}.v"
 
 
 def instantiation(top, instance):
@@ -279,9 +277,9 @@ def run_row(instance, synth, layouts, out):
     text, cells, macros = unit_netlist(path, module, instance, top)
     row.update(cells=cells, macros=macros)
     control = control_ports(text, module, instance, top)
+    row["control"] = control
     body = re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
     inputs = re.findall(r"^\s*input\s+(?:wire\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", body, flags=re.M)
-    row["control"] = control
     netlist = write_changed(out / f"{instance}_gates.v", text)
     wrapper = write_changed(out / "gates_top.v", gates_top(top, module, instance))
     tb_file = bench(build, out)
@@ -373,6 +371,9 @@ def run_rows(units, synth, layouts, out, jobs, limit):
         if (folder / "row.json").is_file():
             row = json.loads((folder / "row.json").read_text())
         else:
+            lines = [line for line in (folder / "row.log").read_text().splitlines() if line.strip()]
+            if lines:
+                reason += f" ({lines[-1].strip()[:200]})"
             module = next(m for i, m, _, _ in UNITS if i == instance)
             row = {"unit": module, "instance": instance, "tests": [], "result": "FAIL", "reason": reason}
         row["seconds"] = round(time.time() - start)
