@@ -224,23 +224,27 @@ The tests reuse the pair environment and its scoreboard:
   both ways to one line, then the requests of `short_traffic`.
 
 Cycles are counted on side A's clock after `rst` falls. Run time is the
-whole row with its Icarus build, three rows at a time on a shared machine.
-Every row was measured by `make gates`.
+whole row with its Icarus build, three rows at a time. Every row was
+measured by one run of `make gates`, given the finished `make synth
+LAYOUT=1` netlists of the memory build and the routed `u_coh` (24 minutes
+with the reset check, on eight cores shared with two layouts and other
+builds). No other whole unit had a routed netlist. Cells are counted
+without tap, filler and decap cells.
 
-| unit | netlist | tests | cycles | result | minutes |
-|---|---|---|---|---|---|
-| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,423 cells with 9 macros | `short_traffic` | 1,626 | fail (known failure, below) | 2.5 |
-| `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 5.0 |
-| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,279 cells with 74 macros | `short_traffic` | 3,460 | pass | 5.1 |
-| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 77,474 cells with 31 macros | `short_traffic` | 3,460 | pass | 5.0 |
-| `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 119,466 cells with 25 macros | `short_traffic` | 3,460 | pass | 6.1 |
-| `gsl_credit` (`u_credit`) | synthesis, 1,431 cells | `short_traffic` | 3,460 | pass | 1.8 |
-| `gsl_link_tx` (`u_link_tx`) | synthesis, 40,495 cells with 8 macros | `short_traffic` | 3,460 | pass | 4.0 |
-| `gsl_link_rx` (`u_link_rx`) | synthesis, 29,822 cells | `short_traffic` | 3,460 | pass | 3.4 |
-| `gsl_mgmt` (`u_mgmt`) | synthesis, 3,020 cells | `short_traffic` | 3,460 | pass | 1.2 |
-| `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.5 |
-| `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 3.4 |
-| `gsl_coh` (`u_coh`, coherent build) | routed, 14,986 cells | `coh_traffic` | 3,508 | pass | 2.2 |
+| unit | netlist | tests | cycles | result | minutes | by |
+|---|---|---|---|---|---|---|
+| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,423 cells with 9 macros | `short_traffic` | 1,626 | fail (known failure, below) | 3.3 | `make gates` |
+| `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 7.1 | `make gates` |
+| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,279 cells with 74 macros | `short_traffic` | 3,460 | pass | 7.7 | `make gates` |
+| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 77,474 cells with 31 macros | `short_traffic` | 3,460 | pass | 8.3 | `make gates` |
+| `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 119,466 cells with 25 macros | `short_traffic` | 3,460 | pass | 9.2 | `make gates` |
+| `gsl_credit` (`u_credit`) | synthesis, 1,431 cells | `short_traffic` | 3,460 | pass | 3.0 | `make gates` |
+| `gsl_link_tx` (`u_link_tx`) | synthesis, 40,495 cells with 8 macros | `short_traffic` | 3,460 | pass | 5.8 | `make gates` |
+| `gsl_link_rx` (`u_link_rx`) | synthesis, 29,822 cells | `short_traffic` | 3,460 | pass | 4.9 | `make gates` |
+| `gsl_mgmt` (`u_mgmt`) | synthesis, 3,020 cells | `short_traffic` | 3,460 | pass | 2.2 | `make gates` |
+| `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.9 | `make gates` |
+| `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 4.3 | `make gates` |
+| `gsl_coh` (`u_coh`, coherent build) | routed, 14,986 cells | `coh_traffic` | 3,508 | pass | 2.4 | `make gates` |
 
 ## Known issues
 
