@@ -1399,3 +1399,9 @@ ports (IDs, addresses, user bits, data, strobes, responses and
 ``s_axi_rlast``) and ``pcs_tx_data`` are still unknown. None of them is
 sampled while its valid is low. The unit rows are in the README (Gate
 level).
+
+The ``u_coh`` row uses the routed netlist. Its synthesis netlist (14,837
+cells, from ``make synth``'s script for ``GSL_UNIT=g_coh.u_coh`` in the
+coherent build) also passes ``coh_traffic`` in 3,508 cycles, run with
+``dv/gates/run.py rows <synthesis folder> <out> --unit u_coh`` and no layout
+folder.
