@@ -7,8 +7,6 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-import cocotb_regs
-import cocotb_time
 from cocotb_top import LAYOUT, SEED, atomic_beat, full_row
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_SWAP
 from gsl_env import Env
@@ -336,6 +334,8 @@ async def short_traffic(dut):
 
 @cocotb.test()
 async def sync_exchange(dut):
+    import cocotb_time
+
     async def body(dut):
         bench = cocotb_time.TimeBench(dut, delay=SYNC_DELAY, ppm=100, k=SYNC_K)
         await bench.start()
@@ -353,6 +353,8 @@ async def sync_exchange(dut):
 
 @cocotb.test()
 async def register_fields(dut):
+    import cocotb_regs
+
     await gate_test(dut, cocotb_regs.register_fields.func)
 
 

@@ -300,9 +300,11 @@ Targets missed and checks not yet in place:
   of the unit in their fan-in is X, and the only flip-flops in it that are
   X at that edge are `burst_atomic_reg`, `beat_piece_last_reg` and
   `at_wpc_last`. Either the first write's handshake depends on their
-  power-up values, or the netlist is pessimistic there. Which of the two was
-  not checked. The RTL tests cannot see it, because Verilator starts them
-  from random values.
+  power-up values, or the netlist is pessimistic there. In a one-off run
+  that gave every flip-flop of the unit still X after reset the value 0,
+  then 1, then random values, the row passed all three times, which points
+  to pessimism, but no proof was run. The RTL tests cannot see it, because
+  Verilator starts them from random values.
 - Gate-level runs are in Icarus, because Verilator had not finished
   building a netlist pair after 78 minutes. Only one unit at a time is a
   netlist, and the RTL around it starts from random values. The reset check
@@ -313,9 +315,8 @@ Targets missed and checks not yet in place:
   first append reads an unknown tail slot, `linked_reg[tail]` gives X rather
   than 0, the list head is written as X and the B completes an unknown write
   slot. In hardware and in Verilator the tail is a definite slot that is not
-  linked, and the write completes. `make gates` sets such RTL state at
-  random to get past it. The `gsl_rx_exec` netlist, started from X, passes
-  its row.
+  linked, and the write completes. The pair test of `make gates` sets such
+  state at random to get past it.
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
 - Bounded proofs (`make formal`, depths and reasons in
