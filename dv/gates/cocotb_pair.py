@@ -169,7 +169,7 @@ class UnitWatch:
             await RisingEdge(self.unit.clk)
             await ReadOnly()
             if not rst.value.is_resolvable:
-                self.unknown.append((self.cycles, ["rst"]))
+                self.names.setdefault("rst", self.cycles)
                 continue
             if int(rst.value):
                 continue
