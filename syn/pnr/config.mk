@@ -84,3 +84,22 @@ endif
 # Pins go on every track of M4 and M5, because the small units have more
 # ports than the default spacing of two tracks fits around their die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# STAGING ROWS OF U_AXI_TX
+# Each of the nine staging row macros has 512 data pins on every M4 track of
+# one side and blocks M1 to M4 over its area. Against a side edge, a macro
+# leaves only M6 to reach the pins behind it, and with the macro placer's own
+# columns along both side edges the 2,304 row data and 1,024 write data pins
+# placed there overflowed M6 and M4 by 1,038 in global routing. The macros are
+# therefore placed by a script in three columns centred on the core, and no
+# pin is placed on the side edges beside them. The die is fixed, so that the
+# exclusions below match the columns, and has about 11% more area than at 40%
+# utilization to keep the pins on the remaining edges below two fifths of
+# their tracks.
+ifeq ($(GSL_UNIT),u_axi_tx)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 230 230
+export CORE_AREA = 1.08 1.08 228.92 228.92
+export MACRO_PLACEMENT_TCL = $(GSL_ROOT)/syn/pnr/axi_tx_macros.tcl
+export PLACE_PINS_ARGS += -exclude left:38-192 -exclude right:38-192
+endif
