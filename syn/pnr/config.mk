@@ -102,4 +102,13 @@ export DIE_AREA = 0 0 230 230
 export CORE_AREA = 1.08 1.08 228.92 228.92
 export MACRO_PLACEMENT_TCL = $(GSL_ROOT)/syn/pnr/axi_tx_macros.tcl
 export PLACE_PINS_ARGS += -exclude left:38-192 -exclude right:38-192
+
+# The macros' clock pins are reached about 70 ps later than the registers
+# that write them at BC, and their data inputs have a 50 ps hold time, so
+# every write data input is held by a chain of buffers that hold repair ends
+# at zero slack. Hold repair after the clock tree and after global routing
+# aims 20 ps above zero here, because the first check ended global routing at
+# -0.1 ps on three of these inputs and detailed routing is not followed by a
+# repair.
+export HOLD_SLACK_MARGIN = 20
 endif
