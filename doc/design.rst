@@ -1155,6 +1155,39 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
 * Timing is closed at the slow corner (WC) and checked at both WC and the
   fast corner (BC).
 
+Floorplan of ``u_axi_tx``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the layout size the staging rows of ``gsl_axi_tx`` are 16 words of 2,304
+bits (a row and its byte strobes), built from nine ``fakeram7_64x256``
+macros side by side. Each macro is 33.25 um wide and 46.8 um high, blocks M1
+to M4 over its whole area, and has its 256 write data and 256 read data pins
+on one side, on every M4 track. The unit has 4,481 ports, of which 2,304 are
+the row words read by the packer (``at_wrow_data``, ``at_wrow_strb``) and
+1,152 the AXI write data and strobes.
+
+In the first run the macro placer stood the macros in columns along the east
+and west edges, facing the core, and the pin placer then put 1,624 ports on
+the east edge behind the east column, because the cells that drive them sit
+at the macro pins. Over a macro only M6 runs horizontally, and M4 is left only
+in the 3 um between the column and the die edge. Global routing ended with
+an overflow of 1,038, and 1,020 of it lay over the east column between
+y = 49 and 126 um, while the rest of the die was used to 23.9% on average.
+
+``u_axi_tx`` therefore has a floorplan of its own in the config:
+
+* The die is fixed at 230 by 230 um, 36% utilization with the macros,
+  instead of being sized for 40%, so that the pin exclusions below always
+  match the macro columns.
+* ``syn/pnr/axi_tx_macros.tcl`` places the macros in three columns of three,
+  centred vertically. The west column faces east, the east column faces
+  west, and the middle column faces the wider channel on its west, which
+  serves six macros. The macro placer then finds every macro placed and
+  skips its search.
+* No pin is placed on the side edges between y = 38 and 192 um, beside the
+  columns. That leaves 12,632 slots on M4 and M5 for the 4,481 ports, so
+  most of them go on the top and bottom edges.
+
 Constraints
 ~~~~~~~~~~~
 
@@ -1316,15 +1349,35 @@ Not laid out, or not finished:
   cells, 839.2 ps of setup and 30.1 ps of hold slack at WC. The first pass
   of detailed routing left 6,722 violations, and the run was stopped for
   time in the second.
-* ``u_axi_tx`` (33,423 cells, 9 macros) failed global routing after its
-  30 extra iterations (GRT-0116), with a total overflow of 1,038, of which
-  701 on M6 and 199 on M4, at an average use of 23.9%. The overflow is local.
-  The nine ``fakeram7_64x256`` macros of the staging rows take 14,005 um2 of
-  a 46,563 um2 floorplan, and where the overflow lies was not looked at.
-  Macro placement took 24 minutes. After the clock tree it had
-  45,997 cells, with 327.7 ps of setup and 0.0 ps of hold slack at WC. Hold
-  repair after the clock tree found 2,224 endpoints with hold violations and
-  inserted 5,850 buffers. Which paths they were was not looked at.
+* ``u_axi_tx`` (33,423 cells, 9 macros) failed global routing in its first
+  run, with the macro placer's floorplan at 40% utilization. After its 30
+  extra iterations (GRT-0116) the total overflow was 1,038, of which 701 on
+  M6 and 199 on M4, at an average use of 23.9%. Floorplan of ``u_axi_tx``
+  gives the cause. After the clock tree it had 45,997 cells, with 327.7 ps
+  of setup and 0.0 ps of hold slack at WC, and hold repair had inserted
+  5,850 buffers at 2,224 endpoints. The run took 3 h 06 min with four
+  threads on a shared machine, where most steps got between 17% and 57% of
+  one core. Macro placement took 31 minutes (29.5 of them in the macro
+  placer), global placement 36 (16 routability passes, none of which
+  reached the target congestion), and global routing 79 (pin access 14,
+  then about two minutes for each extra iteration).
+* ``u_axi_tx`` with its own floorplan was then taken to global routing
+  alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+  GSL_UNIT=u_axi_tx`` with ``NUM_CORES=2``, the targets ``do-floorplan
+  do-place do-cts do-grt``), from the synthesized netlist of the first run,
+  because the RTL and synthesis settings had not changed. Global routing
+  ended with no overflow after 9 extra iterations, at an average use of
+  19.9% (M6 9.8%). After the clock tree it had 44,333 cells with 2,790 hold
+  buffers, and after global routing 45,398 cells, 344.5 ps of setup slack at
+  WC and -0.1 ps of hold slack at BC (three endpoints, the worst a macro
+  write data input). Most hold buffers lead to macro write data inputs,
+  whose clock arrives about 70 ps after that of the registers driving them
+  and which need 50 ps of hold. Hold repair for this unit therefore aims
+  20 ps above zero. These steps took 67 minutes: floorplan, tap cells and
+  power grid 3, macro placement under a minute, placement 24 (global
+  placement 15), clock tree 4 and global routing 36 (pin access 15,
+  routing 3, repair and rerouting afterwards 12). Detailed routing and the
+  final report have not been run.
 * ``u_link_tx`` (40,495 cells, 8 macros) was stopped in synthesis to leave
   the machine to the runs above.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
