@@ -1166,7 +1166,7 @@ on one side, on every M4 track. The unit has 4,481 ports, of which 2,304 are
 the row words read by the packer (``at_wrow_data``, ``at_wrow_strb``) and
 1,152 the AXI write data and strobes.
 
-In the first run the macro placer stood the macros in columns along the east
+In the first run the macro placer put the macros in columns along the east
 and west edges, facing the core, and the pin placer then put 1,624 ports on
 the east edge behind the east column, because the cells that drive them sit
 at the macro pins. Over a macro only M6 runs horizontally, and M4 is left only
