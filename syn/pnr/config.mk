@@ -88,14 +88,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # STAGING ROWS OF U_AXI_TX
 # Each of the nine staging row macros has 512 data pins on every M4 track of
 # one side and blocks M1 to M4 over its area. Against a side edge, a macro
-# leaves only M6 to reach the pins behind it, and with the macro placer's own
-# columns along both side edges the 2,304 row data and 1,024 write data pins
-# placed there overflowed M6 and M4 by 1,038 in global routing. The macros are
-# therefore placed by a script in three columns centred on the core, and no
-# pin is placed on the side edges beside them. The die is fixed, so that the
-# exclusions below match the columns, and has about 11% more area than at 40%
-# utilization to keep the pins on the remaining edges below two fifths of
-# their tracks.
+# leaves only M6 to reach the pins behind it. The macro placer put columns of
+# them along both side edges, the pin placer put 1,624 pins on the east edge
+# behind one of them, and global routing overflowed M6 and M4 there by 1,038.
+# The macros are therefore placed by a script in three columns centred on the
+# core, and no pin is placed on the side edges beside them. The die is fixed,
+# so that the exclusions below match the columns, and has about 11% more area
+# than at 40% utilization, which leaves 12,632 pin slots for 4,481 pins.
 ifeq ($(GSL_UNIT),u_axi_tx)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 230 230
@@ -105,10 +104,9 @@ export PLACE_PINS_ARGS += -exclude left:38-192 -exclude right:38-192
 
 # The macros' clock pins are reached about 70 ps later than the registers
 # that write them at BC, and their data inputs have a 50 ps hold time, so
-# every write data input is held by a chain of buffers that hold repair ends
+# most write data inputs need a chain of hold buffers, which hold repair ends
 # at zero slack. Hold repair after the clock tree and after global routing
-# aims 20 ps above zero here, because the first check ended global routing at
-# -0.1 ps on three of these inputs and detailed routing is not followed by a
-# repair.
+# aims 20 ps above zero here, because with no margin global routing ended at
+# -0.1 ps on three endpoints and detailed routing is not followed by a repair.
 export HOLD_SLACK_MARGIN = 20
 endif
