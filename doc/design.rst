@@ -1372,12 +1372,19 @@ Not laid out, or not finished:
   WC and -0.1 ps of hold slack at BC (three endpoints, the worst a macro
   write data input). Most hold buffers lead to macro write data inputs,
   whose clock arrives about 70 ps after that of the registers driving them
-  and which need 50 ps of hold. Hold repair for this unit therefore aims
-  20 ps above zero. These steps took 67 minutes: floorplan, tap cells and
-  power grid 3, macro placement under a minute, placement 24 (global
-  placement 15), clock tree 4 and global routing 36 (pin access 15,
-  routing 3, repair and rerouting afterwards 12). Detailed routing and the
-  final report have not been run.
+  and which need 50 ps of hold. These steps took 67 minutes: floorplan, tap
+  cells and power grid 3, macro placement under a minute, placement 24
+  (global placement 15), clock tree 4 and global routing 36 (pin access 15,
+  routing 3, repair and rerouting afterwards 12).
+* Hold repair for ``u_axi_tx`` now aims 20 ps above zero
+  (``HOLD_SLACK_MARGIN``). The clock tree and global routing were run again
+  with it from the same placement (targets ``do-cts do-grt``, 38 minutes).
+  After the clock tree the unit had 46,959 cells with 5,416 hold buffers.
+  Global routing again ended with no overflow after 9 extra iterations, at
+  20.2% average use, and left 47,479 cells with 342.7 ps of setup slack at
+  WC and 20.0 ps of hold slack at BC, the worst of both corners. Detailed
+  routing and the final report have not been run, so the unit has not yet
+  passed ``make pnr``.
 * ``u_link_tx`` (40,495 cells, 8 macros) was stopped in synthesis to leave
   the machine to the runs above.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
