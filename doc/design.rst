@@ -1149,7 +1149,9 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
 * The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
   placement density of 0.6. ``u_link_rx`` and ``u_link_tx`` get 25% and
   0.45, because the XOR trees of their CRC-32 span the whole flit and kept
-  the placer of ``u_link_rx`` in its routability passes at 40%. Pins go on every track of M4 and M5, because
+  the placer of ``u_link_rx`` in its routability passes at 40%.
+  ``u_axi_tx`` has a fixed die instead (Floorplan of ``u_axi_tx``). Pins go
+  on every track of M4 and M5, because
   the small units have more ports than two-track spacing fits around a die
   of that size.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
@@ -1174,7 +1176,7 @@ in the 3 um between the column and the die edge. Global routing ended with
 an overflow of 1,038, and 1,020 of it lay over the east column between
 y = 49 and 126 um, while the rest of the die was used to 23.9% on average.
 
-``u_axi_tx`` therefore has a floorplan of its own in the config:
+``u_axi_tx`` therefore has settings of its own in the config:
 
 * The die is fixed at 230 by 230 um, 36% utilization with the macros,
   instead of being sized for 40%, so that the pin exclusions below always
@@ -1187,6 +1189,11 @@ y = 49 and 126 um, while the rest of the die was used to 23.9% on average.
 * No pin is placed on the side edges between y = 38 and 192 um, beside the
   columns. That leaves 12,632 slots on M4 and M5 for the 4,481 ports, so
   most of them go on the top and bottom edges.
+* Hold repair aims 20 ps above zero (``HOLD_SLACK_MARGIN``). The macros'
+  write data inputs need 50 ps of hold and get their clock about 70 ps after
+  the registers that drive them at BC, so most of them get a chain of hold
+  buffers that repair would otherwise leave at zero slack, and detailed
+  routing is not followed by another repair.
 
 Constraints
 ~~~~~~~~~~~
@@ -1361,30 +1368,28 @@ Not laid out, or not finished:
   placer), global placement 36 (16 routability passes, none of which
   reached the target congestion), and global routing 79 (pin access 14,
   then about two minutes for each extra iteration).
-* ``u_axi_tx`` with its own floorplan was then taken to global routing
-  alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
-  GSL_UNIT=u_axi_tx`` with ``NUM_CORES=2``, the targets ``do-floorplan
-  do-place do-cts do-grt``), from the synthesized netlist of the first run,
-  because the RTL and synthesis settings had not changed. Global routing
-  ended with no overflow after 9 extra iterations, at an average use of
-  19.9% (M6 9.8%). After the clock tree it had 44,333 cells with 2,790 hold
-  buffers, and after global routing 45,398 cells, 344.5 ps of setup slack at
-  WC and -0.1 ps of hold slack at BC (three endpoints, the worst a macro
-  write data input). Most hold buffers lead to macro write data inputs,
-  whose clock arrives about 70 ps after that of the registers driving them
-  and which need 50 ps of hold. These steps took 67 minutes: floorplan, tap
-  cells and power grid 3, macro placement under a minute, placement 24
-  (global placement 15), clock tree 4 and global routing 36 (pin access 15,
-  routing 3, repair and rerouting afterwards 12).
-* Hold repair for ``u_axi_tx`` now aims 20 ps above zero
-  (``HOLD_SLACK_MARGIN``). The clock tree and global routing were run again
-  with it from the same placement (targets ``do-cts do-grt``, 38 minutes).
-  After the clock tree the unit had 46,959 cells with 5,416 hold buffers.
-  Global routing again ended with no overflow after 9 extra iterations, at
-  20.2% average use, and left 47,479 cells with 342.7 ps of setup slack at
-  WC and 20.0 ps of hold slack at BC, the worst of both corners. Detailed
-  routing and the final report have not been run, so the unit has not yet
-  passed ``make pnr``.
+* ``u_axi_tx`` with its own floorplan and no hold margin was then taken to
+  global routing alone (``make -f $FLOW_HOME/Makefile
+  DESIGN_CONFIG=syn/pnr/config.mk GSL_UNIT=u_axi_tx`` with ``NUM_CORES=2``,
+  the targets ``do-floorplan do-place do-cts do-grt``), from the synthesized
+  netlist of the first run, because the RTL and synthesis settings had not
+  changed. Global routing ended with no overflow after 9 extra iterations,
+  at an average use of 19.9% (M6 9.8%). After the clock tree it had 44,333
+  cells with 2,790 hold buffers, and after global routing 45,398 cells,
+  344.5 ps of setup slack at WC and -0.1 ps of hold slack at BC (three
+  endpoints, the worst a macro write data input). Most hold buffers lead to
+  macro write data inputs. These steps took 67 minutes: floorplan, tap cells
+  and power grid 3, macro placement under a minute, placement 24 (global
+  placement 15), clock tree 4 and global routing 36 (pin access 15, routing
+  3, repair and rerouting afterwards 12).
+* The clock tree and global routing of ``u_axi_tx`` were run again with the
+  20 ps hold margin from the same placement (targets ``do-cts do-grt``, 38
+  minutes). After the clock tree the unit had 46,959 cells with 5,416 hold
+  buffers. Global routing again ended with no overflow after 9 extra
+  iterations, at 20.2% average use, and left 47,479 cells with 342.7 ps of
+  setup slack at WC and 20.0 ps of hold slack at BC, the worst of both
+  corners. Detailed routing and the final report have not been run, so the
+  unit has not yet passed ``make pnr``.
 * ``u_link_tx`` (40,495 cells, 8 macros) was stopped in synthesis to leave
   the machine to the runs above.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
