@@ -1149,11 +1149,10 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
 * The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
   placement density of 0.6. ``u_link_rx`` and ``u_link_tx`` get 25% and
   0.45, because the XOR trees of their CRC-32 span the whole flit and kept
-  the placer of ``u_link_rx`` in its routability passes at 40%.
-  ``u_axi_tx`` has a fixed die instead (Floorplan of ``u_axi_tx``). Pins go
-  on every track of M4 and M5, because
-  the small units have more ports than two-track spacing fits around a die
-  of that size.
+  the placer of ``u_link_rx`` in its routability passes at 40%. ``u_axi_tx``
+  has a fixed die instead (Floorplan of ``u_axi_tx``). Pins go on every
+  track of M4 and M5, because the small units have more ports than two-track
+  spacing fits around a die of that size.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
   fast corner (BC).
 
