@@ -23,7 +23,7 @@ foreach inst [$block getInsts] {
 if { [llength $macros] != 9 } {
   error "expected 9 staging row macros, found [llength $macros]"
 }
-set macros [lsort -dictionary -command {apply {{a b} {
+set macros [lsort -command {apply {{a b} {
   string compare -nocase [$a getName] [$b getName]
 }}} $macros]
 
