@@ -84,3 +84,29 @@ endif
 # Pins go on every track of M4 and M5, because the small units have more
 # ports than the default spacing of two tracks fits around their die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# STAGING ROWS OF U_AXI_TX
+# Each of the nine staging row macros has 512 data pins on every M4 track of
+# one side and blocks M1 to M4 over its area. Against a side edge, a macro
+# leaves only M6 to reach the pins behind it. The macro placer put columns of
+# them along both side edges, the pin placer put 1,624 pins on the east edge
+# behind one of them, and global routing overflowed M6 and M4 there by 1,038.
+# The macros are therefore placed by a script in three columns centred on the
+# core, and no pin is placed on the side edges beside them. The die is fixed,
+# so that the exclusions below match the columns, and has about 11% more area
+# than at 40% utilization, which leaves 12,632 pin slots for 4,481 pins.
+ifeq ($(GSL_UNIT),u_axi_tx)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 230 230
+export CORE_AREA = 1.08 1.08 228.92 228.92
+export MACRO_PLACEMENT_TCL = $(GSL_ROOT)/syn/pnr/axi_tx_macros.tcl
+export PLACE_PINS_ARGS += -exclude left:38-192 -exclude right:38-192
+
+# The macros' clock pins are reached about 70 ps later than the registers
+# that write them at BC, and their data inputs have a 50 ps hold time, so
+# most write data inputs need a chain of hold buffers, which hold repair ends
+# at zero slack. Hold repair after the clock tree and after global routing
+# aims 20 ps above zero here, because with no margin global routing ended at
+# -0.1 ps on three endpoints and detailed routing is not followed by a repair.
+export HOLD_SLACK_MARGIN = 20
+endif
