@@ -191,7 +191,8 @@ and fast (BC) corners.
 | `u_link_tx` | | | | | | | not finished: stopped in synthesis to leave the machine to the runs above |
 | `u_cpl` | | | | | | | not laid out |
 | `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
-| `u_rx_exec.u_win`, `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
+| `u_rx_exec.u_win` | 13,504 | 1,761 | 582.8 / 75.9 | 1,013.4 / 44.3 | 0 | yes | pass |
+| `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
 | `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
 | `u_xfr_tx.u_row`, `u_xfr_tx` without `u_row` | | | | | | | not laid out |
 
@@ -236,7 +237,7 @@ without tap, filler and decap cells.
 |---|---|---|---|---|---|---|
 | `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,423 cells with 9 macros | `short_traffic` | 1,626 | fail (known failure, below) | 3.3 | `make gates` |
 | `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 7.1 | `make gates` |
-| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,279 cells with 74 macros | `short_traffic` | 3,460 | pass | 7.7 | `make gates` |
+| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,933 cells with 74 macros | `short_traffic` | 3,460 | pass | 5.5 | `make gates` (row `u_rx_exec` alone, after the B-order table change) |
 | `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 77,474 cells with 31 macros | `short_traffic` | 3,460 | pass | 8.3 | `make gates` |
 | `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 119,466 cells with 25 macros | `short_traffic` | 3,460 | pass | 9.2 | `make gates` |
 | `gsl_credit` (`u_credit`) | synthesis, 1,431 cells | `short_traffic` | 3,460 | pass | 3.0 | `make gates` |
