@@ -197,9 +197,10 @@ module gsl_xfr_cal #(
   wire p_cu = p_seq[2:0] == 3'd0;
   wire [5:0] p_fill = p_cont ? ({5'd0, p_cu} + cont_rem_reg) : {5'd0, p_cu};
   // The rising edge of lt_gap_req already blocks the slot decided in its
-  // cycle, so no grant follows the request.
+  // cycle, so no grant follows the request. lt_stop is applied in the D stage
+  // only, so the first grant comes in the first cycle that lt_stop is low.
   wire gap_rise = lt_gap_req & ~gap_req_reg;
-  wire p_slot_ok = (p_fresh | (p_cont & ~p_full)) & ~lt_stop & ~gap_pend_reg & ~gap_rise;
+  wire p_slot_ok = (p_fresh | (p_cont & ~p_full)) & ~gap_pend_reg & ~gap_rise;
   wire [2:0] p_flags0 = p_cont ? cap_bits(cont_class_reg) : 3'b000;
 
   wire st_boot = ls_state == `GSL_LS_BOOT;

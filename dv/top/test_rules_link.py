@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -62,14 +60,10 @@ def test_lost_acks_duplicates():
     run("lost_acks_duplicates", seed=443)
 
 
-@pytest.mark.xfail(strict=True, reason="the first new flit after a replay of six or more flits starts one "
-                   "cycle late, three cycles after the last replayed flit instead of two")
 def test_replay_followed_without_gap():
     run("replay_followed_without_gap", seed=451)
 
 
-@pytest.mark.xfail(strict=True, reason="the first new flit after a replay of two flits starts one cycle late, "
-                   "ten cycles after the last replayed flit instead of nine")
 def test_replay_gap_two_flits():
     run("replay_gap_two_flits", seed=453)
 
