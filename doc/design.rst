@@ -252,9 +252,13 @@ credit counts not yet sent) and init flits only where it is low. On a NAK (or
 replay timer) ``gsl_link_tx`` raises ``lt_stop``. While it is high
 ``gsl_xfr_tx`` grants nothing. The replay starts on ``pcs_tx`` exactly
 ``T_REPLAY`` cycles after the NAK-carrying flit's last beat on ``pcs_rx``,
-which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` rises in the cycle of ``lr_peer_nak`` or of the replay timer
-expiring, and falls so that the first new flit directly follows the last
-replayed flit. On a rising edge of ``lt_gap_req``, ``gsl_xfr_tx`` stops granting
+which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` rises in the cycle of
+``lr_peer_nak`` or of the replay timer expiring, and falls 18 cycles later.
+After a replay of six flits or more it falls later, in the cycle whose grant
+puts the first new flit directly behind the last replayed flit. The calendar
+decides a slot one cycle before its grant but applies ``lt_stop`` in the grant
+cycle only, so its first grant comes in the first cycle that ``lt_stop`` is
+low. On a rising edge of ``lt_gap_req``, ``gsl_xfr_tx`` stops granting
 and leaves its next free flit slot empty, both cycles of it, after any
 continuation flits already owed. ``lt_gap_req`` stays high until that hole
 shows in ``xt_busy_ahead``. ``lt_acked_seq`` is the

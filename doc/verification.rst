@@ -605,15 +605,13 @@ Where a case injects a fault it also checks that the fault was applied.
      - reads, then writes, from A with requests always waiting on ``s_axi``,
        and three corrupted flits in each. The first new flit after a replay
        of ``k`` flits starts ``max(2, 13 - 2k)`` cycles after the last
-       replayed flit. An expected failure: after each of the six replays (12
-       to 22 flits) it started three cycles after, not two
+       replayed flit, in at least six replays
    * - ``replay_gap_two_flits``
      - two cycles of wire delay and a read from A every six cycles, so few
        flits are unacknowledged and a read waits on ``s_axi`` at every NAK.
        Stray beats at B make it NAK eight times, and the first new flit after
        each replay of ``k`` flits must start ``max(2, 13 - 2k)`` cycles after
-       the last replayed flit. An expected failure: after each replay of two
-       flits it started ten cycles after, not nine
+       the last replayed flit
    * - ``nak_in_discarded_flit``
      - flits corrupted both ways at once under writes, four times, so that
        NAKs arrive in good flits that their receiver discards. Each still

@@ -198,17 +198,6 @@ and fast (BC) corners.
 
 Targets missed and checks not yet in place:
 
-- Gap after a replay. With requests waiting on `s_axi`, the first new flit
-  after a replay of `k` flits starts one cycle later than the specification's
-  `max(2, 13 - 2k)` cycles after the first beat of the last replayed flit:
-  three cycles after a replay of 12 to 22 flits instead of two, and ten after
-  a replay of two instead of nine (`test_rules_link.py`
-  `test_replay_followed_without_gap` and `test_replay_gap_two_flits`, strict
-  expected failures, `make test`). It costs one cycle per replay and loses no
-  data. The `dv/link` cases `test_seq_wrap_replay` (no gap after six flits or
-  more) and `test_short_replay_gap` (at most the figure after one to eight
-  flits), which drive `gsl_link_tx` from a Python packer, pass, so the extra
-  cycle appears only with the real packer and calendar.
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
   two-way 256-byte throughput falls just under 90% on one side at some seeds:
