@@ -121,6 +121,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | `s_axi` handshake to first flit beat on `pcs_tx` | exactly 14 cycles | 14 for every piece | `make test` (`dv/top`) |
 | last beat on `pcs_rx` to `m_axi` AW or AR valid | exactly 16 cycles | 16 for every request with nothing ahead | `make test` (`dv/top`) |
 | NAK-carrying flit to first replayed beat | exactly `T_REPLAY` = 24 | 24 for every NAK | `make test` (`dv/link`, `dv/top`) |
+| first beat of the last replayed flit to the first new flit, `k` flits replayed, requests waiting | exactly `max(2, 13 - 2k)` cycles | 2 after each of six replays of 12 to 22 flits, 9 after each of eight replays of two | `make test` (`test_rules_link.py::test_replay_followed_without_gap`, `test_replay_gap_two_flits`) |
 | freed credit to credit unit on `pcs_tx`, full load | at most 32 cycles | at most 25 | `make test` (`dv/link`, `dv/top`) |
 | sustained 256-byte writes, 1 in 10,000 flits corrupted, 150-cycle delay each way | 90% of flit bandwidth | 91.0% | `make test` (`test_top.py::test_throughput`) |
 | the same at 200 cycles each way, the replay buffer's 1 us loop | 90% of flit bandwidth | 90.6%, at most 214 of 256 replay flits unacknowledged | `make test` (`test_perf.py::test_link_writes[200]`) |
@@ -252,17 +253,6 @@ without tap, filler and decap cells.
 
 Targets missed and checks not yet in place:
 
-- Gap after a replay. With requests waiting on `s_axi`, the first new flit
-  after a replay of `k` flits starts one cycle later than the specification's
-  `max(2, 13 - 2k)` cycles after the first beat of the last replayed flit:
-  three cycles after a replay of 12 to 22 flits instead of two, and ten after
-  a replay of two instead of nine (`test_rules_link.py`
-  `test_replay_followed_without_gap` and `test_replay_gap_two_flits`, strict
-  expected failures, `make test`). It costs one cycle per replay and loses no
-  data. The `dv/link` cases `test_seq_wrap_replay` (no gap after six flits or
-  more) and `test_short_replay_gap` (at most the figure after one to eight
-  flits), which drive `gsl_link_tx` from a Python packer, pass, so the extra
-  cycle appears only with the real packer and calendar.
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
   two-way 256-byte throughput falls just under 90% on one side at some seeds:
