@@ -345,6 +345,7 @@ module gsl_axi_tx #(
       beat_burst_last_reg <= 1'b0;
       beat_piece_last_reg <= 1'b0;
       beat_lanes_reg      <= {`GSL_STRB_W{1'b0}};
+      beat_left_reg       <= 8'd0;
     end else if (aw_pop) begin
       burst_valid_reg <= 1'b1;
       burst_local_reg <= queue_local_reg[queue_rd_ptr_reg] || link_rst || !link_active;
@@ -353,6 +354,7 @@ module gsl_axi_tx #(
       beat_burst_last_reg <= head_single;
       beat_piece_last_reg <= head_single || (head_low[11:8] != head_next[11:8]);
       beat_lanes_reg <= beat_lanes(head_low[6:0], head_size);
+      beat_left_reg <= queue_len[queue_rd_ptr_reg];
     end else begin
       if (burst_done) begin
         burst_valid_reg <= 1'b0;
@@ -360,6 +362,7 @@ module gsl_axi_tx #(
         beat_burst_last_reg <= (beat_left_reg == 8'd1);
         beat_piece_last_reg <= (beat_left_reg == 8'd1) || (beat_next_reg[11:8] != following[11:8]);
         beat_lanes_reg      <= beat_lanes(beat_next_reg[6:0], burst_size_reg);
+        beat_left_reg       <= beat_left_reg - 8'd1;
       end
       if (link_rst || !link_active) begin
         burst_local_reg <= 1'b1;
@@ -384,12 +387,10 @@ module gsl_axi_tx #(
       burst_rextra_reg    <= queue_rextra[queue_rd_ptr_reg];
       beat_addr_reg       <= head_low;
       beat_next_reg       <= head_next;
-      beat_left_reg       <= queue_len[queue_rd_ptr_reg];
       piece_addr_reg      <= head_low[7:0];
     end else if (w_take && !beat_burst_last_reg) begin
       beat_addr_reg <= beat_next_reg;
       beat_next_reg <= following;
-      beat_left_reg <= beat_left_reg - 8'd1;
       if (piece_last) begin
         piece_addr_reg <= beat_next_reg[7:0];
       end
