@@ -53,10 +53,7 @@ BENCH = {
 PATH = {"u_coh": "g_coh.u_coh"}
 
 # Rows that fail today, as strict expected failures: such a row that passes fails make gates.
-KNOWN_FAILURES = {
-    "u_axi_tx": "s_axi_wready, wr_res_valid and at_wpc_valid turn X at the first write after bring-up, "
-                "from burst_atomic_reg, beat_piece_last_reg and at_wpc_last, which are still X then",
-}
+KNOWN_FAILURES = {}
 
 
 def write_changed(path, text):
