@@ -142,7 +142,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
-| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 11 of 12 rows pass; `gsl_axi_tx` fails (Gate level) | `make gates` |
+| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (`u_axi_tx` and `u_rx_exec` rerun alone after their RTL changes, the other 10 in the last whole run) | `make gates` |
 
 ## Coverage
 
@@ -236,7 +236,7 @@ without tap, filler and decap cells.
 
 | unit | netlist | tests | cycles | result | minutes | by |
 |---|---|---|---|---|---|---|
-| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,423 cells with 9 macros | `short_traffic` | 1,626 | fail (known failure, below) | 3.3 | `make gates` |
+| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,511 cells with 9 macros | `short_traffic` | 3,460 | pass | 2.0 | `make gates` (row `u_axi_tx` alone, after the beat counter reset) |
 | `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 7.1 | `make gates` |
 | `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,933 cells with 74 macros | `short_traffic` | 3,460 | pass | 5.5 | `make gates` (row `u_rx_exec` alone, after the B-order table change) |
 | `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 77,474 cells with 31 macros | `short_traffic` | 3,460 | pass | 8.3 | `make gates` |
@@ -296,18 +296,6 @@ Targets missed and checks not yet in place:
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
   `u_credit`, 131 to 149 ps in `u_mgmt`), so the chip's clock tree has to
   balance them to within the 20 ps hold budget.
-- Gate level, `gsl_axi_tx` (strict known failure of `make gates`). In
-  `short_traffic`, at the first 256-byte write from side A after bring-up
-  (cycle 1,626 after `rst`), `s_axi_wready`, `wr_res_valid` and
-  `at_wpc_valid` of the netlist turn X, where they must be known. No input
-  of the unit in their fan-in is X, and the only flip-flops in it that are
-  X at that edge are `burst_atomic_reg`, `beat_piece_last_reg` and
-  `at_wpc_last`. Either the first write's handshake depends on their
-  power-up values, or the netlist is pessimistic there. In a one-off run
-  that gave every flip-flop of the unit still X after reset the value 0,
-  then 1, then random values, the row passed all three times, which points
-  to pessimism, but no proof was run. The RTL tests cannot see it, because
-  Verilator starts them from random values.
 - Gate-level runs are in Icarus, because Verilator had not finished
   building a netlist pair after 78 minutes. Only one unit at a time is a
   netlist, and the RTL around it starts from random values. The reset check
