@@ -249,6 +249,16 @@ without tap, filler and decap cells.
 | `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 4.3 | `make gates` |
 | `gsl_coh` (`u_coh`, coherent build) | routed, 14,986 cells | `coh_traffic` | 3,508 | pass | 2.4 | `make gates` |
 
+The `gsl_axi_tx` row first failed at the first write after bring-up. The
+netlist's next-state logic of the write beat counter (`beat_left_reg`)
+keeps a term of its old value that cancels only in two-state logic, so from
+an X start its first load gave an X in bit 0 although the burst length was
+known, and the first W beat made `s_axi_wready`, `wr_res_valid` and
+`at_wpc_valid` unknown. The RTL never used the old value; the counter now
+has a reset. `gsl_rx_exec` was rerun after its B-order table change. The
+other rows ran on the RTL before those two changes and the transmit
+calendar's replay change (`u_xfr_tx`), and have not been rerun since.
+
 ## Known issues
 
 Targets missed and checks not yet in place:
@@ -432,6 +442,11 @@ Weaknesses:
   whether init flits count in `CNT_FLIT_TX`, whether the replay timer is
   paused or restarted during a replay, the ack latency, the rounding of a
   negative `TSYNC_OFFSET`, and an unsolicited capability answer.
+- Other registers of `gsl_axi_tx` have no reset and keep their old value
+  in their next-state logic (`beat_addr_reg`, `beat_next_reg`,
+  `piece_addr_reg`, and `split_left_reg` and `split_addr_reg` of the read
+  splitter), so another synthesis could show the same gate-level X
+  pessimism there. They were known in the run of the row.
 - The time bench's step check is not modular, so a forced negative offset
   that takes the timebase below zero is reported as a 2^64 ns step.
 - The switch model frees its ingress credits at once, has unbounded queues,
