@@ -700,6 +700,40 @@ Transmit timing, from the handshake in cycle ``a``:
      - ``a+17``
      - ``a+18``
 
+Slot claims. The bundle pipeline above has a fixed length, so the exact send
+latency holds only if a flit starts 14 cycles after the grant cycle. Under
+back-to-back flits that is every other cycle, so the port takes a message
+only in a cycle whose flit slot the calendar can keep, and the calendar then
+keeps it. ``gsl_xfr_cal`` reports ``xt_cm_go_slot`` (a flit can start at
+``a+17``) and ``xt_cm_snp_slot`` (at ``a+18``), and ``gsl_coh_tx`` gates the
+ready of each port with them while the link is open. Every taken message is a
+claim on slot ``c``, given to the calendar 17 cycles ahead of it
+(``cm_claim_go`` in the handshake cycle, ``cm_claim_snp`` from ``s1``), and
+shifted down to ``c-14``. For a claimed slot the calendar:
+
+- opens no fresh flit at ``c-1``;
+- places a row at ``c-2`` only if its continuation leaves room for five
+  units and a credit unit in ``c``;
+- places no row at ``c-3`` when the claim comes from a snoop, because its
+  continuation would start at ``c-1``;
+- lets ``mgt`` into ``c`` only if five units remain after it, and keeps a
+  pending gap out of ``c``.
+
+No claim is taken while a gap is pending, so claims on every other slot
+cannot keep the gap from its two free cycles.
+
+A row at ``c-3`` for a GO or SRSP would be decided in the handshake cycle
+itself. The port therefore takes a GO or SRSP only where no row can open at
+``c-3`` (no free or continuation slot there), or where the message already
+waited in the cycle before (``cm_go_pend``), in which case rows are held back
+from ``c-3``. Under load the first case holds in every other cycle. On a quiet
+link the message waits one cycle on its port. ``xt_cm_go_slot`` is also low
+in a cycle after a claim, and ``xt_cm_snp_slot`` is low whenever
+``xt_cm_go_slot`` is high, so claims are never on adjacent slots. A row
+continuing into a third flit leaves at most seven units there, so a claim on
+that flit needs no further rule. All of these only hold back other sources
+for a slot, and each of those keeps its own cycle count.
+
 Snoop release. ``gsl_coh_rx`` counts GOs unpacked (``xr_go_count``) and GOs
 delivered (handshakes on ``coh_go_rx``) in 12 bits. Each snoop's count, the
 unpacked count plus ``xr_snp_gos``, is kept in a flops array in SNP ingress

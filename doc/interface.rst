@@ -1124,7 +1124,11 @@ flits are back to back. A request of ``gsl_axi_tx`` is granted in cycle
 ``t`` only by placing its header in the flit whose first beat is on ``pcs_tx``
 at ``t+14``, and its data in the units that follow, continuing into the next
 protocol flits. Responses, management and coherence messages are placed by the
-same calendar, also 14 cycles after their grant. When
+same calendar, also 14 cycles after their grant. A ``GO`` or ``SRSP`` is
+taken on its port in cycle ``t`` only if the calendar can start a flit at
+``t+17`` with room for it, and a snoop only if it can start one at ``t+18``.
+The calendar then keeps that flit start and its room, holding back other
+messages if it must. When
 several sources want the same flit the sources take turns, round robin. A
 source is considered only while it holds the credits its message needs, and
 only if the flit is within the replay buffer limit and the per-flit caps.
@@ -1973,6 +1977,13 @@ Sending:
   holds back goes first, so a snoop held by one line does not hold back
   snoops to other lines, and snoops to one line keep their order.
 * Snoop responses wait in a queue of two and leave in acceptance order.
+* While messages are sent, ``coh_go_tx_ready`` and ``coh_srsp_tx_ready`` are
+  high only in a cycle ``t`` in which a flit can start at ``t+17``, and
+  ``coh_snp_tx_ready`` only in one in which a flit can start at ``t+18``
+  (Slot calendar and latencies). Under back-to-back flits this is every
+  other cycle, the GO and SRSP ready in one and the snoop ready in the
+  other. A ``GO`` or ``SRSP`` that waits on its port while the link is quiet
+  is taken in the next cycle.
 * One flit carries at most one ``GO``, one ``SNP`` and one ``SRSP`` from the
   port, in that order. Each leaves as soon as its own credits allow, so no
   coherence message waits on another one's credits. Full rate is one of each

@@ -31,6 +31,12 @@ module gsl_coh_tx #(
     output wire [   `GSL_MC_W-1:0] cm_res_class,
     output wire                    cm_res_rsp2,
     input  wire                    cm_res_grant,
+    // SLOT CLAIMS
+    output wire                    cm_claim_go,
+    output wire                    cm_claim_snp,
+    output wire                    cm_go_pend,
+    input  wire                    xt_cm_go_slot,      // a flit can start 17 cycles on
+    input  wire                    xt_cm_snp_slot,     // a flit can start 18 cycles on
     // STATUS AND EVENTS
     output wire [             6:0] co_go_count,
     output wire [             3:0] co_pool_count,
@@ -75,14 +81,16 @@ module gsl_coh_tx #(
   reg [1:0] srsp_count_reg;
 
   // The port takes a message again in the first cycle after either reset.
+  // While the link is open a message is taken only in a cycle whose flit
+  // slot, 17 cycles on (18 for a snoop), the calendar has kept free for it.
   wire port_on = !rst && !link_rst;
   wire go_room = go_count_reg != GO_FULL;
   wire snp_room = (pool_count_reg + {3'd0, s1_valid_reg}) < POOL_FULL;
   wire srsp_room = srsp_count_reg != 2'd2;
 
-  assign coh_go_tx_ready   = port_on && (!tx_open || go_room);
-  assign coh_snp_tx_ready  = port_on && (!tx_open || snp_room);
-  assign coh_srsp_tx_ready = port_on && (!tx_open || srsp_room);
+  assign coh_go_tx_ready   = port_on && (!tx_open || (go_room && xt_cm_go_slot));
+  assign coh_snp_tx_ready  = port_on && (!tx_open || (snp_room && xt_cm_snp_slot));
+  assign coh_srsp_tx_ready = port_on && (!tx_open || (srsp_room && xt_cm_go_slot));
 
   wire go_hs = coh_go_tx_valid && coh_go_tx_ready;
   wire snp_hs = coh_snp_tx_valid && coh_snp_tx_ready;
@@ -93,6 +101,24 @@ module gsl_coh_tx #(
 
   assign co_tx_drop = {1'b0, go_hs && !tx_open} + {1'b0, snp_hs && !tx_open} +
       {1'b0, srsp_hs && !tx_open};
+
+  // SLOT CLAIMS
+  // A GO or SRSP left waiting on its port asks the calendar to hold rows back
+  // from the slot that would cover its flit, so it is taken in the next cycle.
+  reg go_pend_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      go_pend_reg <= 1'b0;
+    end else begin
+      go_pend_reg <= tx_open && ((coh_go_tx_valid && go_room && !go_hs) ||
+          (coh_srsp_tx_valid && srsp_room && !srsp_hs));
+    end
+  end
+
+  assign cm_claim_go  = go_push || srsp_push;
+  assign cm_claim_snp = s1_valid_reg;
+  assign cm_go_pend   = go_pend_reg;
 
   // OFFER STATE
   reg off_valid_reg;

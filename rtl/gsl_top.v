@@ -310,6 +310,11 @@ module gsl_top #(
   wire [      `GSL_MC_W-1:0] cm_res_class;
   wire                       cm_res_rsp2;
   wire                       cm_res_grant;
+  wire                       cm_claim_go;
+  wire                       cm_claim_snp;
+  wire                       cm_go_pend;
+  wire                       xt_cm_go_slot;
+  wire                       xt_cm_snp_slot;
 
   // UNPACKER
   wire                       xr_req0_valid;
@@ -554,6 +559,11 @@ module gsl_top #(
           .cm_res_class     (cm_res_class),
           .cm_res_rsp2      (cm_res_rsp2),
           .cm_res_grant     (cm_res_grant),
+          .cm_claim_go      (cm_claim_go),
+          .cm_claim_snp     (cm_claim_snp),
+          .cm_go_pend       (cm_go_pend),
+          .xt_cm_go_slot    (xt_cm_go_slot),
+          .xt_cm_snp_slot   (xt_cm_snp_slot),
           .xr_snp_valid     (xr_snp_valid),
           .xr_snp           (xr_snp),
           .co_snp_pop       (co_snp_pop),
@@ -598,6 +608,9 @@ module gsl_top #(
       assign cm_res_chan       = {`GSL_CH_W{1'b0}};
       assign cm_res_class      = {`GSL_MC_W{1'b0}};
       assign cm_res_rsp2       = 1'b0;
+      assign cm_claim_go       = 1'b0;
+      assign cm_claim_snp      = 1'b0;
+      assign cm_go_pend        = 1'b0;
       assign co_rsp_pop        = 1'b0;
       assign co_snp_pop        = 1'b0;
       assign co_regs           = {4 * 32{1'b0}};
@@ -623,6 +636,8 @@ module gsl_top #(
         coh_srsp_rx_ready,
         coh_go_rx_ready,
         cm_res_grant,
+        xt_cm_go_slot,
+        xt_cm_snp_slot,
         xr_crsp_valid,
         xr_snp_valid,
         xr_snp,
@@ -995,6 +1010,11 @@ module gsl_top #(
       .cm_res_class      (cm_res_class),
       .cm_res_rsp2       (cm_res_rsp2),
       .cm_res_grant      (cm_res_grant),
+      .cm_claim_go       (cm_claim_go),
+      .cm_claim_snp      (cm_claim_snp),
+      .cm_go_pend        (cm_go_pend),
+      .xt_cm_go_slot     (xt_cm_go_slot),
+      .xt_cm_snp_slot    (xt_cm_snp_slot),
       .mgt_res_stamp     (mgt_res_stamp),
       .xt_wrow_req       (xt_wrow_req),
       .xt_wrow_idx       (xt_wrow_idx),

@@ -64,6 +64,12 @@ module gsl_xfr_cal #(
     input  wire [  `GSL_MC_W-1:0] cm_res_class,
     input  wire                   cm_res_rsp2,
     output wire                   cm_res_grant,
+    // COHERENCE SLOT CLAIMS
+    input  wire                   cm_claim_go,         // GO or SRSP taken, slot t+17
+    input  wire                   cm_claim_snp,        // snoop taken last cycle, slot t+17
+    input  wire                   cm_go_pend,          // GO or SRSP waiting on its port
+    output wire                   xt_cm_go_slot,
+    output wire                   xt_cm_snp_slot,
     // CREDITS
     input  wire [`GSL_CRED_W-1:0] cr_req,
     input  wire [`GSL_CRED_W-1:0] cr_rsp,
@@ -124,6 +130,10 @@ module gsl_xfr_cal #(
   localparam [12:0] REP_OPEN = REPLAY_DEPTH;
   localparam [12:0] REP_ROW = REPLAY_DEPTH - 2;
   localparam [5:0] LAST = `GSL_UNITS;
+  localparam [2:0] CM_MAX = 3'd5;
+  // A row continuing into a claimed flit leaves it room for CM_MAX units
+  // after a credit unit.
+  localparam [6:0] CLAIM_REM = {1'b0, LAST} - {4'd0, CM_MAX} - 7'd1;
 
   // Class bits {DCPL, WRITE, READ} of the per-flit caps on message ends.
   function [2:0] cap_bits;
@@ -155,6 +165,9 @@ module gsl_xfr_cal #(
   reg gap_armed_reg;
   reg rd_seen_reg;  // read offered last cycle
   reg [2:0] rd_seen_hi_reg;
+  reg claim16_reg;  // slot t+16 claimed by a coherence message
+  reg claim15_reg;
+  reg claim14_reg;
 
   // PRECOMPUTE REGISTERS
   reg p_ok_reg;
@@ -199,7 +212,11 @@ module gsl_xfr_cal #(
   // The rising edge of lt_gap_req already blocks the slot decided in its
   // cycle, so no grant follows the request.
   wire gap_rise = lt_gap_req & ~gap_req_reg;
-  wire p_slot_ok = (p_fresh | (p_cont & ~p_full)) & ~lt_stop & ~gap_pend_reg & ~gap_rise;
+  // A claimed slot is opened even while a gap is pending, and the slot just
+  // ahead of it is not opened fresh, because that flit would cover it.
+  wire p_gap_block = (gap_pend_reg | gap_rise) & ~claim15_reg;
+  wire p_slot_ok = (p_fresh | (p_cont & ~p_full)) & ~lt_stop & ~p_gap_block &
+      ~(claim16_reg & ~p_cont);
   wire [2:0] p_flags0 = p_cont ? cap_bits(cont_class_reg) : 3'b000;
 
   wire st_boot = ls_state == `GSL_LS_BOOT;
@@ -259,7 +276,10 @@ module gsl_xfr_cal #(
   wire na_gate = p_slot_ok & st_all & p_rep_open;
   wire row_gate = p_slot_ok & st_all & p_rep_row;
 
-  wire mgt_elig = mgt_res_valid & ~mgt_res_row_en & mgt_cred & ~|(mgt_cap & p_flags0);
+  // In a claimed slot mgt leaves room for the largest coherence bundle.
+  wire [6:0] mgt_claim_end = {1'b0, p_fill} + {4'd0, mgt_hi} + {4'd0, CM_MAX};
+  wire mgt_fit = ~claim15_reg | (mgt_claim_end <= {1'b0, LAST});
+  wire mgt_elig = mgt_res_valid & ~mgt_res_row_en & mgt_cred & ~|(mgt_cap & p_flags0) & mgt_fit;
   wire [2:0] p_flags1 = p_flags0 | (mgt_elig ? mgt_cap : 3'b000);
   wire cm_elig = cm_res_valid & ~cm_res_row_en & cm_cred & ~|(cm_cap & p_flags1);
   wire [2:0] p_flags2 = p_flags1 | (cm_elig ? cm_cap : 3'b000);
@@ -417,7 +437,31 @@ module gsl_xfr_cal #(
   wire [2:0] wr_cap = cap_bits(wr_res_class);
   wire [2:0] rd_cap = cap_bits(rd_res_class);
 
-  wire wr_place = wr_res_row_en ? (~p_narow_reg & p_rep_row_reg) :
+  // COHERENCE SLOT CLAIMS
+  // A GO or SRSP taken in cycle t is granted at t+3 into the flit at t+17,
+  // and a snoop one cycle later, so the calendar must start a flit there
+  // with room for the bundle. A row opened at t+14 would continue at t+16 and
+  // cover it, so the port takes a GO or SRSP only where no row can open at
+  // t+14, or where it was already waiting and rows are held back instead. A
+  // row two flits ahead of a claimed slot must leave room in it. No claim is
+  // taken while a gap is pending, so a stream of claims cannot starve it.
+  wire go_slot_base = ~start_reg[16] & ~claim16_reg & ~(p_ok_reg & d_cont) & ~gap_pend_reg;
+  wire row14_hold = cm_claim_snp | (cm_go_pend & go_slot_base & d_fresh);
+  wire go_slot = go_slot_base & ~(p_ok_reg & d_fresh & ~row14_hold);
+  wire snp_slot = ~start_reg[17] & ~cm_claim_snp & ~go_slot & ~gap_pend_reg;
+
+  wire [2:0] rd_hi_live = rd_res_valid ? rd_hi : 3'd0;
+  wire [2:0] wr_hi_short = (wr_res_valid & ~wr_res_row_en) ? wr_hi : 3'd0;
+  wire [6:0] wr_rem_most = {2'd0, p_pos_b_reg} + {4'd0, wr_hi} + (wr_res_row_be ? 7'd5 : 7'd1) +
+      {4'd0, rd_hi_live};
+  wire [6:0] na_rem_most = p_narow_rem_reg + {4'd0, rd_hi_live} + {4'd0, wr_hi_short};
+  wire wr_row_hold = row14_hold | (claim16_reg & (wr_rem_most > CLAIM_REM));
+  wire na_row_hold = row14_hold | (claim16_reg & (na_rem_most > CLAIM_REM));
+
+  assign xt_cm_go_slot  = go_slot;
+  assign xt_cm_snp_slot = snp_slot;
+
+  wire wr_place = wr_res_row_en ? (~p_narow_reg & p_rep_row_reg & ~wr_row_hold) :
       (p_rep_open_reg & ~|(wr_cap & p_flags_reg));
   wire rd_place = ~rd_res_row_en & p_rep_open_reg & ~|(rd_cap & p_flags_reg);
   wire wr_cred = (~wr_res_chan[`GSL_CHB_REQ] | p_req1_reg) & (~wr_res_chan[`GSL_CHB_DAT] | p_dat1_reg);
@@ -436,7 +480,7 @@ module gsl_xfr_cal #(
   wire g_cm = p_g_cm_reg & d_ok;
   wire g_r0s = p_g_r0s_reg & d_ok;
   wire g_r1s = p_g_r1s_reg & d_ok;
-  wire g_na = p_narow_reg & d_ok;
+  wire g_na = p_narow_reg & d_ok & ~na_row_hold;
   wire g_r0 = g_r0s | (g_na & ~p_narow_r1_reg);
   wire g_r1 = g_r1s | (g_na & p_narow_r1_reg);
   wire any_g = g_wr | g_rd | g_mgt | g_cm | g_r0 | g_r1;
@@ -521,18 +565,24 @@ module gsl_xfr_cal #(
       gap_armed_reg   <= 1'b0;
       rd_seen_reg     <= 1'b0;
       rd_seen_hi_reg  <= 3'd0;
+      claim16_reg     <= 1'b0;
+      claim15_reg     <= 1'b0;
+      claim14_reg     <= 1'b0;
       xt_credit_stall <= 1'b0;
     end else begin
       start_reg     <= start_next;
       busy_reg      <= busy_next;
       gap_armed_reg <= gap_pend_reg;
       rd_seen_reg   <= rd_res_valid;
+      claim16_reg   <= cm_claim_go | cm_claim_snp;
+      claim15_reg   <= claim16_reg;
+      claim14_reg   <= claim15_reg;
       if (rd_res_valid) begin
         rd_seen_hi_reg <= rd_hi_now;
       end
 
       // gap: both cycles of a free slot stay empty
-      if (gap_pend_reg & gap_armed_reg & d_fresh) begin
+      if (gap_pend_reg & gap_armed_reg & d_fresh & ~claim14_reg & ~claim15_reg) begin
         gap_pend_reg <= 1'b0;
       end else if (gap_rise) begin
         gap_pend_reg <= 1'b1;

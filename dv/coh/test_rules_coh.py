@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -33,7 +31,5 @@ def test_coherent_flag_paths():
     run("coherent_flag_paths", seed=331)
 
 
-@pytest.mark.xfail(strict=True, reason="with A's flits full of writes, GO and SRSP leave 17 or 18 cycles after "
-                   "their handshake and snoops 18 or 19, where the specification states exactly 17 and 18")
 def test_coh_latency_under_writes():
     run("coh_latency_under_writes", seed=333)

@@ -17,7 +17,9 @@ module coh_tx_harness #(
     input wire       snp_watch,  // names the watched snoop
     input wire       snp_line,
     input wire       srsp_valid,
-    input wire       grant
+    input wire       grant,
+    input wire       go_slot,
+    input wire       snp_slot
 );
 
   localparam UW = `GSL_UNIT_W;
@@ -82,6 +84,11 @@ module coh_tx_harness #(
       .cm_res_class     (res_class),
       .cm_res_rsp2      (res_rsp2),
       .cm_res_grant     (grant),
+      .cm_claim_go      (),
+      .cm_claim_snp     (),
+      .cm_go_pend       (),
+      .xt_cm_go_slot    (go_slot),
+      .xt_cm_snp_slot   (snp_slot),
       .co_go_count      (go_count),
       .co_pool_count    (pool_count),
       .co_go_sent       (go_sent),
