@@ -479,7 +479,9 @@ module gsl_xfr_cal #(
   wire g_mgt = p_g_mgt_reg & d_ok;
   wire g_cm = p_g_cm_reg & d_ok;
   wire g_r0s = p_g_r0s_reg & d_ok;
-  wire g_r1s = p_g_r1s_reg & d_ok;
+  // rsp1 short rides only beside an rsp0 row, so it is held with that row.
+  wire na_held = p_narow_reg & na_row_hold;
+  wire g_r1s = p_g_r1s_reg & d_ok & ~(na_held & ~p_narow_r1_reg);
   wire g_na = p_narow_reg & d_ok & ~na_row_hold;
   wire g_r0 = g_r0s | (g_na & ~p_narow_r1_reg);
   wire g_r1 = g_r1s | (g_na & p_narow_r1_reg);

@@ -1,4 +1,4 @@
-// Checker of the slot calendar's row arbitration.
+// Checker of the slot calendar's row arbitration and coherence slot claims.
 `include "gsl_defs.vh"
 module gsl_xfr_cal_sva (
     input wire       clk,
@@ -13,7 +13,15 @@ module gsl_xfr_cal_sva (
     input wire [2:0] rd_hi,
     input wire       rd_cred,
     input wire       rd_place,
-    input wire       wr_res_valid
+    input wire       wr_res_valid,
+    input wire [1:0] start_near,    // flit starts at t+14 and t+13
+    input wire       cm_claim_go,
+    input wire       cm_claim_snp,
+    input wire       claim16_reg,
+    input wire       claim15_reg,
+    input wire       claim14_reg,
+    input wire       p_full,
+    input wire [5:0] p_fill
 );
 
   // ROOM KEPT FOR THE READ
@@ -28,6 +36,23 @@ module gsl_xfr_cal_sva (
   a_read_beside_row :
   assert property (@(posedge clk) disable iff (rst || link_rst)
       g_na && rd_res_valid && rd_cred && rd_place && !wr_res_valid && (rd_hi <= rd_keep_q) |-> g_rd);
+
+  // COHERENCE SLOT CLAIMS
+  a_claims_apart :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      (cm_claim_go || cm_claim_snp) |-> !claim16_reg);
+
+  // No flit covers a claimed slot, from the cycle its flit is decided.
+  a_claim_uncovered_p :
+  assert property (@(posedge clk) disable iff (rst || link_rst) claim15_reg |-> !start_near[1]);
+
+  a_claim_uncovered_d :
+  assert property (@(posedge clk) disable iff (rst || link_rst) claim14_reg |-> !start_near[0]);
+
+  // A continuation into a claimed flit leaves room for the largest bundle.
+  a_claim_room :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      claim15_reg |-> !p_full && (p_fill <= 6'd26));
 
 endmodule
 
@@ -44,5 +69,13 @@ bind gsl_xfr_cal gsl_xfr_cal_sva u_xfr_cal_sva (
     .rd_hi       (rd_hi),
     .rd_cred     (rd_cred),
     .rd_place    (rd_place),
-    .wr_res_valid(wr_res_valid)
+    .wr_res_valid(wr_res_valid),
+    .start_near  (start_reg[14:13]),
+    .cm_claim_go (cm_claim_go),
+    .cm_claim_snp(cm_claim_snp),
+    .claim16_reg (claim16_reg),
+    .claim15_reg (claim15_reg),
+    .claim14_reg (claim14_reg),
+    .p_full      (p_full),
+    .p_fill      (p_fill)
 );
