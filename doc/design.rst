@@ -256,7 +256,7 @@ which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` rises in the cycle of ``lr
 expiring, and falls so that the first new flit directly follows the last
 replayed flit. On a rising edge of ``lt_gap_req``, ``gsl_xfr_tx`` stops granting
 and leaves its next free flit slot empty, both cycles of it, after any
-continuation flits already owed. ``lt_gap_req`` stays high until that hole
+continuation flits already owed and any slot claimed by the coherence port. ``lt_gap_req`` stays high until that hole
 shows in ``xt_busy_ahead``. ``lt_acked_seq`` is the
 last acknowledged sequence number. ``gsl_xfr_tx`` numbers protocol flits
 itself and grants a new flit only while the flits after ``lt_acked_seq``, up
@@ -719,8 +719,10 @@ shifted down to ``c-14``. For a claimed slot the calendar:
 - lets ``mgt`` into ``c`` only if five units remain after it, and keeps a
   pending gap out of ``c``.
 
-No claim is taken while a gap is pending, so claims on every other slot
-cannot keep the gap from its two free cycles.
+A response row held back this way also holds the ``rsp1`` short message
+beside it, because ``rsp1`` is granted only with ``rsp0``. No claim is taken
+while a gap is pending, so claims on every other slot cannot keep the gap
+from its two free cycles.
 
 A row at ``c-3`` for a GO or SRSP would be decided in the handshake cycle
 itself. The port therefore takes a GO or SRSP only where no row can open at

@@ -1035,17 +1035,15 @@ layout size first:
      - 24 GOs, snoops and snoop responses 60 to 100 cycles apart while A's
        flits are full of 256-byte writes and B answers reads. Every message
        must leave at its send figure and arrive at the delivery figure
-       (expected failure)
      - 7.6
 
-``coh_latency_under_writes`` is an expected failure. Delivery took exactly
-10 cycles for all 24 messages, but with A's flits back to back a GO or SRSP
-left 17 or 18 cycles after its handshake and a snoop 18 or 19. The extra
-cycle came whenever the flit stream started on the other parity from the
-handshake, so no flit began 17 cycles after a GO's handshake. The figures'
-conditions (credits, no replay, nothing ahead in the coherence transmit
-path) all held. Either the figures need an idle link as a condition, or the
-port has to time its handshake to the flit stream as ``s_axi`` does.
+``coh_latency_under_writes`` failed while the coherence port took a message
+in any cycle. With A's flits back to back a GO or SRSP left 17 or 18 cycles
+after its handshake and a snoop 18 or 19, whenever the flit stream ran on the
+other parity from the handshake. The port now takes a message only in a
+cycle whose flit slot the calendar keeps for it (Coherence port in the design
+notes), and the case passes with every GO and SRSP at 17, every snoop at 18
+and every delivery at 10.
 
 ``wlast_from_awlen`` is an expected failure. The bound checker ``a_wlast``
 stops the run at the first W beat whose ``WLAST`` disagrees with ``AWLEN``,

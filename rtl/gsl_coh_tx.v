@@ -88,8 +88,13 @@ module gsl_coh_tx #(
   wire snp_room = (pool_count_reg + {3'd0, s1_valid_reg}) < POOL_FULL;
   wire srsp_room = srsp_count_reg != 2'd2;
 
-  assign coh_go_tx_ready   = port_on && (!tx_open || (go_room && xt_cm_go_slot));
-  assign coh_snp_tx_ready  = port_on && (!tx_open || (snp_room && xt_cm_snp_slot));
+  // A snoop waits while a GO to its line waits on the GO port, because the
+  // two are never taken in one cycle and the agent counts that GO as earlier.
+  wire snp_behind_go = coh_go_tx_valid &&
+      (coh_go_tx_msg[`GSL_CM_LINE] == coh_snp_tx_msg[`GSL_CM_LINE]);
+
+  assign coh_go_tx_ready = port_on && (!tx_open || (go_room && xt_cm_go_slot));
+  assign coh_snp_tx_ready = port_on && (!tx_open || (snp_room && xt_cm_snp_slot && !snp_behind_go));
   assign coh_srsp_tx_ready = port_on && (!tx_open || (srsp_room && xt_cm_go_slot));
 
   wire go_hs = coh_go_tx_valid && coh_go_tx_ready;

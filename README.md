@@ -129,8 +129,8 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | two-way 256-byte remote writes at full size, 200-cycle local memory | 90% of flit bandwidth | 90.8% at each completer, every seed | `make test` (seed 71), `make perf` (73 to 79) (`test_perf.py::test_completer_writes_remote`) |
 | two-way 256-byte remote reads at full size, 200-cycle local memory | 90% of flit bandwidth | 90.7% at each completer, every seed | `make test` (seed 71), `make perf` (73 to 79) (`test_perf.py::test_completer_reads_remote`) |
 | the same with 2% coherent-flagged requests that complete locally | 90% of flit bandwidth | writes 89.8% to 90.3%, reads 89.97% to 91.1% (per seed in `doc/verification.rst`) | `make test` (seed 71), `make perf` (73 to 79) (`test_perf.py::test_completer_writes`, `test_completer_reads`) |
-| `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`) |
-| `coh_snp_tx` handshake to first flit beat | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`) |
+| `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat, idle link and flits back to back under writes | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`, `test_rules_coh.py::test_coh_latency_under_writes`) |
+| `coh_snp_tx` handshake to first flit beat, as above | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`, `test_rules_coh.py::test_coh_latency_under_writes`) |
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%) and `gsl_xfr_rx` (lines 99.8%, branches 99.1%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
@@ -294,12 +294,6 @@ Targets missed and checks not yet in place:
   failure. The bound checker `a_wlast` stops the run at a W beat whose
   `WLAST` disagrees with `AWLEN`, while the specification says `WLAST` is not
   used to end a burst. Without the checkers the case passes.
-- `dv/coh/test_rules_coh.py` `test_coh_latency_under_writes` is a strict
-  expected failure. With the outgoing flits back to back under 256-byte
-  writes, GO and SRSP leave 17 or 18 cycles after their `coh_*_tx` handshake
-  and snoops 18 or 19, by the phase of the flit stream, where the
-  specification states exactly 17 and 18. On an idle link they are exact
-  (`test_coh.py` `test_coh_latency`).
 - Mutant m04 is waived, one of the two waivers the project allows. The state
   in which it would drop a staged row is proved unreachable by `make formal`
   (`dv/formal/axi_tx/row_write*.sby`). Elsewhere it only delays a W
