@@ -731,7 +731,10 @@ waited in the cycle before (``cm_go_pend``), in which case rows are held back
 from ``c-3``. Under load the first case holds in every other cycle. On a quiet
 link the message waits one cycle on its port. ``xt_cm_go_slot`` is also low
 in a cycle after a claim, and ``xt_cm_snp_slot`` is low whenever
-``xt_cm_go_slot`` is high, so claims are never on adjacent slots. A row
+``xt_cm_go_slot`` is high, so claims are never on adjacent slots. Because a
+GO and a snoop are then never taken in one cycle, a snoop is not taken while
+a GO to its line is valid on ``coh_go_tx``, and the GO presented with it
+stays ahead. A row
 continuing into a third flit leaves at most seven units there, so a claim on
 that flit needs no further rule. All of these only hold back other sources
 for a slot, and each of those keeps its own cycle count.

@@ -1984,6 +1984,9 @@ Sending:
   other cycle, the GO and SRSP ready in one and the snoop ready in the
   other. A ``GO`` or ``SRSP`` that waits on its port while the link is quiet
   is taken in the next cycle.
+* A ``GO`` and a snoop are never taken in one cycle. ``coh_snp_tx_ready`` is
+  low while ``coh_go_tx_valid`` is high with the snoop's line, so a GO
+  presented no later than a snoop to its line is taken first.
 * One flit carries at most one ``GO``, one ``SNP`` and one ``SRSP`` from the
   port, in that order. Each leaves as soon as its own credits allow, so no
   coherence message waits on another one's credits. Full rate is one of each
