@@ -168,7 +168,6 @@ async def rst_root_held(dut):
 
     # rst of a, with its agent and requester
     env.mark_outstanding_fuzzy("b")
-    env.void_requester("a")
     traffic[0].cancel()
     port = env.ports["a"]
     await RisingEdge(port.clk)
@@ -177,7 +176,9 @@ async def rst_root_held(dut):
         env.agent["a"].queues[channel].clear()
     port.rst.value = 1
     env.link_state["a"] = LINK_DOWN
+    # A B that completes before the rst takes effect still belongs to a's requests.
     await env.cycles(6, "a")
+    env.void_requester("a")
     await RisingEdge(port.clk)
     port.rst.value = 0
     rst_end = env.rst_last["a"]
