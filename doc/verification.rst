@@ -1354,6 +1354,13 @@ Measured with ``pytest dv/coh``:
    * - SNP send latency
      - exactly 18
      - 18 in all 20 messages
+   * - GO and SRSP send latency, A's flits back to back under writes
+     - exactly 17
+     - 17 in all 8 and 8 messages of ``coh_latency_under_writes``
+       (``test_rules_coh.py``)
+   * - SNP send latency, the same run
+     - exactly 18
+     - 18 in all 8 messages
    * - delivery latency, all three kinds
      - exactly 10
      - 10 in all 60 messages
