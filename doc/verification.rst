@@ -1033,17 +1033,15 @@ layout size first:
      - 24 GOs, snoops and snoop responses 60 to 100 cycles apart while A's
        flits are full of 256-byte writes and B answers reads. Every message
        must leave at its send figure and arrive at the delivery figure
-       (expected failure)
      - 7.6
 
-``coh_latency_under_writes`` is an expected failure. Delivery took exactly
-10 cycles for all 24 messages, but with A's flits back to back a GO or SRSP
-left 17 or 18 cycles after its handshake and a snoop 18 or 19. The extra
-cycle came whenever the flit stream started on the other parity from the
-handshake, so no flit began 17 cycles after a GO's handshake. The figures'
-conditions (credits, no replay, nothing ahead in the coherence transmit
-path) all held. Either the figures need an idle link as a condition, or the
-port has to time its handshake to the flit stream as ``s_axi`` does.
+``coh_latency_under_writes`` failed while the coherence port took a message
+in any cycle. With A's flits back to back a GO or SRSP left 17 or 18 cycles
+after its handshake and a snoop 18 or 19, whenever the flit stream ran on the
+other parity from the handshake. The port now takes a message only in a
+cycle whose flit slot the calendar keeps for it (Coherence port in the design
+notes), and the case passes with every GO and SRSP at 17, every snoop at 18
+and every delivery at 10.
 
 ``wlast_from_awlen`` first stopped at the bound checker of ``gsl_axi_tx``,
 which required ``WLAST`` to match ``AWLEN``. The specification takes the
@@ -1353,6 +1351,13 @@ Measured with ``pytest dv/coh``:
    * - SNP send latency
      - exactly 18
      - 18 in all 20 messages
+   * - GO and SRSP send latency, A's flits back to back under writes
+     - exactly 17
+     - 17 in all 8 and 8 messages of ``coh_latency_under_writes``
+       (``test_rules_coh.py``)
+   * - SNP send latency, the same run
+     - exactly 18
+     - 18 in all 8 messages
    * - delivery latency, all three kinds
      - exactly 10
      - 10 in all 60 messages
