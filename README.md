@@ -441,6 +441,12 @@ Weaknesses:
   `piece_addr_reg`, and `split_left_reg` and `split_addr_reg` of the read
   splitter), so another synthesis could show the same gate-level X
   pessimism there. They were known in the run of the row.
+- `coh_snp_tx_ready` is held low while a GO to the same line is valid on
+  `coh_go_tx`, a combinational path from the GO port's valid and 48-bit line
+  address to the snoop port's ready. It keeps a snoop from being taken in the
+  cycle of an earlier GO to its line, because the two ports now take
+  handshakes in different cycles of the flit stream. This path has not been
+  synthesized or timed, and `u_coh` was laid out before it existed.
 - The time bench's step check is not modular, so a forced negative offset
   that takes the timebase below zero is reported as a 2^64 ns step.
 - The switch model frees its ingress credits at once, has unbounded queues,
