@@ -37,7 +37,7 @@ module cpl_check #(
     input wire                  s_axi_rready,
     input wire [        TW-1:0] watch_tag,
     input wire [        IW-1:0] watch_id,
-    input wire [           2:0] watch_write,  // issue number among the ID's write bursts
+    input wire [           3:0] watch_write,  // issue number among the ID's write bursts
     input wire [           2:0] watch_read,
     input wire [          31:0] cfg_tag_timeout,
     input wire [           9:0] cfg_quar_thresh,
@@ -56,7 +56,7 @@ module cpl_check #(
   // Free inputs held constant from the first cycle.
   reg [TW-1:0] watch_tag_reg;
   reg [IW-1:0] watch_id_reg;
-  reg [2:0] watch_write_reg;
+  reg [3:0] watch_write_reg;
   reg [2:0] watch_read_reg;
   reg [31:0] timeout_reg;
   reg [9:0] quar_thresh_reg;
@@ -332,9 +332,13 @@ module cpl_check #(
   // The watched ID's write and read bursts are numbered in issue order. The
   // watched burst of each kind keeps the tags of its remote pieces not yet
   // completed, the worst status of its pieces (writes) and its beat count
-  // (reads). Counts stop at 7, past every issue number watched.
-  reg [2:0] write_issued_reg;  // write bursts of the ID whose last piece is in
-  reg [2:0] write_answered_reg;  // B responses of the ID
+  // (reads). Read counts stop at 7, past every issue number the bounded proof
+  // reaches. Write counts wrap at 16, because a count that stops would fail
+  // the eighth B of an ID, and the watched burst's record starts again at its
+  // first piece. No more than 12 write bursts of one ID are in flight (8
+  // entries and 4 B slots), so the numbers mod 16 tell them apart.
+  reg [3:0] write_issued_reg;  // write bursts of the ID whose last piece is in
+  reg [3:0] write_answered_reg;  // B responses of the ID
   reg [TAGS-1:0] write_waiting_reg;
   reg [1:0] write_worst_reg;
   reg [2:0] read_issued_reg;
@@ -357,8 +361,8 @@ module cpl_check #(
 
   always @(posedge clk) begin
     if (rst) begin
-      write_issued_reg   <= 3'd0;
-      write_answered_reg <= 3'd0;
+      write_issued_reg   <= 4'd0;
+      write_answered_reg <= 4'd0;
       write_waiting_reg  <= {TAGS{1'b0}};
       write_worst_reg    <= 2'd0;
       read_issued_reg    <= 3'd0;
@@ -368,22 +372,27 @@ module cpl_check #(
       read_sent_reg      <= 5'd0;
     end else begin
       // completions, then pieces of this cycle
-      write_worst_reg <= worst_next;
-      if (write_done_watched) write_waiting_reg[complete_tag] <= 1'b0;
+      if (write_watched && !write_open_reg) begin
+        write_worst_reg   <= local_status;
+        write_waiting_reg <= {TAGS{1'b0}};
+      end else begin
+        write_worst_reg <= worst_next;
+        if (write_done_watched) write_waiting_reg[complete_tag] <= 1'b0;
+      end
       if (complete_now) read_waiting_reg[complete_tag] <= 1'b0;
       if (write_watched && !at_wpc_local) write_waiting_reg[write_tag] <= 1'b1;
       if (read_watched) begin
         read_beats_reg <= read_beats_reg + at_rpc_beats[4:0];
         if (!at_rpc_local) read_waiting_reg[read_tag] <= 1'b1;
       end
-      if (at_wpc_valid && at_wpc_last && (at_wpc_id == watch_id) && (write_issued_reg != 3'd7)) begin
-        write_issued_reg <= write_issued_reg + 3'd1;
+      if (at_wpc_valid && at_wpc_last && (at_wpc_id == watch_id)) begin
+        write_issued_reg <= write_issued_reg + 4'd1;
       end
       if (at_rpc_valid && at_rpc_last && (at_rpc_id == watch_id) && (read_issued_reg != 3'd7)) begin
         read_issued_reg <= read_issued_reg + 3'd1;
       end
-      if (b_watched_id && (write_answered_reg != 3'd7)) begin
-        write_answered_reg <= write_answered_reg + 3'd1;
+      if (b_watched_id) begin
+        write_answered_reg <= write_answered_reg + 4'd1;
       end
       if (r_watched_id) begin
         read_sent_reg <= s_axi_rlast ? 5'd0 : read_sent_reg + 5'd1;
@@ -398,7 +407,7 @@ module cpl_check #(
       // that burst has completed, with the worst status of its pieces.
       always @(*) begin
         if (live && b_watched_id) begin
-          assert (write_answered_reg < write_issued_reg);
+          assert (write_answered_reg != write_issued_reg);
           if (write_answered_reg == watch_write) begin
             assert (write_waiting_reg == {TAGS{1'b0}});
             assert (s_axi_bresp == write_worst_reg);
@@ -411,7 +420,7 @@ module cpl_check #(
     if (CHECK == 4) begin : g_reach
       always @(*) begin
         if (live) begin
-          cover (b_watched_id && (write_answered_reg == 3'd1));
+          cover (b_watched_id && (write_answered_reg == 4'd1));
           cover (r_watched_id && s_axi_rlast && (read_answered_reg == 3'd1));
           cover (complete_now && u_cpl.complete_sweep && (complete_tag == watch_tag));
         end
@@ -1080,6 +1089,216 @@ module cpl_check #(
                 assert (!entry_read_reg[write_next]);
                 assert (entry_id_reg[write_next] == entry_id_reg[e]);
               end
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // WRITE ORDER INVARIANTS
+  // Built with CHECK=1 and INDUCT=1 only. Each write entry of the watched ID
+  // keeps the issue number of its burst, which rises by one after each last
+  // piece along the ID list, through the registration stages, up to the
+  // issue count. The head belongs to the oldest burst without a B, and the B
+  // queue holds the bursts before it in order, so issued minus answered
+  // counts the B slots of the ID and the last pieces not yet released. The
+  // watched burst's record is its pieces' statuses, done or staged, and the
+  // ID's worst status in the release logic while the burst is released.
+  generate
+    if ((CHECK == 1) && (INDUCT != 0)) begin : g_write_induct
+      localparam BW = IW + 2;
+
+      reg [4*ENTRIES-1:0] burst_reg;
+      reg [4*ENTRIES-1:0] piece_reg;  // piece number, so a list never closes on itself
+      reg [ENTRIES-1:0] last_reg;
+      reg [ENTRIES-1:0] first_reg;
+      reg [3:0] pieces_reg;  // pieces of the ID taken, mod 16
+
+      always @(posedge clk) begin
+        if (at_wpc_valid) begin
+          burst_reg[4*g_induct.take_write_entry+:4] <= write_issued_reg;
+          piece_reg[4*g_induct.take_write_entry+:4] <= pieces_reg;
+          last_reg[g_induct.take_write_entry]       <= at_wpc_last;
+          first_reg[g_induct.take_write_entry]      <= !write_open_reg;
+        end
+        if (rst) begin
+          pieces_reg <= 4'd0;
+        end else if (at_wpc_valid && (at_wpc_id == watch_id)) begin
+          pieces_reg <= pieces_reg + 4'd1;
+        end
+      end
+
+      wire watch_valid = (watch_id[IW-1:1] == 0);
+      wire wid = watch_id[0];
+      wire watch_open = write_open_reg && (write_open_id_reg == watch_id);
+      wire [3:0] issued = write_issued_reg - write_answered_reg;
+      wire [3:0] watch_distance = watch_write - write_answered_reg;
+      wire started = (watch_distance < issued) || ((watch_distance == issued) && watch_open);
+      wire [1:0] release_worst = watch_valid ? u_cpl.u_wrel.worst_reg[2*wid+:2] : 2'd0;
+      wire live_list = watch_valid && u_cpl.write_live_reg[wid];
+      wire [EW-1:0] tail = u_cpl.u_write_tail.g_flops.mem[wid];
+      wire [EW-1:0] stage_1 = u_cpl.write_stage1_entry_reg;
+      wire [EW-1:0] stage_2 = u_cpl.write_stage2_entry_reg;
+      wire mine_1 = u_cpl.write_stage1_valid_reg && (u_cpl.write_stage1_id_reg == watch_id);
+      wire mine_2 = u_cpl.write_stage2_valid_reg && (u_cpl.write_stage2_id_reg == watch_id);
+
+      // entries of the watched ID in the list or a registration stage
+      reg [ENTRIES-1:0] mine;
+      reg [3:0] last_count;
+      reg [1:0] burst_worst;
+      reg [TAGS-1:0] waiting;
+      reg [1:0] status;
+      integer k;
+
+      always @(*) begin
+        last_count  = 0;
+        burst_worst = 2'd0;
+        waiting     = {TAGS{1'b0}};
+        for (k = 0; k < ENTRIES; k = k + 1) begin
+          mine[k] = g_induct.in_use_reg[k] && !g_induct.entry_read_reg[k] &&
+                    ({{(IW - 1) {1'b0}}, g_induct.entry_id_reg[k]} == watch_id) &&
+                    (g_induct.registered_all[k] ||
+                     (u_cpl.write_stage1_valid_reg && (stage_1 == k)) ||
+                     (u_cpl.write_stage2_valid_reg && (stage_2 == k)));
+          if (mine[k] && last_reg[k]) last_count = last_count + 4'd1;
+          if (mine[k] && (burst_reg[4*k+:4] == watch_write)) begin
+            status = 2'd0;
+            if (u_cpl.done_reg[k]) status = u_cpl.status_reg[2*k+:2];
+            else if (k >= TAGS && u_cpl.write_stage2_valid_reg && (stage_2 == k)) begin
+              status = u_cpl.write_stage2_status_reg;
+            end else if (k >= TAGS) status = u_cpl.write_stage1_status_reg;
+            if (status > burst_worst) burst_worst = status;
+            if ((k < TAGS) && !u_cpl.done_reg[k]) waiting[k] = 1'b1;
+          end
+        end
+      end
+
+      // B slots of the watched ID, oldest first
+      reg [3:0] queued;
+      reg [1:0] queued_worst;
+      reg [1:0] slot_index;
+      reg [BW-1:0] slot;
+      reg slot_ids_known;
+      integer j;
+
+      always @(*) begin
+        queued         = 4'd0;
+        queued_worst   = 2'd0;
+        slot_ids_known = 1'b1;
+        for (j = 0; j < 4; j = j + 1) begin
+          slot_index = u_cpl.u_wrel.u_b_queue.read_ptr_reg + j[1:0];
+          slot       = u_cpl.u_wrel.u_b_queue.slots_reg[BW*slot_index+:BW];
+          if ((j < u_cpl.u_wrel.u_b_queue.count_reg) && (slot[BW-1:3] != 0)) begin
+            slot_ids_known = 1'b0;
+          end
+          if ((j < u_cpl.u_wrel.u_b_queue.count_reg) && (slot[BW-1:2] == watch_id)) begin
+            if (queued == watch_distance) queued_worst = slot[1:0];
+            queued = queued + 4'd1;
+          end
+        end
+      end
+
+      wire [3:0] tail_next = burst_reg[4*tail+:4] + last_reg[tail];
+      wire [3:0] stage_2_next = burst_reg[4*stage_2+:4] + last_reg[stage_2];
+      wire [3:0] stage_1_next = burst_reg[4*stage_1+:4] + last_reg[stage_1];
+      wire [3:0] stage_2_distance = burst_reg[4*stage_2+:4] - write_answered_reg;
+      wire [3:0] stage_1_distance = burst_reg[4*stage_1+:4] - write_answered_reg;
+      wire [1:0] head_worst = (watch_distance == queued) ? release_worst : 2'd0;
+      wire [1:0] record_worst = (head_worst > burst_worst) ? head_worst : burst_worst;
+
+      always @(*) begin
+        if (live) begin
+          assert (issued == queued + last_count);
+          assert (u_cpl.u_wrel.u_b_queue.count_reg + u_cpl.u_wrel.release_valid_reg <= 4);
+          assert (u_cpl.u_wrel.u_b_queue.write_ptr_reg - u_cpl.u_wrel.u_b_queue.read_ptr_reg ==
+                  u_cpl.u_wrel.u_b_queue.count_reg[1:0]);
+          assert (slot_ids_known);
+
+          // registration stages follow the tail
+          if (mine_1) assert (last_reg[stage_1] == u_cpl.write_stage1_last_reg);
+          if (mine_2) begin
+            if (live_list) begin
+              assert (burst_reg[4*stage_2+:4] == tail_next);
+              assert (piece_reg[4*stage_2+:4] == piece_reg[4*tail+:4] + 4'd1);
+              assert (first_reg[stage_2] == last_reg[tail]);
+            end else begin
+              assert (stage_2_distance == queued);
+              if (first_reg[stage_2]) assert (release_worst == 2'd0);
+            end
+          end
+          if (mine_1) begin
+            if (mine_2) begin
+              assert (burst_reg[4*stage_1+:4] == stage_2_next);
+              assert (piece_reg[4*stage_1+:4] == piece_reg[4*stage_2+:4] + 4'd1);
+              assert (first_reg[stage_1] == last_reg[stage_2]);
+            end else if (live_list) begin
+              assert (burst_reg[4*stage_1+:4] == tail_next);
+              assert (piece_reg[4*stage_1+:4] == piece_reg[4*tail+:4] + 4'd1);
+              assert (first_reg[stage_1] == last_reg[tail]);
+            end else begin
+              assert (stage_1_distance == queued);
+              if (first_reg[stage_1]) assert (release_worst == 2'd0);
+            end
+          end
+
+          // the newest piece against the issue count
+          if (mine_1) begin
+            assert (piece_reg[4*stage_1+:4] + 4'd1 == pieces_reg);
+            assert (stage_1_next == write_issued_reg);
+            assert (watch_open == !last_reg[stage_1]);
+          end else if (mine_2) begin
+            assert (piece_reg[4*stage_2+:4] + 4'd1 == pieces_reg);
+            assert (stage_2_next == write_issued_reg);
+            assert (watch_open == !last_reg[stage_2]);
+          end else if (live_list) begin
+            assert (piece_reg[4*tail+:4] + 4'd1 == pieces_reg);
+            assert (tail_next == write_issued_reg);
+            assert (watch_open == !last_reg[tail]);
+          end else if (!watch_open) begin
+            assert (release_worst == 2'd0);
+          end
+
+          // the watched burst's record
+          if (started && (watch_distance < queued)) begin
+            assert (queued_worst == write_worst_reg);
+            assert (write_waiting_reg == {TAGS{1'b0}});
+          end
+          if (started && (watch_distance >= queued)) begin
+            assert (record_worst == write_worst_reg);
+            assert (write_waiting_reg == waiting);
+          end
+        end
+      end
+
+      genvar e;
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+        wire [3:0] distance = burst_reg[4*e+:4] - write_answered_reg;
+        wire [EW-1:0] next = u_cpl.u_wrel.u_next.g_flops.mem[e];
+        wire desc_last = u_cpl.u_wrel.u_desc.g_flops.mem[e][2];
+
+        always @(*) begin
+          if (live && mine[e]) begin
+            assert ((distance >= queued) && (distance <= issued));
+            if (distance == issued) assert (!last_reg[e] && watch_open);
+            if (g_induct.registered_all[e] || (u_cpl.write_stage2_valid_reg && (stage_2 == e))) begin
+              assert (desc_last == last_reg[e]);
+            end
+            if (g_induct.registered_all[e] && !u_cpl.head_reg[e]) begin
+              assert (g_induct.g_entry[e].predecessors == 4'd1);
+            end
+            if (u_cpl.linked_reg[e]) begin
+              assert (piece_reg[4*next+:4] == piece_reg[4*e+:4] + 4'd1);
+              assert (burst_reg[4*next+:4] == burst_reg[4*e+:4] + last_reg[e]);
+              assert (first_reg[next] == last_reg[e]);
+            end
+            if (u_cpl.head_reg[e]) begin
+              assert (distance == queued);
+              if (first_reg[e]) assert (release_worst == 2'd0);
+            end
+            if (started && (burst_reg[4*e+:4] == watch_write)) begin
+              if (u_cpl.done_reg[e]) assert (u_cpl.status_reg[2*e+:2] <= write_worst_reg);
+              if ((e < TAGS) && !u_cpl.done_reg[e]) assert (write_waiting_reg[e]);
             end
           end
         end
