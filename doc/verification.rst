@@ -2289,7 +2289,7 @@ top-level tests (Results).
        response is still owed, unless a link reset came after its take.
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - PASS, 365 s
+     - PASS, 296 s
    * - ``gsl_cpl`` (``write_order``)
      - as above
      - The n-th B of the watched ID answers its n-th write burst, after every
@@ -2297,7 +2297,7 @@ top-level tests (Results).
        B comes without an issued burst.
      - abc bmc3
      - bounded, 11 cycles
-     - PASS, 57 s
+     - PASS, 60 s
    * - ``gsl_cpl`` (``read_order``)
      - as above
      - The n-th R burst of the watched ID answers its n-th read burst, with
@@ -2305,28 +2305,32 @@ top-level tests (Results).
        by then. No R beat comes before its burst's last piece is issued.
      - abc bmc3
      - bounded, 12 cycles
-     - PASS, 35 s
+     - PASS, 33 s
    * - ``gsl_cpl`` (``flush``)
      - as above
      - The watched tag completes once for each take, and within ``TAGS + 6``
        cycles when a link reset finds it taken.
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 3)
-     - PASS, 330 s
+     - PASS, 246 s
    * - ``gsl_cpl`` (``reach``)
      - as above
      - Covers. The second B and the second R burst of the watched ID, and a
        flush completion of the watched tag, are reached.
      - smtbmc yices, cover
      - 10 cycles
-     - PASS, 46 s
+     - PASS, 40 s
 
-The ``gsl_cpl`` times are from ``python3 dv/formal/run.py --jobs 2`` on the
+The ``gsl_cpl`` times are from ``python3 dv/formal/run.py`` on the
 ``dv/formal/cpl`` proofs alone, on the shared 8-core build machine under a
-load of about 12 to 16. ``tag_use`` and ``flush`` ran as one pair (299 s and
-270 s of processor time) and ``write_order``, ``read_order``, ``reach`` and
-``pool`` as a second run. The ``fifo``, ``regq``, ``sweep`` and ``rdata``
-proofs were not run again, and their times are from the earlier run below.
+load of about 19 to 22, after the write counts of the harness were made to
+wrap. ``tag_use`` and ``flush`` ran as one pair with ``--jobs 2`` (261 s and
+211 s of processor time). ``write_order`` (57 s of processor time) ran
+alone beside a bounded run of the write-order invariants, and ``read_order``
+and ``reach`` ran one after the other. The ``pool`` time is from the run
+before, at a load of about 12 to 16. The ``fifo``, ``regq``, ``sweep`` and
+``rdata`` proofs were not run again, and their times are from the earlier
+run below.
 The completer times are from ``make formal`` run on the ``dv/formal/cpl``
 and ``dv/formal/rx_exec`` proofs alone (``FORMAL_SBY`` set to their 16
 files, ``JOBS=2``) under a load of about 26, when the ``gsl_cpl`` proofs
@@ -2367,28 +2371,72 @@ gated. As the proofs are unbounded, they cover every reachable state of the
 tracker at this size, including a quarantined tag that comes back after its
 late response or after a link reset, and its reuse once the link is back.
 
-Both proofs take longer on the clock than the four minutes we aim for per
-proof in ``make formal``. In the run of the table ``tag_use`` took 299 s and
-``flush`` 270 s of processor time. A second run of the two on the committed
-harness, under a load of about 22, passed in 367 s and 338 s (221 s and
-197 s of processor time). ``tag_use`` with bitwuzla at depth 2 took 296 s
-of processor time, and with boolector at depth 3 it was stopped unfinished
-after 8 minutes. We have not timed them on an idle machine.
+Both proofs can take longer on the clock than the four minutes we aim for
+per proof in ``make formal``. In the run of the table they took 296 s and
+246 s. Two earlier runs, before the write counts wrapped, passed in 365 s
+and 330 s (299 s and 270 s of processor time, load about 12 to 16) and in
+367 s and 338 s (221 s and 197 s, load about 22). ``tag_use`` with
+bitwuzla at depth 2 took 296 s of processor time, and with boolector at
+depth 3 it was stopped unfinished after 8 minutes. We have not timed them on an idle machine.
 
 The flush shadow starts a flush only for a tag that does not complete in
 the cycle of the link reset. A tag completing then is not outstanding, and
 counting it would fail the bound about 16 cycles after the reset, beyond the
 depth of the bounded ``flush`` proof it replaces.
 
-``write_order`` and ``read_order`` are still bounded. Their induction needs
-further invariants that we have not written: issue order along each ID list
-in RAM, the B queue and the R slots against the harness issue numbers, and
-issue counters that wrap instead of stopping at 7. BMC slows sharply with
+``write_order`` and ``read_order`` are still bounded. BMC slows sharply with
 depth, so each depth is the largest that stays within about a minute and a
 half on one core of the shared build machine. The ``reach`` cover proof
 shows what 10 cycles from reset contain: the second B of the watched ID
 (cycle 8), its second R burst (cycle 9) and a flush completion of the
 watched tag (cycle 6).
+
+The harness counts the watched ID's write bursts and B responses mod 16.
+A count that stopped at 7, as before, would fail the eighth B of an ID in
+any proof deep enough to reach it. At most 12 write bursts of one ID are in
+flight (8 entries and 4 B slots), so the numbers mod 16 tell them apart, and
+the record of the watched burst (its waiting tags and worst status) starts
+again at its first piece. The read counts still stop at 7, which the
+bounded ``read_order`` never reaches.
+
+Built with ``CHECK=1`` and ``INDUCT=1``, the harness adds write-order
+invariants to those of ``tag_use``. They are run from a copy of
+``write_order.sby`` with ``-G INDUCT=1``, ``copies.sv`` added, and the
+``tag_use`` engine and depth. They are not part of ``make formal``, because
+their induction has not closed:
+
+* Every write entry of the watched ID keeps the issue number of its burst
+  and a piece number. Along the ID list and through the registration stages
+  the piece number rises by one, and the issue number by one after each
+  last piece, up to the harness counts. A registered entry that is not a
+  head has exactly one predecessor.
+* The head belongs to the oldest burst without a B, and the B queue holds
+  the earlier bursts in order. Issued minus answered equals the ID's B slots
+  plus its last pieces not yet released. The B queue count agrees with its
+  pointers, leaves room for the release stage, and its slots hold IDs that
+  can be issued.
+* A first piece at the head leaves the ID's worst status in the release
+  logic at OKAY. The worst status of the watched burst equals that of its
+  done and staged pieces, together with the release logic's worst status
+  while the burst is released, or its B slot once it is queued. Its waiting
+  tags are exactly its remote pieces that are not done.
+
+These invariants held in a bounded run of 9 cycles (abc bmc3). The
+k-induction at depth 3 with bitwuzla was stopped undecided after 18
+minutes, on a version without two per-entry bounds that were added later (a
+done piece of the watched burst has a status no worse than the record, and
+a remote piece not done is waiting). To find the hard part, a copy of the
+harness took the ``tag_use`` invariants as assumptions (a diagnostic only,
+not a proof). A one-step induction of the write-order invariants alone was
+still undecided when stopped after 2 to 5 minutes under bitwuzla and yices,
+and under boolector on the version without the two bounds. Without the invariants on the watched burst's record it ended
+within a minute with a counterexample, a B whose burst still had waiting
+tags, so the record is what remains hard.
+
+``read_order`` would need the same invariants for read bursts, and in
+addition the piece queue, the two row slots and the R register of
+``gsl_cpl_rdata`` held against the watched burst's beat count. Those have
+not been written.
 
 Three deeper states are checked once, outside ``make formal``, each turned
 into an assertion (``-D REACH=1`` to ``3``) under abc bmc3. The first two use
@@ -2462,6 +2510,14 @@ induction step after about 90 s, ``flush`` on its own assertion (a completion
 of the watched tag that was not taken) and ``tag_use`` on an invariant. A read data stage whose beat counter ends each
 piece of two or more beats one beat early fails the ``rdata`` harness at
 step 3 of a bounded run.
+
+After the write counts were made to wrap, ``write_order`` was run again on a
+copy of ``rtl/`` in which a completed write entry is queued for release
+whether or not it is the head of its ID list, so it can be released ahead of
+older entries of its ID. The bounded proof fails at step 8, on a B of the
+watched burst whose pieces are still waiting. The same fault makes the
+induction with the write-order invariants fail in its induction step, on a
+release-ticket invariant of ``tag_use``.
 
 The ``rdata`` harness keeps the pieces and atomics taken, in order, and
 checks each R beat against the oldest. ``abc pdr`` passed it once in 85 s and
