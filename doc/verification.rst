@@ -2428,8 +2428,9 @@ done piece of the watched burst has a status no worse than the record, and
 a remote piece not done is waiting). To find the hard part, a copy of the
 harness took the ``tag_use`` invariants as assumptions (a diagnostic only,
 not a proof). A one-step induction of the write-order invariants alone was
-still undecided when stopped after 2 to 5 minutes under bitwuzla and yices,
-and under boolector on the version without the two bounds. Without the invariants on the watched burst's record it ended
+still undecided when stopped after 15 minutes under bitwuzla and under
+yices, and after 2 minutes under boolector on the version without the two
+bounds. Without the invariants on the watched burst's record it ended
 within a minute with a counterexample, a B whose burst still had waiting
 tags, so the record is what remains hard.
 
