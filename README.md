@@ -319,12 +319,16 @@ Targets missed and checks not yet in place:
   k-induction, but per-ID order is still bounded: `read_order` at 12 cycles
   passes a four-tag flush (first reached at step 11), `write_order` at 11
   cycles stops one step short of it, and neither reaches a quarantined tag
-  coming back (step 17). `write_order` at depth 12 passed once in 27.5
-  minutes, too long for `make ci`. `tag_use` and `flush` take about 6
-  minutes each on a loaded machine, the longest proofs of `make formal`. The
-  beat counts of flushed pieces are proved unbounded on `gsl_cpl_rdata`. The
-  window rule on the whole `gsl_rx_exec` is bounded at 20 cycles with no R
-  or B and `link_rst` low, and at 18 cycles with R, B and `link_rst` free.
+  coming back (step 17). Invariants for a write-order induction are in the
+  harness (`CHECK=1`, `INDUCT=1`) and hold in a 9-cycle bounded run, but
+  their k-induction was stopped undecided after 18 minutes, so they are not
+  in `make formal`. A read-order induction would also need invariants on the
+  piece queue and the read data slots, which are not written. `tag_use` and
+  `flush` are the longest proofs of `make formal` (about 5 minutes each on a
+  loaded machine). The beat counts of flushed pieces are proved unbounded on
+  `gsl_cpl_rdata`. The window rule on the whole `gsl_rx_exec` is bounded at
+  20 cycles with no R or B and `link_rst` low, and at 18 cycles with R, B
+  and `link_rst` free.
 - The `gsl_cpl` proofs assume no remote piece in the cycle of a link reset.
   With `RESET_QUAR` at 0, which the specification does not allow, such a
   piece could have its tag returned to the free list by the sweep one cycle
