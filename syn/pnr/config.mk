@@ -81,6 +81,18 @@ export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
 endif
 
+# CLOCK TREE
+# TritonCTS gives the eight replay buffer macros of u_link_tx two leaf nets of
+# four, each spanning about 150 um, and balances the macro tree against the
+# registers without the resistance of those nets. Estimated after placement
+# they put the macro clock pins up to 180 ps behind the registers, and hold
+# repair on the write data from the input ports stopped at its buffer limit.
+# Clock wires longer than 40 um are buffered as soon as the tree is built.
+ifeq ($(GSL_UNIT),u_link_tx)
+export PRE_CTS_TCL = $(GSL_ROOT)/syn/pnr/cts_wire.tcl
+export GSL_CLOCK_WIRE = 40
+endif
+
 # Pins go on every track of M4 and M5, because the small units have more
 # ports than the default spacing of two tracks fits around their die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
