@@ -1159,6 +1159,18 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
   the placer of ``u_link_rx`` in its routability passes at 40%. Pins go on every track of M4 and M5, because
   the small units have more ports than two-track spacing fits around a die
   of that size.
+* The clock tree of ``u_link_tx`` has every clock wire above 40 um buffered
+  as soon as it is built (``syn/pnr/cts_wire.tcl``, sourced before the clock
+  tree step, wraps ``clock_tree_synthesis``). TritonCTS gives the eight
+  ``fakeram7_64x256`` macros of the replay buffer two leaf nets of four, each
+  over about 75 by 75 um, and balances the macro tree against the registers
+  without the resistance of those nets. Estimated after placement, they put
+  the macro clock pins up to 180 ps behind the registers. The write data of
+  the replay buffer comes straight from ``xt_flit_units`` and
+  ``xt_flit_seq``, whose 20 ps minimum input delay is already below the
+  macro's 50 ps hold time, so every such pin failed hold by up to 180 ps.
+  Hold repair gave up at its buffer limit (RSZ-0060) with 10,265 buffers
+  inserted and 1,642 endpoints still failing.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
   fast corner (BC).
 

@@ -83,7 +83,7 @@ endif
 
 # CLOCK TREE
 # TritonCTS gives the eight replay buffer macros of u_link_tx two leaf nets of
-# four, each spanning about 150 um, and balances the macro tree against the
+# four, each over about 75 by 75 um, and balances the macro tree against the
 # registers without the resistance of those nets. Estimated after placement
 # they put the macro clock pins up to 180 ps behind the registers, and hold
 # repair on the write data from the input ports stopped at its buffer limit.
