@@ -1346,16 +1346,17 @@ Not laid out, or not finished:
   inserted 5,850 buffers. Which paths they were was not looked at.
 * ``u_link_tx`` (40,495 cells, 8 macros) took about 1 h 40 min from
   synthesis to placement on a shared machine and failed in the clock tree
-  step as described under the clock wire bullet above. With the clock wires
-  buffered, the clock tree step was run again from that placement
-  (``make -f $FLOW_HOME/Makefile ... GSL_UNIT=u_link_tx do-cts`` with
-  ``NUM_CORES=2``). It took 5 minutes. Hold repair found 256 failing
-  endpoints, the worst at -28.0 ps, and fixed them with 487 buffers. The
-  worst were registers loaded straight from input ports (``a_units_reg``
-  from ``xt_flit_units``). After the clock tree the unit had 51,832 cells. Timed on that database
-  with placement parasitics, the worst slacks were 462.1 ps setup and
-  19.0 ps hold at WC, and 1,135.2 ps setup and 0.1 ps hold at BC. The
-  macro write data pins kept at least 22.2 ps of hold slack.
+  step, as described under the clock wire bullet above. With the clock
+  wires buffered, the clock tree step was run again from that placement,
+  whose RTL, config and SDC are otherwise unchanged (``make -f
+  $FLOW_HOME/Makefile ... GSL_UNIT=u_link_tx do-cts`` with ``NUM_CORES=2``).
+  It took 5 minutes. Hold repair found 256 failing endpoints, the worst at
+  -28.0 ps, and fixed them with 487 buffers. The worst were registers loaded
+  straight from input ports (``a_units_reg`` from ``xt_flit_units``). After
+  the clock tree the unit had 51,832 cells. Timed on that database with
+  placement parasitics, the worst slacks were 462.1 ps setup and 19.0 ps
+  hold at WC, and 1,135.2 ps setup and 0.1 ps hold at BC. The macro write
+  data pins kept at least 22.2 ps of hold slack.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
   and was not started.
 * ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight
