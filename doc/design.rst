@@ -1356,7 +1356,13 @@ Not laid out, or not finished:
   the clock tree the unit had 51,832 cells. Timed on that database with
   placement parasitics, the worst slacks were 462.1 ps setup and 19.0 ps
   hold at WC, and 1,135.2 ps setup and 0.1 ps hold at BC. The macro write
-  data pins kept at least 22.2 ps of hold slack.
+  data pins kept at least 22.2 ps of hold slack. Global routing (``do-grt``,
+  39 minutes, 20 of them in pin access) left no overflow at 13.8% average
+  use. Repair after it added 56 buffers for slew and found no setup or hold
+  violation. With global routing parasitics the unit had 51,888 cells and
+  414.1 ps setup and 32.3 ps hold at WC, and 1,129.9 ps setup and 5.2 ps
+  hold at BC, the last on a macro write data pin. Detailed routing and the
+  final checks have not been run.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
   and was not started.
 * ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight
