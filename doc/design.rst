@@ -1203,6 +1203,18 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
   has a fixed die instead (Floorplan of ``u_axi_tx``). Pins go on every
   track of M4 and M5, because the small units have more ports than two-track
   spacing fits around a die of that size.
+* The clock tree of ``u_link_tx`` has every clock wire above 40 um buffered
+  as soon as it is built (``syn/pnr/cts_wire.tcl``, sourced before the clock
+  tree step, wraps ``clock_tree_synthesis``). TritonCTS gives the eight
+  ``fakeram7_64x256`` macros of the replay buffer two leaf nets of four, each
+  over about 75 by 75 um, and balances the macro tree against the registers
+  without the resistance of those nets. Estimated after placement, they put
+  the macro clock pins up to 180 ps behind the registers. The write data of
+  the replay buffer comes straight from ``xt_flit_units`` and
+  ``xt_flit_seq``, whose 20 ps minimum input delay is already below the
+  macro's 50 ps hold time, so every such pin failed hold by up to 180 ps.
+  Hold repair gave up at its buffer limit (RSZ-0060) with 10,265 buffers
+  inserted and 1,642 endpoints still failing.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
   fast corner (BC).
 
@@ -1439,8 +1451,25 @@ Not laid out, or not finished:
   setup slack at WC and 20.0 ps of hold slack at BC, the worst of both
   corners. Detailed routing and the final report have not been run, so the
   unit has not yet passed ``make pnr``.
-* ``u_link_tx`` (40,495 cells, 8 macros) was stopped in synthesis to leave
-  the machine to the runs above.
+* ``u_link_tx`` (40,495 cells, 8 macros) took about 1 h 40 min from
+  synthesis to placement on a shared machine and failed in the clock tree
+  step, as described under the clock wire bullet above. With the clock
+  wires buffered, the clock tree step was run again from that placement,
+  whose RTL, config and SDC are otherwise unchanged (``make -f
+  $FLOW_HOME/Makefile ... GSL_UNIT=u_link_tx do-cts`` with ``NUM_CORES=2``).
+  It took 5 minutes. Hold repair found 256 failing endpoints, the worst at
+  -28.0 ps, and fixed them with 487 buffers. The worst were registers loaded
+  straight from input ports (``a_units_reg`` from ``xt_flit_units``). After
+  the clock tree the unit had 51,832 cells. Timed on that database with
+  placement parasitics, the worst slacks were 462.1 ps setup and 19.0 ps
+  hold at WC, and 1,135.2 ps setup and 0.1 ps hold at BC. The macro write
+  data pins kept at least 22.2 ps of hold slack. Global routing (``do-grt``,
+  39 minutes, 20 of them in pin access) left no overflow at 13.8% average
+  use. Repair after it added 56 buffers for slew and found no setup or hold
+  violation. With global routing parasitics the unit had 51,888 cells and
+  414.1 ps setup and 32.3 ps hold at WC, and 1,129.9 ps setup and 5.2 ps
+  hold at BC, the last on a macro write data pin. Detailed routing and the
+  final checks have not been run.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
   and was not started.
 * ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight
