@@ -188,8 +188,8 @@ and fast (BC) corners.
 | `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
 | `u_coh` (coherent build) | 15,801 | 2,255 | 886.1 / 32.6 | 1,340.3 / 22.5 | 0 | yes | pass |
 | `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the second detailed routing pass (6,722 violations after the first); after global routing it had 36,182 cells, WC setup 839.2 ps and hold 30.1 ps |
-| `u_axi_tx` | | | | | | | failed: global routing ended with an overflow of 1,038 (701 of it on M6) at 23.9% average use; after the clock tree it had 45,997 cells, WC setup 327.7 ps and hold 0.0 ps |
-| `u_link_tx` | | | | | | | not finished: stopped in synthesis to leave the machine to the runs above |
+| `u_axi_tx` | | | | | | | not finished: the first run failed global routing (overflow 1,038, pins behind a macro column); with its own floorplan, taken from the first run's synthesis to global routing alone, no overflow at 20.2% average use, 47,479 cells, WC setup 342.7 ps and hold 20.0 ps (BC, worst of both corners); detailed routing not run. A full run from synthesis was started and had not finished |
+| `u_link_tx` | | | | | | | not finished: the first run failed hold repair after the clock tree (RSZ-0060, macro clock pins late on long leaf nets); with clock wires above 40 um buffered, the clock tree from the same placement needed 487 hold buffers, and after global routing (no overflow) it had 51,888 cells, WC setup 414.1 ps and hold 32.3 ps, BC setup 1,129.9 ps and hold 5.2 ps; detailed routing not run |
 | `u_cpl` | | | | | | | not laid out |
 | `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
 | `u_rx_exec.u_win` | 13,504 | 1,761 | 582.8 / 75.9 | 1,013.4 / 44.3 | 0 | yes | pass |
@@ -289,18 +289,18 @@ Targets missed and checks not yet in place:
   their halo than as flops, and the packer's four-entry image file uses 31
   `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
   cell count that can be laid out.
-- `make pnr` has laid out five units (table above). `u_link_rx` has had two
-  runs, each stopped for time in detailed routing the second time.
-  `u_axi_tx` failed global routing with local congestion (overflow 1,038,
-  most of it on M6, at 23.9% average use). Its nine staging-row macros fill
-  30% of the floorplan. Where the overflow lies was not looked at, and the
-  floorplan or macro placement has to change before a second run. `u_link_tx` was stopped
-  in synthesis and `u_cpl` has not been run. Of the eight blocks of the three
-  large units, `u_rx_exec.u_atomic` was stopped in detailed routing (5,658
-  violations after the first pass) and the other seven have not been run.
-  Detailed routing takes most of the time: its first pass took 41 minutes
-  for the 15,801 cells of `u_coh` on a shared machine, and `u_coh` needed
-  five passes.
+- `make pnr` has laid out five units and one block (table above).
+  `u_link_rx` has had two runs, each stopped for time in detailed routing.
+  `u_axi_tx` and `u_link_tx` each failed once, and each has been taken
+  through global routing with a fix of its own with no overflow and no
+  setup or hold violation (design notes, Layout), but neither has had
+  detailed routing since. `u_axi_tx`'s netlist changed after that check by
+  a reset on one counter. `u_cpl` has not been run. Of the eight blocks of
+  the three large units, `u_rx_exec.u_win` passes, `u_rx_exec.u_atomic` was
+  stopped in detailed routing once and was running again, and the other six
+  have not been run. Detailed routing takes most of the time: its first
+  pass took 41 minutes for the 15,801 cells of `u_coh` on a shared machine,
+  and `u_coh` needed five passes.
 - The port budgets of `make pnr` take each delay from the clock at a
   register of the unit, so the neighbouring unit is assumed to have the same
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
