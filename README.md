@@ -142,7 +142,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
-| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (`u_axi_tx` and `u_rx_exec` rerun alone after their RTL changes, the other 10 in the last whole run) | `make gates` |
+| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (four rerun alone on the final RTL, Gate level) | `make gates` |
 
 ## Coverage
 
@@ -231,7 +231,8 @@ whole row with its Icarus build, three rows at a time. Every row was
 measured by one run of `make gates`, given the finished `make synth
 LAYOUT=1` netlists of the memory build and the routed `u_coh` (24 minutes
 with the reset check, on eight cores shared with two layouts and other
-builds). No other whole unit had a routed netlist. Cells are counted
+builds), with four rows rerun afterwards as noted below the table. No
+other whole unit had a routed netlist. Cells are counted
 without tap, filler and decap cells.
 
 | unit | netlist | tests | cycles | result | minutes | by |
@@ -239,7 +240,7 @@ without tap, filler and decap cells.
 | `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,511 cells with 9 macros | `short_traffic` | 3,460 | pass | 2.0 | `make gates` (row `u_axi_tx` alone, after the beat counter reset) |
 | `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 7.1 | `make gates` |
 | `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,933 cells with 74 macros | `short_traffic` | 3,460 | pass | 5.5 | `make gates` (row `u_rx_exec` alone, after the B-order table change) |
-| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 77,474 cells with 31 macros | `short_traffic` | 3,460 | pass | 8.3 | `make gates` |
+| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 79,221 cells with 31 macros | `short_traffic` | 3,460 | pass | 6.5 | `make gates` (row `u_xfr_tx` alone, on the RTL after the calendar changes) |
 | `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 119,466 cells with 25 macros | `short_traffic` | 3,460 | pass | 9.2 | `make gates` |
 | `gsl_credit` (`u_credit`) | synthesis, 1,431 cells | `short_traffic` | 3,460 | pass | 3.0 | `make gates` |
 | `gsl_link_tx` (`u_link_tx`) | synthesis, 40,495 cells with 8 macros | `short_traffic` | 3,460 | pass | 5.8 | `make gates` |
@@ -247,7 +248,7 @@ without tap, filler and decap cells.
 | `gsl_mgmt` (`u_mgmt`) | synthesis, 3,020 cells | `short_traffic` | 3,460 | pass | 2.2 | `make gates` |
 | `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.9 | `make gates` |
 | `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 4.3 | `make gates` |
-| `gsl_coh` (`u_coh`, coherent build) | routed, 14,986 cells | `coh_traffic` | 3,508 | pass | 2.4 | `make gates` |
+| `gsl_coh` (`u_coh`, coherent build) | synthesis, 14,793 cells | `coh_traffic` | 3,508 | pass | 8.8 | `make gates` (row `u_coh` alone, on the RTL after the coherence port change) |
 
 The `gsl_axi_tx` row first failed at the first write after bring-up. The
 netlist's next-state logic of the write beat counter (`beat_left_reg`)
@@ -255,9 +256,13 @@ keeps a term of its old value that cancels only in two-state logic, so from
 an X start its first load gave an X in bit 0 although the burst length was
 known, and the first W beat made `s_axi_wready`, `wr_res_valid` and
 `at_wpc_valid` unknown. The RTL never used the old value; the counter now
-has a reset. `gsl_rx_exec` was rerun after its B-order table change. The
-other rows ran on the RTL before those two changes and the transmit
-calendar's replay change (`u_xfr_tx`), and have not been rerun since.
+has a reset. The rows of `u_axi_tx`, `u_rx_exec`, `u_xfr_tx` and `u_coh`
+were rerun alone on the final RTL, after the changes to their units (the
+beat counter, the B-order table, the transmit calendar and the coherence
+ports), from netlists of `syn/synth.tcl` for the one unit. `u_coh` had
+first passed with its routed netlist (14,986 cells), which is older than
+the coherence port change. The other eight rows ran in one `make gates`
+before those changes, on RTL of their own units that has not changed since.
 
 ## Known issues
 
