@@ -160,13 +160,13 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 | `gsl_link_tx` | 198/198 | 98/98 |
 | `gsl_link_rx` | 92/92 | 37/37 |
 | `gsl_crc32` | 5/5 | 4/4 |
-| `gsl_xfr_tx` | 420/420 | 177/177 |
-| `gsl_xfr_rx` | 521/522 (99.8%) | 230/232 (99.1%) |
-| `gsl_axi_tx` | 268/268 | 145/145 |
+| `gsl_xfr_tx` | 428/428 | 181/181 |
+| `gsl_xfr_rx` | 522/522 | 232/232 |
+| `gsl_axi_tx` | 269/269 | 145/145 |
 | `gsl_cpl` | 487/487 | 234/234 |
-| `gsl_rx_exec` | 492/492 | 265/265 |
+| `gsl_rx_exec` | 496/496 | 267/267 |
 | `gsl_atomic` | 257/257 | 135/135 |
-| `gsl_coh` | 196/196 | 85/85 |
+| `gsl_coh` | 201/201 | 87/87 |
 | `gsl_ram_*` | 18/18 | 12/12 |
 
 ## Layout
@@ -356,7 +356,7 @@ Targets missed and checks not yet in place:
   as credits staying zero until it.
 - `gsl_link_rx` keeps a lone first beat across a link reset, so the first
   beat of the new link counts one bad flit in INIT.
-- Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. `gsl_xfr_rx` never receives a 64-bit compare atomic whose message ends in the next flit. Coverage about doubles the compile time of each
+- Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. Coverage about doubles the compile time of each
   test build.
 - Cover points. A GRANT in a continuation slot cannot happen (GRANT is sent
   only in BOOT, where no row messages exist), and the MGT credit at zero
