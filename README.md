@@ -107,11 +107,11 @@ fault changes, so `make mutants` is quickest right after `make test`.
 last and alone. `make test` hands the longest cases out first, from the
 measured case times in `dv/durations.tsv` (written by
 `dv/common/durations.py` from a run's `build/pytest.xml`). `.ci/run` passed
-on a clean clone in 34 minutes on eight cores that were also running two
-layouts of about eight threads: `make test` 23 minutes (234 passed, 29
-skipped, 3 strict expected failures), `make mutants` 7 (30 rows, all
-killed), `make formal` 4 (31 proofs) and `make coverage` under a minute.
-It has not been timed on an idle machine. The skipped cases are the rate
+on a clean clone in 29 minutes on eight cores that were also running two
+layouts of three threads each: `make test` 15 minutes (287 passed, 29
+skipped, 3 strict expected failures), `make mutants` 6 (30 rows, all
+killed), `make formal` 7 (33 proofs, the longest `tag_use` at 377 s) and
+`make coverage` under a minute. It has not been timed on an idle machine. The skipped cases are the rate
 seeds of `make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
@@ -135,7 +135,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%) and `gsl_xfr_rx` (lines 99.8%, branches 99.1%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
-| formal proofs | every proof PASS | 31 of 31 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
+| formal proofs | every proof PASS | 33 of 33 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
