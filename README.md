@@ -302,7 +302,7 @@ Targets missed and checks not yet in place:
   detailed routing since. `u_axi_tx`'s netlist changed after that check by
   a reset on one counter. `u_cpl` has not been run. Of the eight blocks of
   the three large units, `u_rx_exec.u_win` passes, `u_rx_exec.u_atomic` was
-  stopped in detailed routing once and was running again, and the other six
+  stopped in detailed routing once and a second run had not finished, and the other six
   have not been run. Detailed routing takes most of the time: its first
   pass took 41 minutes for the 15,801 cells of `u_coh` on a shared machine,
   and `u_coh` needed five passes.
