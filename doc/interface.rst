@@ -69,8 +69,8 @@ Ports
 AXI slave (requester)
 ~~~~~~~~~~~~~~~~~~~~~
 
-``s_axi`` is an AXI4 slave with the AXI5 ``AWATOP`` signal. All AXI4 signals
-not listed (``AxQOS``, ``AxREGION``, ``AxCACHE``, ``AxPROT``) are accepted and
+``s_axi`` is an AXI4 slave with the AXI5 ``AWATOP`` signal. It has no
+``AxQOS`` or ``AxREGION`` ports, and ``AxCACHE`` and ``AxPROT`` are accepted and
 ignored.
 
 .. list-table::
