@@ -3073,15 +3073,15 @@ the case checks the write path rather than the count.
      - 4/4 (100%)
      - 8
    * - ``gsl_xfr_tx``
-     - 420/420 (100%)
-     - 177/177 (100%)
+     - 428/428 (100%)
+     - 181/181 (100%)
      - 0
    * - ``gsl_xfr_rx``
-     - 521/522 (99.8%)
-     - 230/232 (99.1%)
+     - 522/522 (100%)
+     - 232/232 (100%)
      - 0
    * - ``gsl_axi_tx``
-     - 268/268 (100%)
+     - 269/269 (100%)
      - 145/145 (100%)
      - 0
    * - ``gsl_cpl``
@@ -3089,27 +3089,25 @@ the case checks the write path rather than the count.
      - 234/234 (100%)
      - 0
    * - ``gsl_rx_exec``
-     - 492/492 (100%)
-     - 265/265 (100%)
+     - 496/496 (100%)
+     - 267/267 (100%)
      - 0
    * - ``gsl_atomic``
      - 257/257 (100%)
      - 135/135 (100%)
      - 1
    * - ``gsl_coh``
-     - 196/196 (100%)
-     - 85/85 (100%)
+     - 201/201 (100%)
+     - 87/87 (100%)
      - 0
    * - ``gsl_ram_*``
      - 18/18 (100%)
      - 12/12 (100%)
      - 46
 
-The points never hit are:
-
-- ``gsl_mgmt``: a capability answer for index 0 or 1 marked empty, which
-  only a peer other than ``gsl_top`` sends, and the DOWN hold count
-  saturating, which needs ``LINK_HOLD`` at 0xFFFF and 65,535 cycles in DOWN;
-- ``gsl_xfr_rx``: a 64-bit compare atomic whose message ends in the next flit.
+The points never hit are in ``gsl_mgmt``: a capability answer for index 0 or
+1 marked empty, which only a peer other than ``gsl_top`` sends, and the DOWN
+hold count saturating, which needs ``LINK_HOLD`` at 0xFFFF and 65,535 cycles
+in DOWN.
 
 The same run hit all 175 cover points of the test plan (Cover points).
