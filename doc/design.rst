@@ -1064,10 +1064,11 @@ Changes:
   ``gsl_ram_1r1w`` read a cycle ahead of the send pointer, so W sees no
   added delay.
 
-The latest ``make synth LAYOUT=1`` gives 450,105 cells in all. Of the units
-above, ``gsl_axi_tx``, ``gsl_credit``, ``gsl_link_rx`` and ``gsl_link_tx``
-have moved by fewer than 70 cells since the table was taken, and the others
-are unchanged.
+The latest ``make synth LAYOUT=1`` gives 450,105 cells in all, with
+``gsl_credit``, ``gsl_link_rx`` and ``gsl_link_tx`` within 70 cells of the
+table. After their last RTL changes, ``gsl_axi_tx``, ``gsl_xfr_tx`` and
+``gsl_rx_exec`` synthesized alone with ``syn/synth.tcl`` give 33,511, 79,221
+and 71,933 cells. The other units are unchanged.
 
 Three units stay above 60,000 cells, so ``make pnr`` lays each of them out
 unit by unit as two or three blocks. A block is named by its instance path
@@ -1406,6 +1407,11 @@ violations), mostly end-of-line keep-out on M2 at first, four for
 units can differ by more than the 20 ps hold margin until the chip's tree
 balances them.
 
+The block ``u_rx_exec.u_win`` has passed as well, with 13,504 cells
+(1,761 um2), 582.8 ps setup and 75.9 ps hold slack at WC, 1,013.4 ps and
+44.3 ps at BC, no router DRC violation and every net routed. Its run time and
+peak memory are not given here.
+
 Not laid out, or not finished:
 
 * ``u_link_rx`` (29,822 cells in ``make synth LAYOUT=1``) was first stopped
@@ -1479,8 +1485,9 @@ Not laid out, or not finished:
   it started. It had 23,947 cells after the clock tree, hold and setup
   repair found no violation after the clock tree or after global routing,
   and it had 806.8 ps of setup and 5.7 ps of hold slack at WC after global
-  routing. The router left 5,658 violations after its first pass. The other
-  seven blocks have not been run.
+  routing. The router left 5,658 violations after its first pass, and a
+  second run had not finished. Apart from ``u_rx_exec.u_win``, the other
+  six blocks have not been run.
 
 Gate level
 ~~~~~~~~~~
@@ -1543,8 +1550,9 @@ ports (IDs, addresses, user bits, data, strobes, responses and
 sampled while its valid is low. The unit rows are in the README (Gate
 level).
 
-The ``u_coh`` row uses the routed netlist. Its synthesis netlist (14,837
-cells, from ``make synth``'s script for ``GSL_UNIT=g_coh.u_coh`` in the
-coherent build) also passes ``coh_traffic`` in 3,508 cycles, run with
+The ``u_coh`` row first passed with the routed netlist, which is older than
+the change to the coherence ports. Its synthesis netlist of the current RTL
+(14,793 cells, from ``make synth``'s script for ``GSL_UNIT=g_coh.u_coh`` in
+the coherent build) passes ``coh_traffic`` in 3,508 cycles, run with
 ``dv/gates/run.py rows <synthesis folder> <out> --unit u_coh`` and no layout
 folder.
