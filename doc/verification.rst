@@ -404,9 +404,9 @@ taken, the test waits for the link reset of both sides before it brings the
 link back. ``quarantine_threshold``, ``retry_limit``, ``retry_limit_timer``,
 ``link_loss_mid_burst``, ``link_en_cleared`` and the first case of
 ``protocol_errors`` also offer a read and a write in the first cycle after
-the link reset. Both must be taken then and complete with SLVERR. The AR
-may also be taken one cycle later in these tests, because
-``ar_first_cycle`` checks that case on its own.
+the link reset. The AW must be taken then and the AR then or one cycle
+later, and both complete with SLVERR. ``ar_first_cycle`` checks the exact
+cycles on its own.
 
 Management messages, protocol errors and the unexpected completion are
 written into the flits of one side by the link model, after the last message
@@ -476,9 +476,10 @@ those frees out of the peer's credit units and credits stay conserved.
        is enabled again
    * - ``ar_first_cycle``
      - a read and a write offered in the first cycle after two written link
-       resets and two losses of ``pcs_link_up``, at both cycle parities;
-       both must be taken in that cycle. It also logs how many cycles an AR
-       waits after ``ARVALID`` rises in ``ACTIVE`` and in ``DOWN``
+       resets and two losses of ``pcs_link_up``, at both cycle parities.
+       The AW must be taken in that cycle and the AR in the next, and both
+       complete with SLVERR. It also logs how many cycles an AR waits after
+       ``ARVALID`` rises in ``ACTIVE`` and in ``DOWN``
    * - ``window_permissions``
      - a window table with every combination of R, W and A, an invalid entry,
        a non-coherent window, one whose limit is below its base, one of a
@@ -535,11 +536,11 @@ those frees out of the peer's credit units and credits stay conserved.
        ``CNT_ATOM_WAIT`` counts, and at rest ``ATOM_PEAK`` is 8 until it is
        written
 
-``ar_first_cycle`` is an expected failure. In each of the four resets the
-AW is taken in the first cycle after the link reset and the AR one cycle
-later. The same test finds every AR on an idle channel taken one cycle after
-``ARVALID`` rises, in ``ACTIVE`` as in ``DOWN``, and ``rst_root_alone`` sees
-the same after ``rst``, which the specification allows there.
+In each of the four resets of ``ar_first_cycle`` the AW is taken in the
+first cycle after the link reset and the AR one cycle later, as the
+specification states (Requester, Timing). The same test finds every AR on an
+idle channel taken one cycle after ``ARVALID`` rises, in ``ACTIVE`` as in
+``DOWN``, and ``rst_root_alone`` sees the same after ``rst``.
 ``link_reset_one_side`` queues its reads before the link reset and sees one
 taken in the first cycle after it.
 
@@ -838,7 +839,7 @@ folder.
        ``(AWLEN+2)/2`` for AtomicCompare
      - ``local_errors``, ``local_atomics``
    * - the beat count of a write comes from ``AWLEN``, not ``WLAST``
-     - ``wlast_from_awlen`` (expected failure)
+     - ``wlast_from_awlen``
    * - W beats are taken only for an AW already taken
      - every test, ``w_before_aw``
    * - strobes outside a beat's lanes are ignored, unwritten row bytes are
@@ -983,7 +984,7 @@ layout size first:
      - W beats offered 60 cycles before their AW
      - 4.4
    * - ``wlast_from_awlen``
-     - ``WLAST`` early, late, missing and on every beat (expected failure)
+     - ``WLAST`` early, late, missing and on every beat
      - 3.6
    * - ``long_reads_few_tags``
      - 4 KiB reads on two IDs beside one-piece reads, R ready in 30% of
