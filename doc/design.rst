@@ -52,7 +52,7 @@ Units
      - ``tm_``, ``tb_``, ``ev_tsync_``
      - timebase, time-sync exchange, offset and rate correction
    * - ``gsl_coh`` (coherent build)
-     - ``co_``, ``cm_res_``
+     - ``co_``, ``cm_``
      - GO tracker, snoop pool, coherence bundles, snoop release, port stages
    * - ``gsl_ram_sp``, ``gsl_ram_1r1w``
      -
