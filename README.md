@@ -133,7 +133,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat, idle link and flits back to back under writes | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`, `test_rules_coh.py::test_coh_latency_under_writes`) |
 | `coh_snp_tx` handshake to first flit beat, as above | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`, `test_rules_coh.py::test_coh_latency_under_writes`) |
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
-| line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%) and `gsl_xfr_rx` (lines 99.8%, branches 99.1%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
+| line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 33 of 33 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
@@ -364,7 +364,7 @@ Targets missed and checks not yet in place:
   The read buffer counts as full when the tag pool is empty and every row is
   held by a read, because rows draining to `s_axi` keep their tags.
 - `dv/time/test_tsync.py::test_agreement[5000-100-14]` is skipped in
-  `make ci` because it takes 5.5 minutes alone (run it with `GSL_LONG=1`);
+  `make ci` because it is long, about 13 minutes alone by its skip note (run it with `GSL_LONG=1`);
   the 5,000-cycle agreement itself runs in `test_time.py`.
 - Mutant m04 is waived, one of the two waivers the project allows. The state
   in which it would drop a staged row is proved unreachable by `make formal`
@@ -422,7 +422,7 @@ Weaknesses:
   round later.
 - A WRAP read whose wrap boundary lies inside one row costs two pieces, two
   tags and two reads of that row.
-- `gsl_rx_exec.v` holds about 890 lines of logic, past the split guide.
+- `gsl_rx_exec.v` and `gsl_cpl.v` hold about 790 and 650 lines of logic after their port lists, past the split guide.
 - `test_time.py::test_tsync_nak_scheduled` aims a NAK at a side whose
   time-sync flit is already in the calendar, at 16 cycles of wire delay,
   below the 100 to 5,000 cycles of the agreement target, because at 100
