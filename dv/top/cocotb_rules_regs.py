@@ -1,0 +1,824 @@
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import gsl_codec as codec
+import gsl_env
+from gsl_env import (
+    CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
+    R_ATOM_PEAK, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
+    R_FIRST_ERR, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
+    WINDOWS,
+)
+from gsl_linkmodel import PEER
+from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
+from gsl_atomicmodel import ATOP_LOAD
+from cocotb_errors import (
+    ERRU_LINK_DOWN, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, R_TSYNC_STATUS, TSYNC_EN, MgtInjector,
+    back_up, before_fault, clear_status, expect_status, full_row, setup, traffic_both,
+)
+from cocotb_rules_link import carries, expect_counter_delta, wait_for
+from cocotb_top import atomic_beat, cap_vectors
+
+SIDES = ("a", "b")
+
+R_TB_INCR_NS = 0x060
+R_TB_INCR_FRAC = 0x064
+R_TSYNC_INCR_NS = 0x0BC
+R_TSYNC_INCR_FRAC = 0x0C0
+R_CNT_ALL = list(R_CNT.values()) + list(R_CNT_ATOM.values()) + list(R_CNT_TSYNC.values())
+
+INCREMENT = 2 << 32 | 0x80000000
+TB_MOD = 1 << 96
+# cycles allowed for irq to follow a status or mask write, as in the register tests
+IRQ_SLACK = 2
+# jitter of a time-sync request against its tick, for the flit slot it waits for
+TICK_SLACK = 16
+
+# RW values written before bring-up, chosen to keep the link working
+KEPT = {
+    "a": {0x040: 0x0007A120, 0x044: 0x1F3, 0x048: 3000, 0x04C: 9, 0x050: 1500, 0x054: 40 << 8 | 6,
+          0x058: 900, 0x05C: 2000, 0x068: 20 | 5 << 5, 0x06C: 500, R_ERR_COR_MASK: 1 << 4,
+          R_ERR_UNCOR_MASK: 1 << 3},
+    "b": {0x040: 0x00091230, 0x044: 0x2C7, 0x048: 3100, 0x04C: 6, 0x050: 1300, 0x054: 36 << 8 | 5,
+          0x058: 950, 0x05C: 2100, 0x068: 9 | 5 << 5, 0x06C: 700, R_ERR_COR_MASK: 1 << 3,
+          R_ERR_UNCOR_MASK: 1 << 2, R_AGENT: 0x123 | 0x045 << 16},
+}
+KEPT_WIN_INDEX = 5
+
+
+# HELPERS
+
+def level(env, side, name):
+    value = getattr(env.dut, f"{side}_{name}").value
+    return int(value) if value.is_resolvable else None
+
+
+async def irq_is(env, side, want, when):
+    await env.cycles(IRQ_SLACK, side)
+    await ReadOnly()
+    got = level(env, side, "irq")
+    await RisingEdge(env.ports[side].clk)
+    if got != want:
+        env.error(f"{side}: irq is {got} {when}, expected {want}")
+
+
+async def first_is(env, side, want, when):
+    value = await env.csr_read(side, R_FIRST_ERR)
+    if value != want:
+        env.error(f"{side}: FIRST_ERR {value:#010x} {when}, expected {want:#010x}")
+
+
+async def apb_write(env, side, addr, value, strobe):
+    """A write with chosen byte strobes; the environment's helper always sets all four."""
+    await env.apb[side].write(addr, value.to_bytes(4, "little"), strb=strobe)
+
+
+async def one_bad_flit(env, rng, row):
+    """One protocol flit of a corrupted under a few writes, then the link at rest again."""
+    hit = []
+
+    def select(record):
+        if not hit and record.flit.ftype == codec.FT_PROT and not record.flit.replayed:
+            hit.append(record.cycle)
+            return True
+        return False
+    env.link.corrupt_when("a", select)
+    for index in range(3):
+        env.req["a"].write(env.remote("a", row + index * 0x100), full_row(rng), awid=index)
+    await env.drain()
+    await env.cycles(300)
+    env.link.corrupt_when("a", None)
+    if not hit:
+        env.error("no protocol flit of a was corrupted")
+
+
+class TimebaseWatch:
+    """Every cycle, each side's timebase must rise by the increment that side has in use."""
+
+    def __init__(self, env, increments):
+        self.env = env
+        self.increments = dict(increments)
+        self.samples = {side: 0 for side in SIDES}
+        self.bad = {side: 0 for side in SIDES}
+        self.tasks = [cocotb.start_soon(self._run(side)) for side in SIDES]
+
+    async def _run(self, side):
+        env = self.env
+        clk = env.ports[side].clk
+        ns = getattr(env.dut, f"{side}_tb_ns")
+        frac = getattr(env.dut, f"{side}_tb_frac")
+        last = None
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            if not (ns.value.is_resolvable and frac.value.is_resolvable):
+                env.error(f"{side}: timebase unknown at cycle {env.now(side)}")
+                last = None
+                continue
+            value = int(ns.value) << 32 | int(frac.value)
+            want = self.increments[side]
+            if last is not None and want is not None:
+                self.samples[side] += 1
+                step = (value - last) % TB_MOD
+                if step != want:
+                    self.bad[side] += 1
+                    if self.bad[side] <= 4:
+                        env.error(f"{side}: timebase rose by {step / 2 ** 32:.9f} ns at cycle {env.now(side)}, "
+                                  f"expected {want / 2 ** 32:.9f} ns")
+            last = value
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+
+async def read_kept(env, side, when):
+    for addr, value in KEPT[side].items():
+        got = await env.csr_read(side, addr)
+        if got != value:
+            env.error(f"{side}: register {addr:#05x} reads {got:#x} {when}, written {value:#x}")
+    for index, window in enumerate(WINDOWS):
+        await env.csr_write(side, R_WIN_INDEX, index)
+        want = {
+            R_WIN_BASE_LO: window.base & 0xFFFFFF00, R_WIN_BASE_HI: window.base >> 32 & 0x3FFFFF,
+            R_WIN_LIMIT_LO: window.limit & 0xFFFFFF00, R_WIN_LIMIT_HI: window.limit >> 32 & 0x3FFFFF,
+            R_WIN_CTRL: window.ctrl & 0x1F,
+        }
+        for addr, value in want.items():
+            got = await env.csr_read(side, addr)
+            if got != value:
+                env.error(f"{side}: window {index} register {addr:#05x} reads {got:#x} {when}, "
+                          f"expected {value:#x}")
+    await env.csr_write(side, R_WIN_INDEX, KEPT_WIN_INDEX)
+    got = await env.csr_read(side, R_WIN_INDEX)
+    if got != KEPT_WIN_INDEX:
+        env.error(f"{side}: WIN_INDEX reads {got} {when}")
+
+
+async def snapshot(env, side):
+    values = {addr: await env.csr_read(side, addr) for addr in R_CNT_ALL}
+    for addr in (R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_TSYNC_INCR_NS, R_TSYNC_INCR_FRAC):
+        values[addr] = await env.csr_read(side, addr)
+    return values
+
+
+def tsync_log(env):
+    """Time-sync requests of b and responses of a on the wire, first transmissions only."""
+    log = {"req": [], "rsp": []}
+
+    def watch(record):
+        if record.flit.ftype != codec.FT_PROT or record.flit.replayed:
+            return
+        for message in record.messages:
+            if message.op != codec.OP_MGT:
+                continue
+            if record.side == "b" and message["mtype"] == codec.MT_TSYNC_REQ:
+                log["req"].append((record.cycle, message["index"]))
+            elif record.side == "a" and message["mtype"] == codec.MT_TSYNC_RSP:
+                log["rsp"].append((record.cycle, message["index"]))
+    env.link.tx_listeners.append(watch)
+    return log
+
+
+def check_ticks(env, requests, interval, what):
+    cycles = [cycle for cycle, _ in requests]
+    gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+    env.log.info(f"{what}: request gaps {gaps[:6]}{' ...' if len(gaps) > 6 else ''}, interval {interval}")
+    wrong = [gap for gap in gaps if abs(gap - interval) > TICK_SLACK]
+    if wrong:
+        env.error(f"b: {what}: {len(wrong)} request gaps {wrong[:4]} away from {interval} cycles")
+    if gaps and abs(cycles[-1] - cycles[0] - interval * len(gaps)) > TICK_SLACK:
+        env.error(f"b: {what}: {len(gaps)} intervals span {cycles[-1] - cycles[0]} cycles, "
+                  f"expected {interval * len(gaps)}")
+
+
+# CSRS ACROSS LINK RESETS
+
+@cocotb.test()
+async def registers_across_link_reset(dut):
+    """RW registers, window entries, status bits, counters and the timebase keep their state over
+    a written link reset, a loss of pcs_link_up and LINK_EN cleared at a. Each gives b one
+    PEER_RESET pulse, and the loss one LINK_DOWN pulse at a."""
+    env = await setup(dut)
+    rng = random.Random(env.rng.getrandbits(32))
+    for side in SIDES:
+        for addr, value in KEPT[side].items():
+            await env.csr_write(side, addr, value)
+    watch = TimebaseWatch(env, {"a": INCREMENT, "b": INCREMENT})
+    await env.bring_up()
+    for side in SIDES:
+        await read_kept(env, side, "after bring-up")
+    await one_bad_flit(env, rng, 0x7000)
+    env.req["b"].read(env.remote("b", 0x120000), length=1, arid=2)
+    await env.drain()
+    before = {side: await snapshot(env, side) for side in SIDES}
+    if before["b"][R_ERR_COR_STATUS] != 1 << ERRC_BAD_FLIT or before["a"][R_ERR_COR_STATUS] != 1 << ERRC_REPLAY:
+        env.error(f"status a {before['a'][R_ERR_COR_STATUS]:#x}, b {before['b'][R_ERR_COR_STATUS]:#x} after one "
+                  f"bad flit, expected REPLAY at a and BAD_FLIT at b")
+
+    for cause in ("written", "link_up", "link_en"):
+        await env.cycles(300)
+        pulses = {side: dict(env.pulses[side]) for side in SIDES}
+        marks = before_fault(env)
+        if cause == "written":
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+        elif cause == "link_up":
+            env.link.link_up["a"] = 0
+            await env.cycles(20, "a")
+            env.link.link_up["a"] = 1
+        else:
+            await env.csr_write("a", R_CTRL, CTRL_ROOT)
+            await env.cycles(60, "a")
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+        await back_up(env, marks)
+        await env.cycles(300)
+        when = f"after the link reset ({cause})"
+        for side in SIDES:
+            await read_kept(env, side, when)
+        after = {side: await snapshot(env, side) for side in SIDES}
+
+        # pulses
+        want = {"a": {"err_cor": 0, "err_uncor": int(cause == "link_up")}, "b": {"err_cor": 1, "err_uncor": 0}}
+        for side in SIDES:
+            for name in ("err_cor", "err_uncor"):
+                seen = env.pulses[side][name] - pulses[side][name]
+                if seen != want[side][name]:
+                    env.error(f"{side}: {seen} {name} pulses {when}, expected {want[side][name]}")
+
+        # status keeps every bit, with the new error added
+        added = {"a": (0, 1 << ERRU_LINK_DOWN if cause == "link_up" else 0), "b": (1 << ERRC_PEER_RESET, 0)}
+        for side in SIDES:
+            cor = before[side][R_ERR_COR_STATUS] | added[side][0]
+            uncor = before[side][R_ERR_UNCOR_STATUS] | added[side][1]
+            await expect_status(env, side, cor=cor, uncor=uncor)
+            if after[side][R_FIRST_ERR] != before[side][R_FIRST_ERR]:
+                env.error(f"{side}: FIRST_ERR {after[side][R_FIRST_ERR]:#010x} {when}, "
+                          f"was {before[side][R_FIRST_ERR]:#010x}")
+            for addr in (R_TSYNC_INCR_NS, R_TSYNC_INCR_FRAC):
+                if after[side][addr] != before[side][addr]:
+                    env.error(f"{side}: increment register {addr:#05x} changed {when}")
+
+        # counters are never cleared by a link reset
+        for side in SIDES:
+            for addr in R_CNT_ALL:
+                if after[side][addr] < before[side][addr]:
+                    env.error(f"{side}: counter {addr:#05x} fell from {before[side][addr]} to "
+                              f"{after[side][addr]} {when}")
+        rise_b = after["b"][R_CNT["LINK_RESET"]] - before["b"][R_CNT["LINK_RESET"]]
+        rise_a = after["a"][R_CNT["LINK_RESET"]] - before["a"][R_CNT["LINK_RESET"]]
+        if rise_b != 1:
+            env.error(f"b: CNT_LINK_RESET rose by {rise_b} for one peer reset {when}")
+        if not (rise_a == 1 if cause == "link_up" else rise_a in (0, 1)):
+            env.error(f"a: CNT_LINK_RESET rose by {rise_a} {when}")
+        env.log.info(f"{cause}: CNT_LINK_RESET at a rose by {rise_a}")
+        for side in SIDES:
+            before[side] = after[side]
+            before[side][R_ERR_COR_STATUS] |= added[side][0]
+            before[side][R_ERR_UNCOR_STATUS] |= added[side][1]
+
+    env.log.info(f"timebase steps checked: {watch.samples}")
+    watch.stop()
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# IRQ, MASKS AND CLEARING
+
+@cocotb.test()
+async def irq_follows_masks(dut):
+    """irq is the level of the unmasked status bits: it falls when the only set bit is masked and
+    rises again when it is unmasked, for both classes, with no pulse for mask or status writes.
+    FIRST_ERR ignores writes while valid, and a W1C write with no byte lane clears nothing."""
+    env = await setup(dut)
+    rng = random.Random(env.rng.getrandbits(32))
+    await env.bring_up()
+    for side in SIDES:
+        await clear_status(env, side)
+    first_bad = FIRST_VALID | ERRC_BAD_FLIT
+
+    await one_bad_flit(env, rng, 0x7000)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=0)
+    await irq_is(env, "b", 1, "with BAD_FLIT set")
+    pulses = dict(env.pulses["b"])
+
+    # correctable: mask, unmask
+    await env.csr_write("b", R_ERR_COR_MASK, 1 << ERRC_BAD_FLIT)
+    await irq_is(env, "b", 0, "with BAD_FLIT masked")
+    await env.csr_write("b", R_ERR_COR_MASK, 0)
+    await irq_is(env, "b", 1, "after BAD_FLIT was unmasked again")
+
+    # a masked repeat: no pulse, FIRST_ERR kept
+    await env.csr_write("b", R_ERR_COR_MASK, 1 << ERRC_BAD_FLIT)
+    await one_bad_flit(env, rng, 0x7400)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=0)
+    await first_is(env, "b", first_bad, "after a second, masked, bad flit")
+    await irq_is(env, "b", 0, "with BAD_FLIT masked")
+
+    # FIRST_ERR is read-only, and W1C with no lane selected clears nothing
+    for value in (0xFFFFFFFF, 0):
+        await env.csr_write("b", R_FIRST_ERR, value)
+        await first_is(env, "b", first_bad, f"after writing {value:#x} to it")
+    await apb_write(env, "b", R_ERR_COR_STATUS, 0xFFFFFFFF, 0)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=0)
+    await env.csr_write("b", R_ERR_COR_MASK, 0)
+    await irq_is(env, "b", 1, "after BAD_FLIT was unmasked")
+
+    # uncorrectable: LINK_DOWN recorded while masked
+    await env.csr_write("b", R_ERR_UNCOR_MASK, 1 << ERRU_LINK_DOWN)
+    marks = before_fault(env)
+    env.link.link_up["b"] = 0
+    await env.cycles(30, "b")
+    env.link.link_up["b"] = 1
+    await back_up(env, marks)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=1 << ERRU_LINK_DOWN)
+    await first_is(env, "b", first_bad, "after LINK_DOWN")
+    await env.csr_write("b", R_ERR_COR_MASK, 1 << ERRC_BAD_FLIT)
+    await irq_is(env, "b", 0, "with BAD_FLIT and LINK_DOWN masked")
+    await env.csr_write("b", R_ERR_UNCOR_MASK, 0)
+    await irq_is(env, "b", 1, "after LINK_DOWN was unmasked")
+    if env.pulses["b"] != pulses:
+        env.error(f"b: pulses {env.pulses['b']} after masked errors and mask writes, were {pulses}")
+
+    # clearing the correctable bit keeps FIRST_ERR and irq while LINK_DOWN is set
+    await env.csr_write("b", R_ERR_COR_MASK, 0)
+    await env.csr_write("b", R_ERR_COR_STATUS, 1 << ERRC_BAD_FLIT)
+    await expect_status(env, "b", cor=0, uncor=1 << ERRU_LINK_DOWN)
+    await first_is(env, "b", first_bad, "with only LINK_DOWN left")
+    await irq_is(env, "b", 1, "with LINK_DOWN set and unmasked")
+    await apb_write(env, "b", R_ERR_UNCOR_STATUS, 1 << ERRU_LINK_DOWN, 0x1)
+    await expect_status(env, "b", cor=0, uncor=0)
+    await first_is(env, "b", 0, "with both status registers clear")
+    await irq_is(env, "b", 0, "with both status registers clear")
+
+    # the next error, unmasked, is recorded with one pulse
+    await env.csr_write("b", R_ERR_UNCOR_MASK, 0)
+    pulses = dict(env.pulses["b"])
+    await one_bad_flit(env, rng, 0x7800)
+    await first_is(env, "b", first_bad, "after a bad flit with both registers clear")
+    if env.pulses["b"]["err_cor"] != pulses["err_cor"] + 1:
+        env.error(f"b: {env.pulses['b']['err_cor'] - pulses['err_cor']} err_cor pulses for one bad flit")
+    await clear_status(env, "a")
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def counter_clear_any_strobe(dut):
+    """A write clears a WC register whatever its data and byte strobes, none included."""
+    env = await setup(dut)
+    rng = random.Random(env.rng.getrandbits(32))
+    await env.bring_up()
+    await one_bad_flit(env, rng, 0x7000)
+    env.req["a"].read(env.remote("a", 0x120000), length=1, arid=2)
+    env.req["a"].write(env.remote("a", 0x7C00), [atomic_beat(rng, 0x7C00, ATOP_LOAD, 3, 5)], size=3,
+                       atop=ATOP_LOAD, awid=4)
+    await env.drain()
+    await env.cycles(200)
+
+    cases = [
+        ("b", R_CNT["CRC_ERR"], 0x00000000, 0x0),
+        ("b", R_CNT["NAK_TX"], 0xFFFFFFFF, 0x0),
+        ("b", R_CNT["REFUSED"], 0x00000000, 0x4),
+        ("a", R_CNT["REPLAY"], 0x12345678, 0x8),
+        ("b", R_CNT_ATOM["DONE"], 0x00000000, 0x0),
+        ("b", R_ATOM_PEAK, 0x00000000, 0x0),
+    ]
+    for side, addr, data, strobe in cases:
+        value = await env.csr_read(side, addr)
+        if not value:
+            env.error(f"{side}: register {addr:#05x} is zero before the clear, the case proves nothing")
+            continue
+        await apb_write(env, side, addr, data, strobe)
+        after = await env.csr_read(side, addr)
+        env.log.info(f"{side}: {addr:#05x} read {value}, then {after} after a write of {data:#x} with "
+                     f"strobes {strobe:#x}")
+        if after:
+            env.error(f"{side}: WC register {addr:#05x} reads {after} after a write of {data:#x} with "
+                      f"strobes {strobe:#x}, expected 0")
+    await clear_status(env, "a")
+    await clear_status(env, "b")
+    await traffic_both(env, 10)
+    await env.finish()
+
+
+# TIME-SYNC CONFIGURATION
+
+@cocotb.test()
+async def tsync_number_wrap(dut):
+    """With 2^K below the round trip every exchange is lost and a request leaves at every tick.
+    Over 260 ticks of K = 5 the exchange number runs from 1 past 255 to 0 and on, the requests
+    keep exactly to the 32-cycle ticks, and TSYNC_STATUS follows the last request (at the root,
+    the last answer). The numbers go on over EN cleared and set."""
+    env = await setup(dut)
+    await env.bring_up()
+    log = tsync_log(env)
+    count = 260
+    # the root runs no exchange whatever its TSYNC_CFG
+    await env.csr_write("a", R_TSYNC_CFG, 5 | TSYNC_EN)
+    await env.csr_write("b", R_TSYNC_CFG, 5 | TSYNC_EN)
+    await env.cycles(1000, "b")
+    status = await env.csr_read("b", R_TSYNC_STATUS)
+    if not status >> 8 & 1:
+        env.error(f"b: TSYNC_STATUS {status:#x} with an exchange open at every tick, expected bit 8 set")
+    await wait_for(env, lambda: len(log["req"]) >= count, 32 * count + 2000, f"{count} requests", side="b")
+    await env.csr_write("b", R_TSYNC_CFG, 5)
+    await env.csr_write("a", R_TSYNC_CFG, 5)
+    await env.cycles(300)
+    requests = list(log["req"])
+    numbers = [number for _, number in requests]
+    want = [(k + 1) & 0xFF for k in range(len(numbers))]
+    if numbers != want:
+        wrong = next(k for k in range(len(numbers)) if numbers[k] != want[k])
+        env.error(f"b: request {wrong} numbered {numbers[wrong]}, expected {want[wrong]} "
+                  f"(numbers {numbers[max(0, wrong - 2):wrong + 3]})")
+    check_ticks(env, requests, 32, "K = 5, J = 0")
+    status = await env.csr_read("b", R_TSYNC_STATUS)
+    if status & 0xFFF != len(numbers) & 0xFF:
+        env.error(f"b: TSYNC_STATUS {status:#x} after {len(numbers)} requests and EN cleared, expected "
+                  f"number {len(numbers) & 0xFF}, none open, not locked, no rate update")
+    answers = log["rsp"]
+    status = await env.csr_read("a", R_TSYNC_STATUS)
+    if not answers or status & 0xFF != answers[-1][1]:
+        env.error(f"a: TSYNC_STATUS {status:#x}, last answer {answers[-1:]}")
+    done = await env.csr_read("a", R_CNT_TSYNC["DONE"])
+    if done != len(answers):
+        env.error(f"a: CNT_TSYNC_DONE {done}, {len(answers)} answers on the wire")
+    done = await env.csr_read("b", R_CNT_TSYNC["DONE"])
+    if done:
+        env.error(f"b: CNT_TSYNC_DONE {done} with every exchange lost")
+    others = [m for r in env.link.tx_log["a"] for m in r.messages if m.op == codec.OP_MGT
+              and m["mtype"] == codec.MT_TSYNC_REQ]
+    others += [m for r in env.link.tx_log["b"] for m in r.messages if m.op == codec.OP_MGT
+               and m["mtype"] == codec.MT_TSYNC_RSP]
+    if others:
+        env.error(f"{len(others)} TSYNC_REQ from the root or TSYNC_RSP from the endpoint")
+    env.log.info(f"b: {len(numbers)} requests, a: {len(answers)} answers")
+
+    # EN set again: the numbers go on
+    mark = len(log["req"])
+    await env.csr_write("b", R_TSYNC_CFG, 5 | TSYNC_EN)
+    await wait_for(env, lambda: len(log["req"]) >= mark + 3, 2000, "three more requests", side="b")
+    await env.csr_write("b", R_TSYNC_CFG, 5)
+    more = [number for _, number in log["req"][mark:mark + 3]]
+    if more != [(len(numbers) + k + 1) & 0xFF for k in range(3)]:
+        env.error(f"b: requests numbered {more} after EN was set again, following {numbers[-1]}")
+    await env.cycles(300)
+    await traffic_both(env, 10)
+    await env.finish()
+
+
+@cocotb.test()
+async def tsync_j_limit(dut):
+    """Values of J above 7 act as 7: with K = 5 the start-up interval is 2^12 cycles for J of 8
+    and of 31."""
+    env = await setup(dut)
+    await env.bring_up()
+    log = tsync_log(env)
+    for j in (8, 31):
+        mark = len(log["req"])
+        interval = 1 << (5 + 7)
+        await env.csr_write("b", R_TSYNC_CFG, 5 | j << 5 | TSYNC_EN)
+        await wait_for(env, lambda: len(log["req"]) >= mark + 3, 3 * interval + 2000,
+                       f"three requests at J = {j}", side="b")
+        await env.csr_write("b", R_TSYNC_CFG, 5 | j << 5)
+        # two start-up intervals come before the second rate update
+        check_ticks(env, log["req"][mark:mark + 3], interval, f"K = 5, J = {j}")
+        await env.cycles(400)
+    await traffic_both(env, 10)
+    await env.finish()
+
+
+@cocotb.test()
+async def timebase_kept_across_link_reset(dut):
+    """The endpoint's timebase and corrected increment survive its link reset: the time keeps
+    rising by the increment in use through the reset, TSYNC_INCR is unchanged and tb_locked
+    falls. CTRL.ROOT set on a locked endpoint also ends the exchanges and clears tb_locked."""
+    env = await setup(dut)
+    k = 8
+    interval = 1 << k
+    # b's own increment is about 100 ppm fast, so the correction is visible
+    await env.csr_write("b", R_TB_INCR_FRAC, 0x80000000 + 0x00100000)
+    await env.bring_up()
+    log = tsync_log(env)
+    locked = getattr(dut, "b_tb_locked")
+    await env.csr_write("b", R_TSYNC_CFG, k | TSYNC_EN)
+    await wait_for(env, lambda: locked.value.is_resolvable and int(locked.value), 40 * interval,
+                   "tb_locked at b", side="b")
+    mark = len(log["req"])
+    await wait_for(env, lambda: len(log["req"]) >= mark + 3, 4 * interval, "three more exchanges", side="b")
+    corrected = (await env.csr_read("b", R_TSYNC_INCR_NS)) << 32 | await env.csr_read("b", R_TSYNC_INCR_FRAC)
+    own = 2 << 32 | 0x80000000 + 0x00100000
+    env.log.info(f"b: increment {corrected / 2 ** 32:.9f} ns in use, {own / 2 ** 32:.9f} ns programmed")
+    if not abs(corrected - INCREMENT) < abs(own - INCREMENT):
+        env.error(f"b: corrected increment {corrected / 2 ** 32:.9f} ns is no nearer 2.5 ns than its own")
+
+    # link reset of b just after a request leaves, so no offset falls in the watched window
+    mark = len(log["req"])
+    await wait_for(env, lambda: len(log["req"]) > mark, 2 * interval, "a request", side="b")
+    watch = TimebaseWatch(env, {"a": INCREMENT, "b": None})
+    await env.cycles(2, "b")
+    watch.increments["b"] = (await env.csr_read("b", R_TSYNC_INCR_NS)) << 32 | \
+        await env.csr_read("b", R_TSYNC_INCR_FRAC)
+    marks = before_fault(env)
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
+    await env.cycles(4, "b")
+    await ReadOnly()
+    still = int(locked.value)
+    await RisingEdge(env.ports["b"].clk)
+    if still:
+        env.error("b: tb_locked still set four cycles after its link reset")
+    await env.cycles(200, "b")
+    after = (await env.csr_read("b", R_TSYNC_INCR_NS)) << 32 | await env.csr_read("b", R_TSYNC_INCR_FRAC)
+    if after != watch.increments["b"]:
+        env.error(f"b: TSYNC_INCR {after / 2 ** 32:.9f} ns after its link reset, "
+                  f"{watch.increments['b'] / 2 ** 32:.9f} ns before")
+    env.log.info(f"timebase steps checked across b's link reset: {watch.samples}")
+    watch.stop()
+    mark = len(log["req"])
+    await back_up(env, marks)
+    await wait_for(env, lambda: int(locked.value), 40 * interval, "tb_locked at b after the link reset", side="b")
+    if log["req"][mark][1] != 1:
+        env.error(f"b: first request after its link reset numbered {log['req'][mark][1]}, expected 1")
+
+    # CTRL.ROOT set on the endpoint ends the exchanges
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+    set_at = env.now("b")
+    await env.cycles(4, "b")
+    await ReadOnly()
+    still = int(locked.value)
+    await RisingEdge(env.ports["b"].clk)
+    if still:
+        env.error("b: tb_locked still set four cycles after CTRL.ROOT was set")
+    status = await env.csr_read("b", R_STATUS)
+    if status >> 14 & 1:
+        env.error("b: STATUS.TB_LOCKED set with CTRL.ROOT set")
+    await env.cycles(3 * interval, "b")
+    # a request may already have been granted when ROOT was written
+    late = [cycle for cycle, _ in log["req"] if cycle > set_at + 20]
+    if late:
+        env.error(f"b: TSYNC_REQ sent at cycles {late[:4]} with CTRL.ROOT set (from cycle {set_at})")
+    last = log["req"][-1][1]
+    mark = len(log["req"])
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN)
+    await wait_for(env, lambda: len(log["req"]) > mark, 2 * interval, "a request after CTRL.ROOT cleared", side="b")
+    if log["req"][mark][1] != (last + 1) & 0xFF:
+        env.error(f"b: request {log['req'][mark][1]} after CTRL.ROOT cleared, the last one was {last}")
+    await wait_for(env, lambda: int(locked.value), 40 * interval, "tb_locked at b after CTRL.ROOT cleared",
+                   side="b")
+    await env.csr_write("b", R_TSYNC_CFG, k)
+    await env.cycles(2 * interval)
+    for side in SIDES:
+        if await env.link_state_of(side) != LINK_ACTIVE:
+            env.error(f"{side}: link left ACTIVE")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# RESET-PREPARE AND CAPABILITIES
+
+@cocotb.test()
+async def rstprep_outside_active(dut):
+    """CTRL.RSTPREP written in DOWN and during bring-up does nothing: both sides reach ACTIVE and
+    stay there, no RSTPREP_REQ is sent and the peer's RSTPREP_RX stays clear."""
+    env = await setup(dut)
+    for side in SIDES:
+        await env.program_windows(side)
+    env.fill_memory()
+    await env.csr_write("a", R_CTRL, CTRL_ROOT | CTRL_RSTPREP)
+    await env.cycles(50)
+    if await env.link_state_of("a") != LINK_DOWN:
+        env.error("a: left DOWN after CTRL.RSTPREP with LINK_EN clear")
+    await env.enable_link(windows=False, fill=False)
+    written = set()
+    for _ in range(4000):
+        state = await env.link_state_of("a")
+        if state == LINK_ACTIVE:
+            break
+        if state not in written and state != LINK_DOWN:
+            written.add(state)
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+    env.log.info(f"a: CTRL.RSTPREP written in DOWN and in link states {sorted(written)}")
+    for side in SIDES:
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    for _ in range(10):
+        await env.cycles(200)
+        for side in SIDES:
+            status = await env.csr_read(side, R_STATUS)
+            if status & 7 != LINK_ACTIVE or status >> 3 & 1:
+                env.error(f"{side}: STATUS {status:#x} after CTRL.RSTPREP outside ACTIVE, expected ACTIVE, "
+                          f"RSTPREP_RX clear")
+                break
+    sent = [r.cycle for r in env.link.tx_log["a"] if carries(r, codec.MT_RSTPREP_REQ)]
+    if sent:
+        env.error(f"a: RSTPREP_REQ sent at cycles {sent[:4]}")
+    for side in SIDES:
+        resets = await env.csr_read(side, R_CNT["LINK_RESET"])
+        if resets:
+            env.error(f"{side}: {resets} link resets")
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def cap_answered_in_rstprep(dut):
+    """b starts reset-prepare with three reads held at a's memory. While b waits in RSTPREP for
+    them, CAP_REQ 0 and 1 written into a's completion flits are answered by b with its vectors."""
+    env = await setup(dut, scripted=("a",))
+    await env.bring_up()
+    rows = [0x9000, 0x9400, 0x9800]
+    hold = env.slave["a"].read_if
+    hold.hold_rows.update(raddr >> 8 for raddr in rows)
+    for index, raddr in enumerate(rows):
+        env.req["b"].read(env.remote("b", raddr), length=1, arid=1 + index)
+    await env.cycles(300)
+    injector = MgtInjector(env, "a")
+    marks = before_fault(env)
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_RSTPREP)
+    entered = env.now("b")
+    env.link_state["b"] = LINK_RSTPREP
+    for side in ("b", "a"):
+        for _ in range(200):
+            if await env.link_state_of(side) == LINK_RSTPREP:
+                break
+        else:
+            env.error(f"{side}: never in RSTPREP")
+        env.link_state[side] = LINK_RSTPREP
+    for side, want in (("b", 0), ("a", 1)):
+        status = await env.csr_read(side, R_STATUS)
+        if status >> 3 & 1 != want:
+            env.error(f"{side}: STATUS {status:#x} in RSTPREP, expected RSTPREP_RX {want}")
+
+    # one completion flit of a for each request
+    for index, raddr in enumerate(rows[:2]):
+        injector.send(codec.encode_mgt(codec.MT_CAP_REQ, index=index))
+        hold.release(raddr >> 8)
+        await injector.wait(limit=2000)
+        await env.cycles(300)
+        state = await env.link_state_of("b")
+        if state != LINK_RSTPREP:
+            env.error(f"b: link state {state} while a read is still held")
+    resets = env.link_resets["b"][marks["b"]:]
+    if resets:
+        env.error(f"b: link reset at cycle {resets[0]} before the last read was released")
+    hold.release(rows[2] >> 8)
+    await back_up(env, marks)
+    reset = env.link_resets["b"][marks["b"]]
+    answers = [(r.cycle, m) for r in env.link.tx_log["b"] if entered < r.cycle < reset for m in r.messages
+               if m.op == codec.OP_MGT and m["mtype"] == codec.MT_CAP_RSP]
+    vec0, vec1 = cap_vectors(env, "b", 1024)
+    got = [(m["index"], m["last"], m["empty"], [unit & ~3 if m["index"] == 1 else unit for unit in m["payload"]])
+           for _, m in answers]
+    env.log.info(f"b: in RSTPREP from cycle {entered} to its link reset at {reset}, answers "
+                 f"{[(cycle, m['index']) for cycle, m in answers]}, injected {injector.done}")
+    if got != [(0, 0, 0, [vec0]), (1, 1, 0, [vec1])]:
+        env.error(f"b: CAP_RSP in RSTPREP {got}, expected vector 0 then vector 1 with the last flag")
+    for side in SIDES:
+        await expect_status(env, side, uncor=0)
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# BRING-UP
+
+AGENT_HEADERS = (codec.OP_RD_S, codec.OP_WR_S, codec.OP_RD_L, codec.OP_WR_L, codec.OP_ATOM, codec.OP_CPL,
+                 codec.OP_CPL_D, codec.OP_CPL_A)
+
+
+@cocotb.test()
+async def bring_up_root_b(dut):
+    """b is root with agent IDs at the top of the range, and a's own AGENT register holds other
+    values, which an endpoint does not use. Every header carries the assigned IDs. With 100 cycles
+    of wire delay, each side asks for capability vector 1 only after vector 0 has arrived."""
+    gsl_env.AGENT.update({"a": 0x2A5, "b": 0x3FF})
+    agent = gsl_env.AGENT
+    env = await setup(dut, delay=100)
+    ignored = 0x111 | 0x222 << 16
+    await env.csr_write("a", R_AGENT, ignored)
+    await env.bring_up(root="b")
+    if await env.csr_read("a", R_AGENT) != ignored:
+        env.error("a: AGENT changed by the bring-up")
+
+    # grants, init flits and capability vectors
+    for side in SIDES:
+        root = side == "b"
+        inits = [r for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_INIT]
+        bits = {codec.unpack_init_unit(r.flit.units[0])["root"] for r in inits}
+        if bits != {int(root)}:
+            env.error(f"{side}: init flits with root bits {bits}, expected {int(root)}")
+        grants = [m for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT for m in r.messages
+                  if m.op == codec.OP_GRANT]
+        if len(grants) != 1 or grants[0]["root"] != int(root) or grants[0]["agent"] != (agent["a"] if root else 0):
+            env.error(f"{side}: grants {[(g['root'], hex(g['agent'])) for g in grants]}")
+        peer = PEER[side]
+        vec0, _ = cap_vectors(env, peer, 1024)
+        got = [await env.csr_read(side, addr) for addr in (R_PEER_CAP0_LO, R_PEER_CAP0_HI)]
+        if got != [vec0 & 0xFFFFFFFF, vec0 >> 32]:
+            env.error(f"{side}: PEER_CAP0 {[hex(v) for v in got]}, expected {vec0:#x} with agent {agent[peer]:#x}")
+
+    # one capability request at a time
+    for side in SIDES:
+        sent = [(r.cycle, m["index"]) for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT
+                and not r.flit.replayed for m in r.messages if m.op == codec.OP_MGT and m["mtype"] == codec.MT_CAP_REQ]
+        answers = [(r.cycle, m["index"]) for r in env.link.rx_log[side] if r.accepted for m in r.messages
+                   if m.op == codec.OP_MGT and m["mtype"] == codec.MT_CAP_RSP]
+        env.log.info(f"{side}: CAP_REQ sent at {sent}, CAP_RSP received at {answers}")
+        if [index for _, index in sent] != [0, 1] or len(answers) < 2:
+            env.error(f"{side}: capability requests {sent}, answers {answers}")
+        elif sent[1][0] <= answers[0][0]:
+            env.error(f"{side}: CAP_REQ 1 sent at cycle {sent[1][0]}, before CAP_RSP 0 arrived at {answers[0][0]}")
+
+    await traffic_both(env, 30)
+    await env.drain()
+    for side in SIDES:
+        wrong = [(r.cycle, m.name) for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT
+                 for m in r.messages if m.op in AGENT_HEADERS and
+                 (m.header[0] >> 13 & 0x3FF, m.header[0] >> 23 & 0x3FF) != (agent[side], agent[PEER[side]])]
+        if wrong:
+            env.error(f"{side}: {len(wrong)} headers without source {agent[side]:#x} and destination "
+                      f"{agent[PEER[side]]:#x}, first {wrong[0]}")
+    await env.finish()
+
+
+@cocotb.test()
+async def no_root_stays_in_boot(dut):
+    """Two endpoints: both pass the init handshake and wait in BOOT for a grant that never comes,
+    sending idle flits and no protocol flit, and requests complete with SLVERR. A link reset
+    written with ROOT set on a brings the link up."""
+    env = await setup(dut)
+    for side in SIDES:
+        await env.program_windows(side)
+    env.fill_memory()
+    for side in SIDES:
+        await env.csr_write(side, R_CTRL, CTRL_LINK_EN)
+    await env.cycles(3000)
+    for side in SIDES:
+        state = await env.link_state_of(side)
+        if state != 2:
+            env.error(f"{side}: link state {state} with no root, expected BOOT")
+    rng = random.Random(env.rng.getrandbits(32))
+    for side in SIDES:
+        env.req[side].write(env.remote(side, 0x3000), full_row(rng), awid=1)
+        env.req[side].read(env.remote(side, 0x3000), length=1, arid=1)
+    await env.drain(limit=4000)
+    for side in SIDES:
+        kinds = {r.flit.ftype for r in env.link.tx_log[side]}
+        if codec.FT_PROT in kinds or codec.FT_IDLE not in kinds:
+            env.error(f"{side}: flit types {sorted(kinds)} sent with no root, expected init and idle only")
+        done = [t.status for t in env.completed[side]]
+        if len(done) != 2 or set(done) != {gsl_env.ST_SLVERR}:
+            env.error(f"{side}: requests completed with {done} in BOOT")
+
+    marks = before_fault(env)
+    await env.csr_write("a", R_AGENT, gsl_env.AGENT["a"] | gsl_env.AGENT["b"] << 16)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    await back_up(env, marks)
+    await expect_status(env, "a", cor=0, uncor=0)
+    cor, _ = await expect_status(env, "b", uncor=0)
+    if cor & ~(1 << ERRC_PEER_RESET):
+        env.error(f"b: ERR_COR_STATUS {cor:#x}")
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+# RESET-PREPARE FROM BOTH SIDES
+
+@cocotb.test()
+async def rstprep_both_sides(dut):
+    """CTRL.RSTPREP written on both sides in the same cycle, then five cycles apart. Each side
+    answers the other's request and takes exactly one link reset, with no error recorded."""
+    env = await setup(dut)
+    await env.bring_up()
+    for lag in (0, 5):
+        await traffic_both(env, 20)
+        await env.drain()
+        await env.cycles(200)
+        for side in SIDES:
+            await clear_status(env, side)
+        resets = {side: await env.csr_read(side, R_CNT["LINK_RESET"]) for side in SIDES}
+        marks = before_fault(env)
+        started = {side: env.now(side) for side in SIDES}
+
+        async def start(side, wait):
+            await env.cycles(wait, side)
+            await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0) | CTRL_RSTPREP)
+        tasks = [cocotb.start_soon(start("a", 0)), cocotb.start_soon(start("b", lag))]
+        for task in tasks:
+            await task
+        for side in SIDES:
+            env.link_state[side] = LINK_RSTPREP
+        await back_up(env, marks)
+        await env.cycles(2000)
+        for side in SIDES:
+            await expect_counter_delta(env, side, "LINK_RESET", resets[side], 1)
+            await expect_status(env, side, cor=0, uncor=0)
+        sent = {side: [m["mtype"] for r in env.link.tx_log[side] if started[side] < r.cycle
+                       <= env.link_resets[side][marks[side]] for m in r.messages if m.op == codec.OP_MGT]
+                for side in SIDES}
+        env.log.info(f"lag {lag}: reset-prepare messages {sent}, link resets a "
+                     f"{env.link_resets['a'][marks['a']:]}, b {env.link_resets['b'][marks['b']:]}")
+    await traffic_both(env, 20)
+    await env.finish()

@@ -1,0 +1,78 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+
+import gsl_runner  # noqa: E402
+
+SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
+MODULE = "cocotb_rules_regs"
+
+
+def run(testcase, seed):
+    # same build as the other top-level tests
+    name = "top_layout1"
+    gsl_runner.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        testcase=testcase,
+        parameters={"COHERENT": 0, "LAYOUT": 1},
+        seed=seed,
+        test_dir=gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}",
+        extra_env={"GSL_LAYOUT": "1"},
+    )
+
+
+# REGISTERS AND INTERRUPTS
+
+def test_registers_across_link_reset():
+    run("registers_across_link_reset", seed=501)
+
+
+def test_irq_follows_masks():
+    run("irq_follows_masks", seed=503)
+
+
+def test_counter_clear_any_strobe():
+    run("counter_clear_any_strobe", seed=505)
+
+
+# TIMEBASE
+
+def test_tsync_number_wrap():
+    run("tsync_number_wrap", seed=507)
+
+
+def test_tsync_j_limit():
+    run("tsync_j_limit", seed=509)
+
+
+def test_timebase_kept_across_link_reset():
+    run("timebase_kept_across_link_reset", seed=511)
+
+
+# BRING-UP AND RESET-PREPARE
+
+def test_rstprep_outside_active():
+    run("rstprep_outside_active", seed=513)
+
+
+def test_cap_answered_in_rstprep():
+    run("cap_answered_in_rstprep", seed=515)
+
+
+def test_bring_up_root_b():
+    run("bring_up_root_b", seed=517)
+
+
+def test_no_root_stays_in_boot():
+    run("no_root_stays_in_boot", seed=519)
+
+
+def test_rstprep_both_sides():
+    run("rstprep_both_sides", seed=521)
