@@ -7,7 +7,7 @@ import gsl_codec as codec
 import gsl_env
 from gsl_env import (
     CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
-    R_ATOM_PEAK, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
+    R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
     R_FIRST_ERR, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
 )
@@ -19,7 +19,7 @@ from cocotb_errors import (
     back_up, before_fault, clear_status, expect_status, full_row, setup, traffic_both,
 )
 from cocotb_rules_link import carries, expect_counter_delta, wait_for
-from cocotb_top import atomic_beat, cap_vectors
+from cocotb_top import atomic_beat, cap_vectors, start_serial
 
 SIDES = ("a", "b")
 
@@ -473,7 +473,7 @@ async def tsync_number_wrap(dut):
 @cocotb.test()
 async def tsync_j_limit(dut):
     """Values of J above 7 act as 7: with K = 5 the start-up interval is 2^12 cycles for J of 8
-    and of 31."""
+    and of 31. With K of 25 and 31 no request follows the first within 5,000 cycles."""
     env = await setup(dut)
     await env.bring_up()
     log = tsync_log(env)
@@ -486,6 +486,18 @@ async def tsync_j_limit(dut):
         await env.csr_write("b", R_TSYNC_CFG, 5 | j << 5)
         # two start-up intervals come before the second rate update
         check_ticks(env, log["req"][mark:mark + 3], interval, f"K = 5, J = {j}")
+        await env.cycles(400)
+
+    # K above 24 acts as 24, so nothing follows the start-up request for 2^24 cycles
+    for k, j in ((25, 0), (31, 7)):
+        mark = len(log["req"])
+        await env.csr_write("b", R_TSYNC_CFG, k | j << 5 | TSYNC_EN)
+        await env.cycles(5000, "b")
+        await env.csr_write("b", R_TSYNC_CFG, k | j << 5)
+        sent = [cycle for cycle, _ in log["req"][mark:]]
+        env.log.info(f"K = {k}, J = {j}: requests at {sent}")
+        if len(sent) != 1:
+            env.error(f"b: {len(sent)} requests in 5,000 cycles at K = {k}, J = {j}, expected the first only")
         await env.cycles(400)
     await traffic_both(env, 10)
     await env.finish()
@@ -815,10 +827,111 @@ async def rstprep_both_sides(dut):
         for side in SIDES:
             await expect_counter_delta(env, side, "LINK_RESET", resets[side], 1)
             await expect_status(env, side, cor=0, uncor=0)
+            status = await env.csr_read(side, R_STATUS)
+            if status & 0xF != LINK_ACTIVE:
+                env.error(f"{side}: STATUS {status:#x} after the handshake, expected ACTIVE and RSTPREP_RX clear")
         sent = {side: [m["mtype"] for r in env.link.tx_log[side] if started[side] < r.cycle
                        <= env.link_resets[side][marks[side]] for m in r.messages if m.op == codec.OP_MGT]
                 for side in SIDES}
         env.log.info(f"lag {lag}: reset-prepare messages {sent}, link resets a "
                      f"{env.link_resets['a'][marks['a']:]}, b {env.link_resets['b'][marks['b']:]}")
     await traffic_both(env, 20)
+    await env.finish()
+
+
+# TIMEBASE AND ATOMIC REGISTERS
+
+@cocotb.test()
+async def tb_frac_read_one_time(dut):
+    """TB_FRAC and the TB_NS_* it latches are the time on the pins in one cycle of the read, at
+    increments where the nanoseconds change every cycle. TB_INCR_NS keeps bits 7:0, and the
+    timebase adds what it reads back."""
+    env = await setup(dut)
+    rng = random.Random(env.rng.getrandbits(32))
+    increments = {"a": (3, 0x9E3779B9), "b": (0x1FF, 0x12345678)}
+    history = {side: {} for side in SIDES}
+
+    async def sample(side):
+        ns = getattr(dut, f"{side}_tb_ns")
+        frac = getattr(dut, f"{side}_tb_frac")
+        while True:
+            await RisingEdge(env.ports[side].clk)
+            await ReadOnly()
+            history[side][env.now(side)] = int(ns.value) << 32 | int(frac.value)
+    tasks = [cocotb.start_soon(sample(side)) for side in SIDES]
+    for side in SIDES:
+        whole, fraction = increments[side]
+        await env.csr_write(side, R_TB_INCR_NS, whole)
+        await env.csr_write(side, R_TB_INCR_FRAC, fraction)
+        got = await env.csr_read(side, R_TB_INCR_NS)
+        want = (whole & 0xFF) << 32 | fraction
+        if got != whole & 0xFF:
+            env.error(f"{side}: TB_INCR_NS reads {got:#x} after a write of {whole:#x}")
+        await env.cycles(8, side)
+        steps = {(history[side][c] - history[side][c - 1]) % TB_MOD for c in range(env.now(side) - 4, env.now(side))}
+        if steps != {want}:
+            env.error(f"{side}: timebase steps {[hex(v) for v in steps]}, expected {want:#x}")
+        reads = 0
+        for trial in range(24):
+            await env.cycles(rng.randrange(1, 9), side)
+            start = env.now(side)
+            fraction = await env.csr_read(side, 0x0B0)
+            end = env.now(side)
+            low = await env.csr_read(side, 0x0B4)
+            high = await env.csr_read(side, 0x0B8)
+            time = (high << 32 | low) << 32 | fraction
+            cycles = [c for c in range(start, end + 1) if history[side].get(c) == time]
+            reads += 1
+            if not cycles:
+                near = {c: hex(history[side].get(c, 0)) for c in range(start, end + 1)}
+                env.error(f"{side}: TB_FRAC read {fraction:#010x} with TB_NS {high << 32 | low:#x}, no cycle of "
+                          f"the access {start} to {end} shows that time: {near}")
+                break
+        env.log.info(f"{side}: {reads} TB_FRAC reads matched one cycle of the pins")
+    for task in tasks:
+        task.cancel()
+    env.watchdog.stop()
+    if env.errors:
+        raise AssertionError(f"{len(env.errors)} errors, first: {env.errors[0]}")
+
+
+@cocotb.test()
+async def atom_peak_after_write(dut):
+    """ATOM_PEAK is the highest count of hazard entries in use since the last write, so entries
+    still in use when it is written count again at once."""
+    env = await setup(dut, exclusive=True, mem_latency=600)
+    await env.bring_up()
+    start_serial(env)
+    rng = random.Random(env.rng.getrandbits(32))
+    base = 0x58000
+    count = 3
+    env.touched_rows["b"].update(range(base >> 8, (base >> 8) + count))
+    for index in range(count):
+        raddr = base + index * 0x100
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(rng, raddr, ATOP_LOAD, 3, rng.getrandbits(64))],
+                           awid=0x40 + index, size=3, atop=ATOP_LOAD)
+    await env.cycles(200)
+    status = await env.csr_read("b", R_ATOM_STATUS)
+    if status & 0x3F != count:
+        env.error(f"b: ATOM_STATUS {status:#x} with {count} atomics waiting on memory")
+    peak = await env.csr_read("b", R_ATOM_PEAK)
+    await env.csr_write("b", R_ATOM_PEAK, 0)
+    await env.cycles(4, "b")
+    again = await env.csr_read("b", R_ATOM_PEAK)
+    still = await env.csr_read("b", R_ATOM_STATUS)
+    env.log.info(f"b: ATOM_PEAK {peak} before the write, {again} after it with ATOM_STATUS {still:#x}")
+    if peak != count:
+        env.error(f"b: ATOM_PEAK {peak} with {count} entries in use")
+    if still & 0x3F == count and again != count:
+        env.error(f"b: ATOM_PEAK reads {again} just after a write, with {count} entries still in use")
+    await env.drain(limit=20000)
+    await env.cycles(100)
+    status = await env.csr_read("b", R_ATOM_STATUS)
+    peak = await env.csr_read("b", R_ATOM_PEAK)
+    if status & 0x3F or peak != count:
+        env.error(f"b: ATOM_STATUS {status:#x}, ATOM_PEAK {peak} at rest, expected 0 and {count}")
+    await env.csr_write("b", R_ATOM_PEAK, 0)
+    peak = await env.csr_read("b", R_ATOM_PEAK)
+    if peak:
+        env.error(f"b: ATOM_PEAK {peak} after a write at rest")
     await env.finish()

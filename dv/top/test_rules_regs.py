@@ -76,3 +76,11 @@ def test_no_root_stays_in_boot():
 
 def test_rstprep_both_sides():
     run("rstprep_both_sides", seed=521)
+
+
+def test_tb_frac_read_one_time():
+    run("tb_frac_read_one_time", seed=523)
+
+
+def test_atom_peak_after_write():
+    run("atom_peak_after_write", seed=525)
