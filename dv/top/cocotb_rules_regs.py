@@ -6,7 +6,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import gsl_codec as codec
 import gsl_env
 from gsl_env import (
-    CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
+    CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_PEER_RESET,
+    ERRC_REPLAY, ERRC_TIMEOUT, R_AGENT, R_TAG_TIMEOUT, R_QUAR_THRESH,
     R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
     R_FIRST_ERR, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
@@ -704,7 +705,8 @@ AGENT_HEADERS = (codec.OP_RD_S, codec.OP_WR_S, codec.OP_RD_L, codec.OP_WR_L, cod
 async def bring_up_root_b(dut):
     """b is root with agent IDs at the top of the range, and a's own AGENT register holds other
     values, which an endpoint does not use. Every header carries the assigned IDs. With 100 cycles
-    of wire delay, each side asks for capability vector 1 only after vector 0 has arrived."""
+    of wire delay, each side asks for capability vector 1 only after vector 0 has arrived. Then the
+    roles are swapped over a link reset, and a's AGENT register gives both IDs."""
     gsl_env.AGENT.update({"a": 0x2A5, "b": 0x3FF})
     agent = gsl_env.AGENT
     env = await setup(dut, delay=100)
@@ -745,14 +747,40 @@ async def bring_up_root_b(dut):
 
     await traffic_both(env, 30)
     await env.drain()
+    check_header_agents(env, 0)
+
+    # roles swapped over a link reset: a is root with the IDs of its AGENT register
+    marks = before_fault(env)
+    mark = {side: env.now(side) for side in SIDES}
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    agent.update({"a": ignored & 0x3FF, "b": ignored >> 16})
+    await back_up(env, marks)
     for side in SIDES:
+        status = await env.csr_read(side, R_STATUS)
+        if status >> 4 & 0x3FF != agent[side]:
+            env.error(f"{side}: STATUS.AGENT_ID {status >> 4 & 0x3FF:#x} after the roles were swapped, "
+                      f"expected {agent[side]:#x}")
+        vec0, _ = cap_vectors(env, PEER[side], 1024)
+        got = await env.csr_read(side, R_PEER_CAP0_LO)
+        if got != vec0:
+            env.error(f"{side}: PEER_CAP0_LO {got:#x} after the roles were swapped, expected {vec0:#x}")
+    await traffic_both(env, 30)
+    await env.drain()
+    check_header_agents(env, mark)
+    await env.finish()
+
+
+def check_header_agents(env, after):
+    agent = gsl_env.AGENT
+    for side in SIDES:
+        start = after[side] if isinstance(after, dict) else after
         wrong = [(r.cycle, m.name) for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT
-                 for m in r.messages if m.op in AGENT_HEADERS and
+                 and r.cycle > start for m in r.messages if m.op in AGENT_HEADERS and
                  (m.header[0] >> 13 & 0x3FF, m.header[0] >> 23 & 0x3FF) != (agent[side], agent[PEER[side]])]
         if wrong:
             env.error(f"{side}: {len(wrong)} headers without source {agent[side]:#x} and destination "
                       f"{agent[PEER[side]]:#x}, first {wrong[0]}")
-    await env.finish()
 
 
 @cocotb.test()
@@ -888,6 +916,17 @@ async def tb_frac_read_one_time(dut):
                           f"the access {start} to {end} shows that time: {near}")
                 break
         env.log.info(f"{side}: {reads} TB_FRAC reads matched one cycle of the pins")
+
+        # only a read of TB_FRAC copies the nanoseconds
+        await env.csr_read(side, 0x0B0)
+        latched = await env.csr_read(side, 0x0B4)
+        await env.cycles(20, side)
+        await env.csr_write(side, 0x0B0, 0xFFFFFFFF)
+        for addr in (0x0B4, 0x0B8, 0x0BC, 0x0C0):
+            await env.csr_read(side, addr)
+        got = await env.csr_read(side, 0x0B4)
+        if got != latched:
+            env.error(f"{side}: TB_NS_LO {got:#x} after a write of TB_FRAC and other reads, latched {latched:#x}")
     for task in tasks:
         task.cancel()
     env.watchdog.stop()
@@ -934,4 +973,68 @@ async def atom_peak_after_write(dut):
     peak = await env.csr_read("b", R_ATOM_PEAK)
     if peak:
         env.error(f"b: ATOM_PEAK {peak} after a write at rest")
+    await env.finish()
+
+
+# TAG TIMEOUTS
+
+@cocotb.test()
+async def timeout_pulses(dut):
+    """Reads held at b's memory time out at a: one err_cor pulse and one CNT_TIMEOUT count per
+    tag, each tag quarantined, and one LATE_RSP pulse per late response. A masked bit records
+    without pulses."""
+    env = await setup(dut)
+    await env.bring_up()
+    timeout = 1500
+    await env.csr_write("a", R_TAG_TIMEOUT, timeout)
+    await env.csr_write("a", R_QUAR_THRESH, 60)
+    await clear_status(env, "a")
+    r_channel = env.slave["b"].read_if.r_channel
+
+    async def batch(count, masks, row):
+        await env.csr_write("a", R_ERR_COR_MASK, masks[0])
+        before = {name: await env.csr_read("a", R_CNT[name]) for name in ("TIMEOUT", "LATE_RSP")}
+        pulses = env.pulses["a"]["err_cor"]
+        r_channel.pause = True
+        env.fuzzy["a"] = True
+        for index in range(count):
+            env.req["a"].read(env.remote("a", row + index * 0x100), length=1, arid=0x20 + index)
+        await env.cycles(100)
+        env.fuzzy["a"] = False
+        reads = [env.r_expect["a"][0x20 + index][-1] for index in range(count) if env.r_expect["a"][0x20 + index]]
+        await env.cycles(timeout + env.tags + 100)
+        timed = env.pulses["a"]["err_cor"] - pulses
+        late = [t for t in reads if not (t.done and t.status == gsl_env.ST_SLVERR)]
+        if len(reads) != count or late:
+            env.error(f"a: {len(late)} of {count} held reads not completed with SLVERR by the timeout")
+        quarantined = (await env.csr_read("a", R_STATUS)) >> 16 & 0x3FF
+        await expect_counter_delta(env, "a", "TIMEOUT", before["TIMEOUT"], count)
+        if quarantined != count:
+            env.error(f"a: STATUS.QUARANTINED {quarantined} after {count} timeouts")
+        await env.csr_write("a", R_ERR_COR_MASK, masks[1])
+        pulses = env.pulses["a"]["err_cor"]
+        r_channel.pause = False
+        await env.cycles(400)
+        lates = env.pulses["a"]["err_cor"] - pulses
+        await expect_counter_delta(env, "a", "LATE_RSP", before["LATE_RSP"], count)
+        quarantined = (await env.csr_read("a", R_STATUS)) >> 16 & 0x3FF
+        if quarantined:
+            env.error(f"a: STATUS.QUARANTINED {quarantined} after the late responses")
+        return timed, lates
+
+    # unmasked timeouts, masked late responses
+    timed, lates = await batch(6, (0, 1 << ERRC_LATE_RSP), 0x60000)
+    if (timed, lates) != (6, 0):
+        env.error(f"a: {timed} err_cor pulses for six timeouts and {lates} for six masked late responses")
+    await first_is(env, "a", FIRST_VALID | ERRC_TIMEOUT, "after the timeouts")
+    await expect_status(env, "a", cor=1 << ERRC_TIMEOUT | 1 << ERRC_LATE_RSP, uncor=0)
+    await irq_is(env, "a", 1, "with TIMEOUT set and unmasked")
+
+    # masked timeouts, unmasked late responses
+    timed, lates = await batch(3, (1 << ERRC_TIMEOUT, 0), 0x61000)
+    if (timed, lates) != (0, 3):
+        env.error(f"a: {timed} err_cor pulses for three masked timeouts and {lates} for three late responses")
+    await env.csr_write("a", R_ERR_COR_MASK, 0)
+    await clear_status(env, "a")
+    await traffic_both(env, 20)
     await env.finish()

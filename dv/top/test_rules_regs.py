@@ -84,3 +84,7 @@ def test_tb_frac_read_one_time():
 
 def test_atom_peak_after_write():
     run("atom_peak_after_write", seed=525)
+
+
+def test_timeout_pulses():
+    run("timeout_pulses", seed=527)
