@@ -1038,3 +1038,92 @@ async def timeout_pulses(dut):
     await clear_status(env, "a")
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def init_seen_in_active(dut):
+    """An idle flit of a turned into an init flit with seen set, in ACTIVE, is no peer reset: b
+    records nothing, takes no link reset and answers with no init flit. The same with seen clear
+    is one link reset with PEER_RESET."""
+    env = await setup(dut)
+    await env.bring_up()
+    for side in SIDES:
+        await clear_status(env, side)
+    state = {"seen": None, "cycle": None}
+
+    def rewrite(record):
+        if state["seen"] is None or record.flit.ftype != codec.FT_IDLE:
+            return None
+        state["cycle"] = record.cycle
+        flit = codec.init_flit(state["seen"], 1)
+        state["seen"] = None
+        return flit
+    env.link.mutate_when("a", rewrite)
+    resets = len(env.link_resets["b"])
+    for seen in (1, 1):
+        mark = env.now("b")
+        state["seen"] = seen
+        await wait_for(env, lambda: state["seen"] is None, 2000, "an idle flit of a")
+        await env.cycles(400)
+        inits = [r.cycle for r in env.link.tx_log["b"] if r.cycle > mark and r.flit.ftype == codec.FT_INIT]
+        if inits:
+            env.error(f"b: init flits at cycles {inits[:4]} after an init flit with seen set in ACTIVE")
+        if len(env.link_resets["b"]) != resets or await env.link_state_of("b") != LINK_ACTIVE:
+            env.error(f"b: link reset at {env.link_resets['b'][resets:]} after an init flit with seen set in "
+                      f"ACTIVE")
+        await expect_status(env, "b", cor=0, uncor=0)
+    await traffic_both(env, 10)
+    await env.drain()
+
+    marks = before_fault(env)
+    state["seen"] = 0
+    await wait_for(env, lambda: state["seen"] is None, 2000, "an idle flit of a")
+    await back_up(env, marks)
+    env.link.mutate_when("a", None)
+    await expect_status(env, "b", cor=1 << ERRC_PEER_RESET, uncor=0)
+    await expect_counter_delta(env, "b", "LINK_RESET", 0, 1)
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def rstprep_written_in_rstprep(dut):
+    """a starts reset-prepare with a read held at b's memory. b, already in RSTPREP, writes
+    CTRL.RSTPREP too: b sends no RSTPREP_REQ, and once the read is released each side takes one
+    link reset."""
+    env = await setup(dut, scripted=("b",))
+    await env.bring_up()
+    raddr = 0xA000
+    env.slave["b"].read_if.hold_rows.add(raddr >> 8)
+    env.req["a"].read(env.remote("a", raddr), length=1, arid=1)
+    await env.cycles(200)
+    marks = before_fault(env)
+    mark = env.now("b")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+    for side in SIDES:
+        env.link_state[side] = LINK_RSTPREP
+    for _ in range(200):
+        if await env.link_state_of("b") == LINK_RSTPREP:
+            break
+    else:
+        env.error("b: never in RSTPREP")
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_RSTPREP)
+    await env.cycles(400)
+    for side in SIDES:
+        state = await env.link_state_of(side)
+        if state != LINK_RSTPREP:
+            env.error(f"{side}: link state {state} while the read is held")
+    env.slave["b"].read_if.release(raddr >> 8)
+    await back_up(env, marks)
+    await env.cycles(2000)
+    reset = env.link_resets["b"][marks["b"]]
+    sent = [m["mtype"] for r in env.link.tx_log["b"] if mark < r.cycle <= reset for m in r.messages
+            if m.op == codec.OP_MGT]
+    env.log.info(f"b: management types {sent} sent in RSTPREP")
+    if codec.MT_RSTPREP_REQ in sent:
+        env.error("b: sent RSTPREP_REQ after CTRL.RSTPREP was written in RSTPREP")
+    for side in SIDES:
+        await expect_counter_delta(env, side, "LINK_RESET", 0, 1)
+        await expect_status(env, side, uncor=0)
+    await traffic_both(env, 20)
+    await env.finish()

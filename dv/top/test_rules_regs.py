@@ -88,3 +88,11 @@ def test_atom_peak_after_write():
 
 def test_timeout_pulses():
     run("timeout_pulses", seed=527)
+
+
+def test_init_seen_in_active():
+    run("init_seen_in_active", seed=529)
+
+
+def test_rstprep_written_in_rstprep():
+    run("rstprep_written_in_rstprep", seed=531)
