@@ -1127,3 +1127,57 @@ async def rstprep_written_in_rstprep(dut):
         await expect_status(env, side, uncor=0)
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def ignored_nak_records_nothing(dut):
+    """Idle flits of a corrupted at rest: b records BAD_FLIT and sends a NAK each time, but a has
+    nothing unacknowledged, so it starts no replay and records no REPLAY error, count or pulse.
+    The write that a sends next ends b's discard."""
+    env = await setup(dut)
+    await env.bring_up()
+    await env.cycles(300)
+    for side in SIDES:
+        await clear_status(env, side)
+    before = {side: {name: await env.csr_read(side, R_CNT[name]) for name in ("CRC_ERR", "NAK_TX", "REPLAY")}
+              for side in SIDES}
+    pulses = {side: dict(env.pulses[side]) for side in SIDES}
+    hits = []
+    state = {"armed": False}
+
+    def select(record):
+        if state["armed"] and record.flit.ftype == codec.FT_IDLE:
+            state["armed"] = False
+            hits.append(record.cycle)
+            return True
+        return False
+    env.link.corrupt_when("a", select)
+    rng = random.Random(env.rng.getrandbits(32))
+    for trial in range(3):
+        state["armed"] = True
+        await wait_for(env, lambda: not state["armed"], 2000, "an idle flit of a")
+        # b discards until a protocol flit with the expected number arrives, so one write from a,
+        # sent after the NAK has reached a, ends the discard
+        await env.cycles(100)
+        env.req["a"].write(env.remote("a", 0x7000 + 0x100 * trial), full_row(rng), awid=1)
+        await env.drain()
+        await env.cycles(300)
+    env.link.corrupt_when("a", None)
+    naks = [r.cycle for r in env.link.tx_log["b"] if r.cycle > hits[0] and r.flit.nak]
+    replayed = [r.cycle for r in env.link.tx_log["a"] if r.cycle > hits[0] and r.flit.replayed]
+    env.log.info(f"a: idle flits corrupted at {hits}, b's NAK-carrying flits at {naks}, replayed flits {replayed}")
+    if replayed:
+        env.error(f"a: replayed flits at {replayed[:4]} with nothing unacknowledged")
+    await expect_counter_delta(env, "b", "CRC_ERR", before["b"]["CRC_ERR"], 3)
+    await expect_counter_delta(env, "b", "NAK_TX", before["b"]["NAK_TX"], 3)
+    await expect_counter_delta(env, "a", "REPLAY", before["a"]["REPLAY"], 0)
+    await expect_status(env, "a", cor=0, uncor=0)
+    await expect_status(env, "b", cor=1 << ERRC_BAD_FLIT, uncor=0)
+    want = {"a": 0, "b": 3}
+    for side in SIDES:
+        seen = env.pulses[side]["err_cor"] - pulses[side]["err_cor"]
+        if seen != want[side]:
+            env.error(f"{side}: {seen} err_cor pulses, expected {want[side]}")
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()

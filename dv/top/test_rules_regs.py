@@ -96,3 +96,7 @@ def test_init_seen_in_active():
 
 def test_rstprep_written_in_rstprep():
     run("rstprep_written_in_rstprep", seed=531)
+
+
+def test_ignored_nak_records_nothing():
+    run("ignored_nak_records_nothing", seed=533)
