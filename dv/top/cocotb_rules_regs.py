@@ -9,7 +9,7 @@ from gsl_env import (
     CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_PEER_RESET,
     ERRC_REPLAY, ERRC_TIMEOUT, R_AGENT, R_TAG_TIMEOUT, R_QUAR_THRESH,
     R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
-    R_FIRST_ERR, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
+    R_FIRST_ERR, R_LINK_HOLD, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
 )
 from gsl_linkmodel import PEER
@@ -1181,3 +1181,82 @@ async def ignored_nak_records_nothing(dut):
     await clear_status(env, "b")
     await traffic_both(env, 20)
     await env.finish()
+
+
+@cocotb.test()
+async def link_hold_exact(dut):
+    """The first init flit follows the start of the hold (LINK_EN written, a link reset, or
+    pcs_link_up back high) by LINK_HOLD and a fixed pipeline delay, at holds of 64, 300 and 1,024.
+    In INIT init flits fill every flit slot."""
+    env = await setup(dut)
+    for side in SIDES:
+        await env.program_windows(side)
+    env.fill_memory()
+    await env.csr_write("a", R_AGENT, gsl_env.AGENT["a"] | gsl_env.AGENT["b"] << 16)
+    extra = {"enable": [], "reset": [], "link_up": []}
+
+    def first_init(side, after):
+        return next((r.cycle for r in env.link.tx_log[side] if r.cycle > after and r.flit.ftype == codec.FT_INIT),
+                    None)
+
+    for hold in (64, 300, 1024):
+        for side in SIDES:
+            await env.csr_write(side, R_LINK_HOLD, hold)
+
+        # LINK_EN written; the write takes effect in its access cycle
+        for side in SIDES:
+            await env.csr_write(side, R_CTRL, CTRL_ROOT if side == "a" else 0)
+        await env.cycles(200)
+        starts = {}
+        for side in SIDES:
+            starts[side] = env.now(side)
+            await env.apb[side].write(R_CTRL, (CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0)).to_bytes(4, "little"))
+            env.enable_cycle[side] = env.now(side) - 1
+            env.hold_value[side] = hold
+        for side in SIDES:
+            await env.wait_active(side)
+            cycle = first_init(side, starts[side])
+            extra["enable"].append(cycle - env.enable_cycle[side] - hold)
+        check_init_slots(env, starts)
+
+        # a written link reset of a, then pcs_link_up low for 30 cycles at a
+        for cause in ("reset", "link_up"):
+            marks = before_fault(env)
+            if cause == "reset":
+                await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+            else:
+                env.link.link_up["a"] = 0
+                await env.cycles(30, "a")
+                env.link.link_up["a"] = 1
+                back = env.now("a")
+            await back_up(env, marks)
+            reset = env.link_resets["a"][marks["a"]]
+            cycle = first_init("a", reset)
+            extra[cause].append(cycle - (reset if cause == "reset" else back) - hold)
+        for side in SIDES:
+            env.link_state[side] = LINK_ACTIVE
+    env.log.info(f"cycles from the start of the hold to the first init flit, less LINK_HOLD: {extra}")
+    for cause, values in extra.items():
+        if max(values) - min(values) > 1 or not 0 <= min(values) <= 16:
+            env.error(f"first init flit after {cause} is LINK_HOLD plus {values} cycles at holds of 64, 300 "
+                      f"and 1,024, expected one small constant")
+    await clear_status(env, "a")
+    await clear_status(env, "b")
+    await traffic_both(env, 10)
+    await env.finish()
+
+
+def check_init_slots(env, starts):
+    """From its first init flit until it leaves INIT, a side starts an init flit every two cycles,
+    except for the one empty flit slot allowed in 4,096."""
+    for side in SIDES:
+        flits = [r for r in env.link.tx_log[side] if r.cycle > starts[side]]
+        cycles = []
+        for record in flits:
+            if record.flit.ftype != codec.FT_INIT:
+                break
+            cycles.append(record.cycle)
+        gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+        odd = [gap for gap in gaps if gap != 2]
+        if len(odd) > 1 or any(gap != 4 for gap in odd):
+            env.error(f"{side}: init flit gaps {sorted(set(gaps))} in INIT, expected 2 with one empty slot at most")

@@ -100,3 +100,7 @@ def test_rstprep_written_in_rstprep():
 
 def test_ignored_nak_records_nothing():
     run("ignored_nak_records_nothing", seed=533)
+
+
+def test_link_hold_exact():
+    run("link_hold_exact", seed=535)
