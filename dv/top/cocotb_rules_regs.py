@@ -412,7 +412,8 @@ async def tsync_number_wrap(dut):
     """With 2^K below the round trip every exchange is lost and a request leaves at every tick.
     Over 260 ticks of K = 5 the exchange number runs from 1 past 255 to 0 and on, the requests
     keep exactly to the 32-cycle ticks, and TSYNC_STATUS follows the last request (at the root,
-    the last answer). The numbers go on over EN cleared and set."""
+    the last answer). The root, with EN set too, sends no request and stays unlocked. The numbers
+    go on over EN cleared and set."""
     env = await setup(dut)
     await env.bring_up()
     log = tsync_log(env)
@@ -425,6 +426,8 @@ async def tsync_number_wrap(dut):
     if not status >> 8 & 1:
         env.error(f"b: TSYNC_STATUS {status:#x} with an exchange open at every tick, expected bit 8 set")
     await wait_for(env, lambda: len(log["req"]) >= count, 32 * count + 2000, f"{count} requests", side="b")
+    if level(env, "a", "tb_locked") != 0 or (await env.csr_read("a", R_STATUS)) >> 14 & 1:
+        env.error("a: the root shows tb_locked with TSYNC_CFG.EN set")
     await env.csr_write("b", R_TSYNC_CFG, 5)
     await env.csr_write("a", R_TSYNC_CFG, 5)
     await env.cycles(300)
