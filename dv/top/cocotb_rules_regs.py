@@ -1263,3 +1263,55 @@ def check_init_slots(env, starts):
         odd = [gap for gap in gaps if gap != 2]
         if len(odd) > 1 or any(gap != 4 for gap in odd):
             env.error(f"{side}: init flit gaps {sorted(set(gaps))} in INIT, expected 2 with one empty slot at most")
+
+
+@cocotb.test()
+async def quar_thresh_written_down(dut):
+    """Three tags quarantined under a threshold of 10 leave the link up. QUAR_THRESH written to 3,
+    the count already quarantined, raises the link reset with QUARANTINE. Where it does not, a
+    fourth timeout must."""
+    env = await setup(dut)
+    await env.bring_up()
+    timeout = 1500
+    await env.csr_write("a", R_TAG_TIMEOUT, timeout)
+    await env.csr_write("a", R_QUAR_THRESH, 10)
+    await clear_status(env, "a")
+    r_channel = env.slave["b"].read_if.r_channel
+    r_channel.pause = True
+    env.fuzzy["a"] = True
+    for index in range(3):
+        env.req["a"].read(env.remote("a", 0x62000 + index * 0x100), length=1, arid=0x30 + index)
+    await env.cycles(100)
+    env.fuzzy["a"] = False
+    await env.cycles(timeout + env.tags + 100)
+    quarantined = (await env.csr_read("a", R_STATUS)) >> 16 & 0x3FF
+    if quarantined != 3 or await env.link_state_of("a") != LINK_ACTIVE:
+        env.error(f"a: STATUS.QUARANTINED {quarantined} and link state {await env.link_state_of('a')} "
+                  f"with a threshold of 10")
+    marks = before_fault(env)
+    await env.csr_write("a", R_QUAR_THRESH, 3)
+    await env.cycles(200)
+    resets = env.link_resets["a"][marks["a"]:]
+    _, uncor = await expect_status(env, "a")
+    env.log.info(f"a: QUAR_THRESH written to 3 with 3 tags quarantined: link resets {resets}, "
+                 f"uncorrectable status {uncor:#x}")
+    if not resets or not uncor >> 3 & 1:
+        env.error("a: no QUARANTINE link reset after QUAR_THRESH was written down to the quarantined count")
+        # a fourth timeout takes the count past the threshold
+        env.fuzzy["a"] = True
+        env.req["a"].read(env.remote("a", 0x62300), length=1, arid=0x33)
+        await env.cycles(timeout + env.tags + 100)
+        resets = env.link_resets["a"][marks["a"]:]
+        _, uncor = await expect_status(env, "a")
+        quarantined = (await env.csr_read("a", R_STATUS)) >> 16 & 0x3FF
+        env.log.info(f"a: after a fourth timeout: link resets {resets}, uncorrectable status {uncor:#x}, "
+                     f"STATUS.QUARANTINED {quarantined}")
+        if not resets:
+            env.error(f"a: {quarantined} tags quarantined with QUAR_THRESH 3 and no link reset")
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    r_channel.pause = False
+    await back_up(env, marks)
+    await clear_status(env, "a")
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -104,3 +106,9 @@ def test_ignored_nak_records_nothing():
 
 def test_link_hold_exact():
     run("link_hold_exact", seed=535)
+
+
+@pytest.mark.xfail(strict=True, reason="QUAR_THRESH written down to the quarantined count raises no link reset, "
+                   "and a further timeout takes the count past it with none")
+def test_quar_thresh_written_down():
+    run("quar_thresh_written_down", seed=537)
