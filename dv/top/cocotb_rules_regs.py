@@ -9,7 +9,7 @@ from gsl_env import (
     CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_PEER_RESET,
     ERRC_REPLAY, ERRC_TIMEOUT, R_AGENT, R_TAG_TIMEOUT, R_QUAR_THRESH,
     R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
-    R_FIRST_ERR, R_LINK_HOLD, R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
+    R_FIRST_ERR, R_LINK_HOLD, R_PEER_CAP0_HI, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
 )
 from gsl_linkmodel import PEER
@@ -1313,5 +1313,156 @@ async def quar_thresh_written_down(dut):
     await back_up(env, marks)
     await clear_status(env, "a")
     await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# LIMITS WRITTEN WHILE IN USE
+
+async def held_read(env, raddr, arid):
+    """A read from a that b's paused R channel holds; returns its scoreboard entry."""
+    env.fuzzy["a"] = True
+    env.req["a"].read(env.remote("a", raddr), length=1, arid=arid)
+    await wait_for(env, lambda: env.r_expect["a"][arid], 200, "the AR handshake")
+    env.fuzzy["a"] = False
+    return env.r_expect["a"][arid][-1]
+
+
+@cocotb.test()
+async def tag_timeout_written(dut):
+    """TAG_TIMEOUT written while a read is outstanding applies to it: lowered from 100,000 to
+    1,000 at an age of 500 cycles, the read times out 1,001 to 1,000 + TAGS + 5 cycles after its
+    handshake; raised from 1,000 to 3,000 at an age of 500, it times out in the window of 3,000."""
+    env = await setup(dut)
+    await env.bring_up()
+    r_channel = env.slave["b"].read_if.r_channel
+    r_channel.pause = True
+    for first, second, raddr in ((100000, 1000, 0x63000), (1000, 3000, 0x63100)):
+        await env.csr_write("a", R_TAG_TIMEOUT, first)
+        txn = await held_read(env, raddr, 0x34)
+        while env.now("a") < txn.cycle + 500:
+            await env.cycles(4, "a")
+        await env.csr_write("a", R_TAG_TIMEOUT, second)
+        limit = txn.cycle + second + env.tags + 5 + 16
+        while env.now("a") < limit and not txn.done:
+            await env.cycles(4, "a")
+        waited = getattr(txn, "r_cycle", None)
+        waited = None if waited is None else waited - txn.cycle
+        env.log.info(f"a: TAG_TIMEOUT {first} then {second} at an age of 500: SLVERR {waited} cycles after the "
+                     f"handshake")
+        if not txn.done or txn.status != gsl_env.ST_SLVERR or not second + 1 <= waited <= limit - txn.cycle:
+            env.error(f"a: read with TAG_TIMEOUT written from {first} to {second} completed {waited} cycles after "
+                      f"its handshake, expected {second + 1} to {limit - txn.cycle}")
+            await env.csr_write("a", R_TAG_TIMEOUT, 500)
+            await env.cycles(env.tags + 600)
+    r_channel.pause = False
+    await env.cycles(300)
+    await clear_status(env, "a")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def retry_limit_written_down(dut):
+    """Every protocol flit of a dropped, so its replay timer retries the oldest flit. RETRY_LIMIT
+    written from 15 to 2 after three retries raises the link reset with RETRY_LIMIT at the next
+    retry."""
+    env = await setup(dut)
+    await env.bring_up()
+    timer = 300
+    await env.csr_write("a", R_REPLAY_TIMER, timer)
+    await env.csr_write("a", R_RETRY_LIMIT, 15)
+    await clear_status(env, "a")
+    state = {"on": True}
+    env.link.drop_when("a", lambda record: state["on"] and record.flit.ftype == codec.FT_PROT)
+    marks = before_fault(env)
+    mark = env.now("a")
+    env.req["a"].write(env.remote("a", 0x64000), full_row(random.Random(env.rng.getrandbits(32))), awid=3)
+
+    def replays():
+        sent = [r for r in env.link.tx_log["a"] if r.cycle > mark and r.flit.ftype == codec.FT_PROT]
+        first = next((r for r in sent if not r.flit.replayed), None)
+        return [r.cycle for r in sent if first and r.flit.replayed and r.flit.seq == first.flit.seq]
+    # the first replay and three retries
+    await wait_for(env, lambda: len(replays()) >= 4, 6 * (timer + 40), "four replays of the oldest flit")
+    await env.csr_write("a", R_RETRY_LIMIT, 2)
+    written = env.now("a")
+    await env.cycles(3 * (timer + 40), "a")
+    resets = env.link_resets["a"][marks["a"]:]
+    _, uncor = await expect_status(env, "a")
+    env.log.info(f"a: oldest flit replayed at {replays()}, RETRY_LIMIT 2 written at {written}, link resets "
+                 f"{resets}, uncorrectable status {uncor:#x}")
+    if not resets or not uncor & 1:
+        env.error(f"a: no RETRY_LIMIT link reset within {3 * (timer + 40)} cycles of RETRY_LIMIT written "
+                  f"below the running retry count")
+        await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    state["on"] = False
+    await back_up(env, marks)
+    await clear_status(env, "a")
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+async def hold_written(env, first, second, at):
+    """LINK_HOLD first on both sides, LINK_EN set, LINK_HOLD second written at cycle at of the hold.
+    Returns the cycles from LINK_EN to the first init flit of each side."""
+    for side in SIDES:
+        await env.program_windows(side)
+    env.fill_memory()
+    await env.csr_write("a", R_AGENT, gsl_env.AGENT["a"] | gsl_env.AGENT["b"] << 16)
+    for side in SIDES:
+        await env.csr_write(side, R_LINK_HOLD, first)
+    enabled = {}
+    for side in SIDES:
+        await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0))
+        enabled[side] = env.enable_cycle[side]
+    while env.now("b") < enabled["b"] + at:
+        await env.cycles(1, "b")
+    for side in SIDES:
+        await env.csr_write(side, R_LINK_HOLD, second)
+    await env.cycles(max(first, second) + 400)
+    starts = {}
+    for side in SIDES:
+        cycle = next((r.cycle for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_INIT), None)
+        starts[side] = None if cycle is None else cycle - enabled[side]
+    env.log.info(f"LINK_HOLD {first}, then {second} at cycle {at} of the hold: first init flit {starts} cycles "
+                 f"after LINK_EN")
+    return starts
+
+
+@cocotb.test()
+async def link_hold_written_down(dut):
+    """LINK_HOLD lowered from 3,000 to 300 when the link has been enabled and up for 600 cycles:
+    DOWN is left at once, and the link comes up."""
+    env = await setup(dut)
+    starts = await hold_written(env, 3000, 300, 600)
+    for side in SIDES:
+        if starts[side] is None or not 600 <= starts[side] <= 700:
+            env.error(f"{side}: first init flit {starts[side]} cycles after LINK_EN, expected soon after "
+                      f"LINK_HOLD was lowered below the cycles already held")
+            await env.csr_write(side, R_CTRL, CTRL_ROOT if side == "a" else 0)
+            await env.cycles(20, side)
+            await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0))
+    for side in SIDES:
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def link_hold_written_up(dut):
+    """LINK_HOLD raised from 300 to 2,000 after 100 cycles of the hold: DOWN is left only after
+    2,000 cycles."""
+    env = await setup(dut)
+    starts = await hold_written(env, 300, 2000, 100)
+    for side in SIDES:
+        if starts[side] is None or not 2000 <= starts[side] <= 2100:
+            env.error(f"{side}: first init flit {starts[side]} cycles after LINK_EN, expected just after the "
+                      f"raised LINK_HOLD of 2,000")
+    for side in SIDES:
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
     await traffic_both(env, 20)
     await env.finish()

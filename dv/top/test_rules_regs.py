@@ -112,3 +112,19 @@ def test_link_hold_exact():
                    "and a further timeout takes the count past it with none")
 def test_quar_thresh_written_down():
     run("quar_thresh_written_down", seed=537)
+
+
+def test_tag_timeout_written():
+    run("tag_timeout_written", seed=539)
+
+
+def test_retry_limit_written_down():
+    run("retry_limit_written_down", seed=541)
+
+
+def test_link_hold_written_down():
+    run("link_hold_written_down", seed=543)
+
+
+def test_link_hold_written_up():
+    run("link_hold_written_up", seed=545)
