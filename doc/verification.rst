@@ -799,7 +799,7 @@ We did not check these rules, for the reasons given:
 
 * counters wrapping at 2^32, which is beyond a simulation;
 * a W1C or WC write in the cycle in which the same bit or counter is set,
-  ``RETRY_LIMIT`` of 0 or lowered below a running retry count, and
+  ``RETRY_LIMIT`` of 0, and
   ``CTRL.LINK_RESET`` written in ``DOWN`` or in the cycle ``pcs_link_up``
   falls, where the specification does not give the outcome;
 * the gap after replays of three to eleven flits, which the stimulus of
@@ -1075,6 +1075,194 @@ Some rules are checked only loosely or not at all:
 * Nor does it say whether an atomic whose read was issued before a link
   reset still writes after it. ``atomic_dead_at_link_reset`` accepts either
   and requires only that the hazard entry is released.
+
+Register and bring-up rules
+---------------------------
+
+``dv/top/test_rules_regs.py`` checks rules of the register map, error
+reporting, the timebase, bring-up and reset-prepare that the tests above
+leave out. It runs on the pair testbench at ``LAYOUT=1``, shares the build of
+the other top-level tests, and every case ends with the checks of every test.
+The table gives the CPU seconds of one run of the file with two pytest
+workers on the shared 8-core machine (146 seconds in all, 123 seconds of
+wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``registers_across_link_reset``
+     - RW registers of both sides written before bring-up, then a written
+       link reset, a loss of ``pcs_link_up`` and ``LINK_EN`` cleared at A.
+       After each, every RW value and window entry reads back unchanged,
+       status bits and ``FIRST_ERR`` are kept with only the new error added,
+       no counter falls, B counts one link reset with one ``err_cor``
+       pulse, A one ``err_uncor`` pulse for the loss only, and both
+       timebases rise by 2.5 ns in every cycle throughout
+     - 12.1
+   * - ``irq_follows_masks``
+     - ``irq`` falls when the only set bit is masked and rises again when it
+       is unmasked, for a correctable and an uncorrectable bit. Masked errors
+       and mask writes give no pulse, writes to ``FIRST_ERR`` are ignored
+       while it is valid, a W1C write with no byte lane clears nothing, and
+       clearing one register keeps ``FIRST_ERR``
+     - 5.3
+   * - ``counter_clear_any_strobe``
+     - counters and ``ATOM_PEAK`` that hold a count are cleared by a write
+       with no byte lane, with one lane, with zero data and with all ones
+     - 3.3
+   * - ``timeout_pulses``
+     - six reads held at B's memory time out at A with six ``err_cor``
+       pulses, and ``CNT_TIMEOUT`` and ``STATUS.QUARANTINED`` read six.
+       With ``LATE_RSP`` masked their late responses count six with no
+       pulse. Then three masked timeouts give no pulse and their three late
+       responses three
+     - 5.1
+   * - ``tsync_number_wrap``
+     - K = 5 and J = 0, below the round trip, so every exchange is lost: 260
+       requests numbered from 1 past 255 to 0, each 32 cycles after the last
+       (16 cycles of slack each, and over the whole run), ``TSYNC_STATUS`` at
+       both sides, ``CNT_TSYNC_DONE`` at the root equal to its answers, no
+       exchange from the root with ``EN`` set, and the numbers going on after
+       ``EN`` is cleared and set
+     - 8.8
+   * - ``tsync_j_limit``
+     - J of 8 and of 31 act as 7: two start-up intervals of 2^12 cycles at
+       K = 5. At K of 25 and 31 no request follows the first for 5,000
+       cycles
+     - 19.0
+   * - ``timebase_kept_across_link_reset``
+     - B's own increment 100 ppm fast, K = 8. The corrected increment is
+       nearer 2.5 ns than B's own, B's timebase rises by it in every cycle
+       through B's link reset, ``TSYNC_INCR`` keeps it, ``tb_locked`` falls,
+       and the next request is number 1. ``CTRL.ROOT`` set on the locked
+       endpoint clears ``tb_locked`` and stops its requests, and cleared
+       again, the numbers go on and B locks
+     - 6.9
+   * - ``tb_frac_read_one_time``
+     - increments of 3 and 255 ns with irregular fractions: every
+       ``TB_FRAC`` read and the ``TB_NS_*`` it latches equal the pins in one
+       cycle of the access. ``TB_INCR_NS`` keeps bits 7:0 and the timebase
+       adds what it reads back. A write to ``TB_FRAC`` and reads of other
+       registers latch nothing
+     - 2.2
+   * - ``atom_peak_after_write``
+     - three atomics held at B's memory: ``ATOM_PEAK`` is 3, and still 3
+       right after a write while they run; 0 after a write at rest
+     - 4.6
+   * - ``bring_up_root_b``
+     - B is root with agent IDs 0x3FF and 0x2A5, and A's ``AGENT`` register
+       holds other values. Grants, init flit root bits, ``PEER_CAP0`` and
+       the source and destination of every header carry the assigned IDs.
+       With 100 cycles of wire delay each side asks for capability vector 1
+       only after vector 0 has arrived. The roles are then swapped over a
+       link reset, and A's ``AGENT`` register gives both IDs
+     - 7.5
+   * - ``no_root_stays_in_boot``
+     - two endpoints pass the init handshake and stay in ``BOOT`` with idle
+       flits and no protocol flit, and their requests complete with SLVERR.
+       A link reset written with ``ROOT`` set on A brings the link up
+     - 5.6
+   * - ``link_hold_exact``
+     - ``LINK_HOLD`` of 64, 300 and 1,024: the first init flit follows
+       ``LINK_EN``, a link reset or ``pcs_link_up`` back high by
+       ``LINK_HOLD`` plus a delay that is the same at every hold (7, 5 and 6
+       cycles), and init flits fill every flit slot in ``INIT``
+     - 7.5
+   * - ``init_seen_in_active``
+     - idle flits of A rewritten as init flits with ``seen`` set in
+       ``ACTIVE`` are ignored by B, with no init flit in answer. One with
+       ``seen`` clear is one link reset with ``PEER_RESET``
+     - 5.2
+   * - ``ignored_nak_records_nothing``
+     - idle flits of A corrupted at rest: B counts three CRC errors and three
+       NAKs, and A, with nothing unacknowledged, replays nothing and records
+       no ``REPLAY`` error, count or pulse
+     - 4.2
+   * - ``tag_timeout_written``
+     - ``TAG_TIMEOUT`` written while a read is held at B's memory applies to
+       it: lowered from 100,000 to 1,000 at an age of 500 cycles, the read
+       times out 1,001 to 1,085 cycles after its handshake (1,075 seen);
+       raised from 1,000 to 3,000, it times out in the window of 3,000
+       (3,066 seen)
+     - 5.6
+   * - ``quar_thresh_written_down`` (expected failure)
+     - three tags quarantined under a threshold of 10, then ``QUAR_THRESH``
+       written to 3 must raise the link reset with ``QUARANTINE``, or else
+       a fourth timeout must
+     - 5.9
+   * - ``retry_limit_written_down``
+     - every protocol flit of A dropped, so its replay timer retries the
+       oldest flit every 321 cycles. ``RETRY_LIMIT`` written from 15 to 2
+       after three retries raises the link reset with ``RETRY_LIMIT`` at the
+       next retry
+     - 4.9
+   * - ``link_hold_written_down``, ``link_hold_written_up``
+     - ``LINK_HOLD`` lowered from 3,000 to 300 after 600 cycles of the hold
+       leaves ``DOWN`` at once (first init flit 613 cycles after
+       ``LINK_EN``). Raised from 300 to 2,000 after 100 cycles, it leaves
+       only after 2,000 (2,007 seen)
+     - 4.1 and 3.3
+   * - ``rstprep_outside_active``
+     - ``CTRL.RSTPREP`` written in ``DOWN``, ``INIT``, ``BOOT`` and ``CAP``
+       is ignored: both sides reach ``ACTIVE`` and stay there, and no
+       ``RSTPREP_REQ`` is sent
+     - 4.8
+   * - ``rstprep_written_in_rstprep``
+     - B writes ``CTRL.RSTPREP`` after A's request has put it in
+       ``RSTPREP``. B sends no ``RSTPREP_REQ``, and each side takes one link
+       reset once A's held read is released
+     - 5.7
+   * - ``rstprep_both_sides``
+     - ``CTRL.RSTPREP`` written on both sides in one cycle, then five
+       cycles apart. Each takes exactly one link reset with no error and
+       comes back with ``RSTPREP_RX`` clear
+     - 9.1
+   * - ``cap_answered_in_rstprep``
+     - B starts reset-prepare with three reads held at A's memory
+       (``RSTPREP_RX`` set at A only). ``CAP_REQ`` 0 and 1 written into A's
+       completion flits are answered by B in ``RSTPREP`` with its vectors
+     - 4.9
+
+In the last run every case passed except ``quar_thresh_written_down``, which
+is a strict expected failure. With three tags quarantined and the link up,
+``QUAR_THRESH`` was written from 10 to 3. The specification (Requester,
+Timeout and quarantine) raises a link reset when ``QUAR_THRESH`` tags are
+quarantined. No link reset followed within 200 cycles, and a fourth timeout
+took ``STATUS.QUARANTINED`` to 4 with still no link reset and no
+uncorrectable error. The count looks to be compared with the threshold only
+for equality as a tag is added, so a threshold written at or below the count
+no longer bounds the quarantined tags.
+
+The specification does not decide some of what these cases require, so we
+wrote what a user of the block would expect:
+
+* A write of ``CTRL.RSTPREP`` outside ``ACTIVE`` does nothing, also in
+  ``RSTPREP``, since the specification starts reset-prepare only from a
+  write in ``ACTIVE``.
+* A WC register is cleared by a write whose byte strobes are all clear,
+  because the access type says any write clears.
+* ``ATOM_PEAK`` counts the entries still in use when it is written.
+* A limit written while in use applies at once: ``TAG_TIMEOUT`` to tags
+  already outstanding, ``LINK_HOLD`` to a hold under way in either
+  direction, and ``QUAR_THRESH`` and ``RETRY_LIMIT`` to counts already at
+  or above the new value.
+* ``CTRL.ROOT`` may be set on a running endpoint. The specification makes
+  it one of the conditions for exchanges, and we check only that they stop
+  and ``tb_locked`` falls.
+
+These rules are still not checked:
+
+* K above 24 is checked only by the absence of a second request for 5,000
+  cycles, since a 2^24-cycle interval is beyond a simulation.
+* The delay from the start of the hold to the first init flit has no
+  figure in the specification, so ``link_hold_exact`` requires only that it
+  is the same at every hold and at most 16 cycles.
+* How soon ``tb_locked`` falls after a link reset or ``CTRL.ROOT`` is not
+  given either. Both cases require it within four cycles after the write
+  completes.
 
 Random soak
 -----------

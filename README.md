@@ -283,6 +283,13 @@ Targets missed and checks not yet in place:
   which adds a path from the AR inputs through the calendar to `ARREADY`.
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
+- Quarantine threshold written down. `QUAR_THRESH` written to the number of
+  tags already quarantined raises no link reset, and a further timeout takes
+  the count past the threshold with none, so a lowered threshold no longer
+  bounds the quarantined tags. The specification raises the link reset when
+  `QUAR_THRESH` tags are quarantined. `test_rules_regs.py`
+  `test_quar_thresh_written_down` is a strict expected failure in
+  `make test`.
 - Area. At the layout size three units are above the 60,000 cells a single
   layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
   and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build). `make pnr`
@@ -439,7 +446,7 @@ Weaknesses:
   message's continuation flit counts as already scheduled when a NAK arrives
   (the design holds it until after the replay), which wins when a W1C or
   write-to-clear lands in the cycle the same error or count is recorded,
-  `RETRY_LIMIT` at 0 or lowered below a running retry count,
+  `RETRY_LIMIT` at 0,
   `CTRL.LINK_RESET` written in `DOWN`, whether written link resets and
   `LINK_EN` clears count in `CNT_LINK_RESET` (the tests assume they do),
   whether init flits count in `CNT_FLIT_TX`, whether the replay timer is
