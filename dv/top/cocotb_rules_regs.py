@@ -9,7 +9,7 @@ from gsl_env import (
     CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_PEER_RESET,
     ERRC_REPLAY, ERRC_TIMEOUT, R_AGENT, R_TAG_TIMEOUT, R_QUAR_THRESH,
     R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
-    R_FIRST_ERR, R_LINK_HOLD, R_PEER_CAP0_HI, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
+    R_FIRST_ERR, R_LINK_HOLD, R_NAK_TIMER, R_PEER_CAP0_HI, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
 )
 from gsl_linkmodel import PEER
@@ -1465,4 +1465,131 @@ async def link_hold_written_up(dut):
         await env.wait_active(side)
         env.link_state[side] = LINK_ACTIVE
     await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def nak_timer_written(dut):
+    """b discards after a corrupted idle flit of a, with a at rest. NAK_TIMER lowered from 1,024
+    to 100 after 300 cycles of discard repeats the NAK at once; raised from 200 to 1,500 after
+    100 cycles, the NAK is repeated only after 1,500."""
+    env = await setup(dut)
+    await env.bring_up()
+    await env.cycles(300)
+    rng = random.Random(env.rng.getrandbits(32))
+    state = {"armed": False, "hit": None}
+
+    def select(record):
+        if state["armed"] and record.flit.ftype == codec.FT_IDLE:
+            state["armed"] = False
+            state["hit"] = record.cycle
+            return True
+        return False
+    env.link.corrupt_when("a", select)
+    for trial, (first, second, at, low, high) in enumerate(((1024, 100, 300, 300, 430), (200, 1500, 100, 1500, 1560))):
+        await env.csr_write("b", R_NAK_TIMER, first)
+        state["armed"] = True
+        await wait_for(env, lambda: not state["armed"], 2000, "an idle flit of a")
+        naks = lambda: [r.cycle for r in env.link.tx_log["b"] if r.cycle > state["hit"] and r.flit.nak]
+        await wait_for(env, lambda: naks(), 200, "b's NAK", side="b")
+        start = naks()[0]
+        while env.now("b") < start + at:
+            await env.cycles(1, "b")
+        await env.csr_write("b", R_NAK_TIMER, second)
+        await env.cycles(high + 100 - at, "b")
+        repeats = [cycle - start for cycle in naks()[1:]]
+        env.log.info(f"b: NAK_TIMER {first}, then {second} at cycle {at} of the discard: NAKs repeated "
+                     f"{repeats[:4]} cycles after the first")
+        if not repeats or not low <= repeats[0] <= high:
+            env.error(f"b: first repeated NAK {repeats[:1]} cycles after the first, NAK_TIMER written from "
+                      f"{first} to {second} at cycle {at}, expected {low} to {high}")
+            await env.cycles(2500, "b")
+            env.log.info(f"b: NAKs repeated {[cycle - start for cycle in naks()[1:]][:4]} cycles after the first, "
+                         f"watched for {env.now('b') - start} cycles")
+        # a write from a ends the discard
+        env.req["a"].write(env.remote("a", 0x65000 + 0x100 * trial), full_row(rng), awid=1)
+        await env.drain()
+        await env.cycles(300)
+    env.link.corrupt_when("a", None)
+    await env.csr_write("b", R_NAK_TIMER, 1024)
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def replay_timer_written(dut):
+    """Every protocol flit of a dropped. REPLAY_TIMER lowered from 3,000 to 300 when the oldest
+    flit has waited 1,000 cycles starts its replay at once; raised from 300 to 2,000 100 cycles
+    after that replay, the next one waits for 2,000."""
+    env = await setup(dut)
+    await env.bring_up()
+    await env.csr_write("a", R_REPLAY_TIMER, 3000)
+    await env.csr_write("a", R_RETRY_LIMIT, 15)
+    state = {"on": True}
+    env.link.drop_when("a", lambda record: state["on"] and record.flit.ftype == codec.FT_PROT)
+    marks = before_fault(env)
+    mark = env.now("a")
+    env.req["a"].write(env.remote("a", 0x66000), full_row(random.Random(env.rng.getrandbits(32))), awid=3)
+
+    def sends():
+        sent = [r for r in env.link.tx_log["a"] if r.cycle > mark and r.flit.ftype == codec.FT_PROT]
+        first = next((r for r in sent if not r.flit.replayed), None)
+        return [r.cycle for r in sent if first and r.flit.seq == first.flit.seq]
+    await wait_for(env, lambda: sends(), 200, "the write's first flit")
+    first = sends()[0]
+    while env.now("a") < first + 1000:
+        await env.cycles(1, "a")
+    await env.csr_write("a", R_REPLAY_TIMER, 300)
+    written = env.now("a")
+    await wait_for(env, lambda: len(sends()) >= 2, 3000, "a replay of the oldest flit")
+    replay = sends()[1]
+    while env.now("a") < replay + 100:
+        await env.cycles(1, "a")
+    await env.csr_write("a", R_REPLAY_TIMER, 2000)
+    await wait_for(env, lambda: len(sends()) >= 3, 4000, "a second replay of the oldest flit")
+    again = sends()[2]
+    env.log.info(f"a: oldest flit first sent at {first}, REPLAY_TIMER 300 written at {written}, replayed at "
+                 f"{replay}, REPLAY_TIMER 2000 written at {replay + 100}, replayed again at {again}")
+    if not replay - written <= 60:
+        env.error(f"a: replay {replay - written} cycles after REPLAY_TIMER was lowered below the wait")
+    if not 2000 + 21 - 10 <= again - replay <= 2000 + 21 + 40:
+        env.error(f"a: second replay {again - replay} cycles after the first, REPLAY_TIMER raised to 2,000")
+    state["on"] = False
+    await env.cycles(3000)
+    resets = env.link_resets["a"][marks["a"]:]
+    if resets:
+        env.error(f"a: link reset at {resets}")
+    env.fuzzy["a"] = False
+    await env.csr_write("a", R_REPLAY_TIMER, 2048)
+    await clear_status(env, "a")
+    await clear_status(env, "b")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def tsync_k_written_down(dut):
+    """K lowered from 12 to 8 (J = 0) 1,000 cycles after a request: the next request follows
+    within the new interval of 256 cycles."""
+    env = await setup(dut)
+    await env.bring_up()
+    log = tsync_log(env)
+    await env.csr_write("b", R_TSYNC_CFG, 12 | TSYNC_EN)
+    await wait_for(env, lambda: len(log["req"]) >= 2, 3 * 4096, "two requests", side="b")
+    last = log["req"][-1][0]
+    while env.now("b") < last + 1000:
+        await env.cycles(1, "b")
+    mark = len(log["req"])
+    await env.csr_write("b", R_TSYNC_CFG, 8 | TSYNC_EN)
+    written = env.now("b")
+    await env.cycles(2000, "b")
+    await env.csr_write("b", R_TSYNC_CFG, 8)
+    after = [cycle - written for cycle, _ in log["req"][mark:]]
+    env.log.info(f"b: K lowered to 8 at cycle {written}: requests {after[:6]} cycles later")
+    if not after or after[0] > 256 + TICK_SLACK:
+        env.error(f"b: first request {after[:1]} cycles after K was lowered to 8, expected within "
+                  f"{256 + TICK_SLACK}")
+    await env.cycles(400)
+    await traffic_both(env, 10)
     await env.finish()

@@ -128,3 +128,17 @@ def test_link_hold_written_down():
 
 def test_link_hold_written_up():
     run("link_hold_written_up", seed=545)
+
+
+@pytest.mark.xfail(strict=True, reason="NAK_TIMER written below the cycles a discard has lasted never repeats "
+                   "the NAK (none in 3,000 cycles at NAK_TIMER 100)")
+def test_nak_timer_written():
+    run("nak_timer_written", seed=547)
+
+
+def test_replay_timer_written():
+    run("replay_timer_written", seed=549)
+
+
+def test_tsync_k_written_down():
+    run("tsync_k_written_down", seed=551)
