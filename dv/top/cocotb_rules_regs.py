@@ -9,7 +9,7 @@ from gsl_env import (
     CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_PEER_RESET,
     ERRC_REPLAY, ERRC_TIMEOUT, R_AGENT, R_TAG_TIMEOUT, R_QUAR_THRESH,
     R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
-    R_FIRST_ERR, R_LINK_HOLD, R_NAK_TIMER, R_PEER_CAP0_HI, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
+    R_FIRST_ERR, R_LINK_HOLD, R_NAK_TIMER, R_RESET_QUAR, R_PEER_CAP0_HI, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
 )
 from gsl_linkmodel import PEER
@@ -20,6 +20,7 @@ from cocotb_errors import (
     back_up, before_fault, clear_status, expect_status, full_row, setup, traffic_both,
 )
 from cocotb_rules_link import carries, expect_counter_delta, wait_for
+from cocotb_rules_xact import TagLog
 from cocotb_top import atomic_beat, cap_vectors, start_serial
 
 SIDES = ("a", "b")
@@ -1592,4 +1593,61 @@ async def tsync_k_written_down(dut):
                   f"{256 + TICK_SLACK}")
     await env.cycles(400)
     await traffic_both(env, 10)
+    await env.finish()
+
+
+@cocotb.test()
+async def reset_quar_written_during(dut):
+    """Twelve tags outstanding at a link reset with RESET_QUAR 32 (8,192 cycles), and RESET_QUAR
+    written to 4 (1,024 cycles) 3,000 cycles after the reset. With every other tag held by a read at
+    b's memory, those tags stay out of use for at least 1,024 cycles and are all back within the
+    2,400 cycles that reset_quarantine_tags allows after the end of the 8,192."""
+    env = await setup(dut, scripted=("b",))
+    await env.bring_up()
+    await env.csr_write("a", R_RESET_QUAR, 32)
+    tags = TagLog(env, "a")
+    read_if = env.slave["b"].read_if
+    held = [(0x67000 >> 8) + index for index in range(12)]
+    read_if.hold_rows.update(held)
+    for index, row in enumerate(held):
+        env.req["a"].read(env.remote("a", row << 8), length=1, arid=index % 4)
+    while len(read_if.parked) < len(held):
+        await env.cycles(8)
+    out = tags.tags_of(set(held))
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    await back_up(env, marks)
+    reset_cycle = env.link_resets["a"][marks["a"]]
+    for row in held:
+        read_if.release(row)
+    await env.cycles(200)
+    start = len(tags.sent)
+
+    fresh = [(0x68000 >> 8) + index for index in range(env.tags)]
+    read_if.hold_rows.update(fresh)
+    for index, row in enumerate(fresh):
+        env.req["a"].read(env.remote("a", row << 8), length=1, arid=4 + index % 4)
+    while env.now("a") < reset_cycle + 3000:
+        await env.cycles(8)
+    before = len(read_if.parked)
+    await env.csr_write("a", R_RESET_QUAR, 4)
+    written = env.now("a")
+    end = reset_cycle + 32 * 256
+    while len(read_if.parked) < env.tags and env.now("a") < end + 2400:
+        await env.cycles(8)
+    back = env.now("a")
+    env.log.info(f"a: link reset at {reset_cycle}, {before} of {env.tags} reads taken when RESET_QUAR 4 was "
+                 f"written at {written}, all {len(read_if.parked)} by cycle {back}, {back - reset_cycle} cycles "
+                 f"after the reset")
+    if before > env.tags - len(out):
+        env.error(f"a: {before} reads taken within 3,000 cycles of the link reset, {env.tags - len(out)} tags free")
+    if len(read_if.parked) != env.tags:
+        env.error(f"a: {len(read_if.parked)} of {env.tags} reads taken 2,400 cycles after the 8,192-cycle quarantine")
+    for cycle, tag, _ in tags.sent[start:]:
+        if tag in out and cycle - reset_cycle < 4 * 256:
+            env.error(f"a: tag {tag:#x} used again at cycle {cycle}, within 1,024 cycles of the link reset")
+    for row in fresh:
+        read_if.release(row)
+    await env.drain()
+    await traffic_both(env, 20)
     await env.finish()

@@ -142,3 +142,7 @@ def test_replay_timer_written():
 
 def test_tsync_k_written_down():
     run("tsync_k_written_down", seed=551)
+
+
+def test_reset_quar_written_during():
+    run("reset_quar_written_during", seed=553)
