@@ -1205,6 +1205,29 @@ wall time).
        ``LINK_EN``). Raised from 300 to 2,000 after 100 cycles, it leaves
        only after 2,000 (2,007 seen)
      - 4.1 and 3.3
+   * - ``nak_timer_written`` (expected failure)
+     - B discarding after a corrupted idle flit of A, with A at rest.
+       ``NAK_TIMER`` lowered from 1,024 to 100 after 300 cycles of discard
+       must repeat the NAK at once. Raised from 200 to 1,500 after 100
+       cycles, the NAK is repeated only after 1,500 (exactly 1,500 seen)
+     - 
+   * - ``replay_timer_written``
+     - every protocol flit of A dropped. ``REPLAY_TIMER`` lowered from 3,000
+       to 300 when the oldest flit has waited 1,000 cycles starts its replay
+       at once (23 cycles after the write). Raised from 300 to 2,000, the
+       next replay follows 2,000 + ``T_REPLAY`` - 3 cycles after the last
+     - 
+   * - ``reset_quar_written_during``
+     - twelve tags outstanding at a link reset with ``RESET_QUAR`` 32, and
+       ``RESET_QUAR`` written to 4 3,000 cycles later. With every other tag
+       held, those tags stay out of use for at least 1,024 cycles and are
+       all back within 2,400 cycles of the end of the 8,192. They came back
+       at 8,298 cycles, so the design keeps the value of the link reset
+     - 
+   * - ``tsync_k_written_down``
+     - K lowered from 12 to 8 1,000 cycles after a request: the next request
+       follows within 256 cycles (20 seen), then every 256
+     - 
    * - ``rstprep_outside_active``
      - ``CTRL.RSTPREP`` written in ``DOWN``, ``INIT``, ``BOOT`` and ``CAP``
        is ignored: both sides reach ``ACTIVE`` and stay there, and no
@@ -1236,6 +1259,14 @@ uncorrectable error. The count looks to be compared with the threshold only
 for equality as a tag is added, so a threshold written at or below the count
 no longer bounds the quarantined tags.
 
+``nak_timer_written`` is a strict expected failure too. B was discarding
+after a corrupted idle flit from A, which had nothing to replay, and
+``NAK_TIMER`` was written from 1,024 to 100 after 300 cycles of discard. The
+specification (Replay) sends the NAK again once discard has lasted
+``NAK_TIMER`` cycles. B sent no further NAK in the next 3,000 cycles, so a
+NAK timer lowered during a discard no longer repeats the NAK, and recovery
+is left to the sender's replay timer.
+
 The specification does not decide some of what these cases require, so we
 wrote what a user of the block would expect:
 
@@ -1246,9 +1277,13 @@ wrote what a user of the block would expect:
   because the access type says any write clears.
 * ``ATOM_PEAK`` counts the entries still in use when it is written.
 * A limit written while in use applies at once: ``TAG_TIMEOUT`` to tags
-  already outstanding, ``LINK_HOLD`` to a hold under way in either
-  direction, and ``QUAR_THRESH`` and ``RETRY_LIMIT`` to counts already at
-  or above the new value.
+  already outstanding, ``LINK_HOLD``, ``NAK_TIMER`` and ``REPLAY_TIMER``
+  to a count under way in either direction, ``QUAR_THRESH`` and
+  ``RETRY_LIMIT`` to counts already at or above the new value, and K to
+  the next tick.
+* ``RESET_QUAR`` written during a reset quarantine may apply or not. The
+  specification gives no upper bound for the quarantine, so either value
+  meets it.
 * ``CTRL.ROOT`` may be set on a running endpoint. The specification makes
   it one of the conditions for exchanges, and we check only that they stop
   and ``tb_locked`` falls.

@@ -290,6 +290,11 @@ Targets missed and checks not yet in place:
   `QUAR_THRESH` tags are quarantined. `test_rules_regs.py`
   `test_quar_thresh_written_down` is a strict expected failure in
   `make test`.
+- NAK timer written down. `NAK_TIMER` written below the cycles a discard
+  has already lasted never repeats the NAK (none in 3,000 cycles at 100), so
+  recovery is left to the sender's replay timer. The specification repeats
+  the NAK once discard has lasted `NAK_TIMER` cycles. `test_rules_regs.py`
+  `test_nak_timer_written` is a strict expected failure in `make test`.
 - Area. At the layout size three units are above the 60,000 cells a single
   layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
   and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build). `make pnr`
