@@ -774,31 +774,42 @@ module gsl_cpl #(
 
   // STATUS AND EVENTS
   reg [9:0] quar_count_reg;
+  reg [9:0] quar_count_next;
+  reg quar_over_reg;
   reg quar_limit_reg;
   reg timeout_reg;
   reg late_reg;
   reg unexpected_reg;
   reg outstanding_any_reg;
 
+  // The limit is raised once as the count reaches the threshold, also when
+  // the threshold is written down to or below a count already held.
+  always @* begin
+    quar_count_next = quar_count_reg;
+    if (link_reset_late_reg) begin
+      quar_count_next = 10'd0;
+    end else if (complete_timeout) begin
+      quar_count_next = quar_count_reg + 10'd1;
+    end else if (late_quarantined) begin
+      quar_count_next = quar_count_reg - 10'd1;
+    end
+  end
+
+  wire quar_over = (cfg_quar_thresh != 10'd0) && (quar_count_next >= cfg_quar_thresh);
+
   always @(posedge clk) begin
     if (rst) begin
       quar_count_reg      <= 10'd0;
+      quar_over_reg       <= 1'b0;
       quar_limit_reg      <= 1'b0;
       timeout_reg         <= 1'b0;
       late_reg            <= 1'b0;
       unexpected_reg      <= 1'b0;
       outstanding_any_reg <= 1'b0;
     end else begin
-      if (link_reset_late_reg) begin
-        quar_count_reg <= 10'd0;
-      end else if (complete_timeout) begin
-        quar_count_reg <= quar_count_reg + 10'd1;
-      end else if (late_quarantined) begin
-        quar_count_reg <= quar_count_reg - 10'd1;
-      end
-      quar_limit_reg <= complete_timeout && !link_reset_late_reg &&
-                        (cfg_quar_thresh != 10'd0) &&
-                        ((quar_count_reg + 10'd1) == cfg_quar_thresh);
+      quar_count_reg <= quar_count_next;
+      quar_over_reg  <= quar_over;
+      quar_limit_reg <= quar_over && !quar_over_reg;
       timeout_reg <= complete_timeout;
       late_reg <= late_held || late_quarantined;
       unexpected_reg <= unexpected;

@@ -158,8 +158,12 @@ module gsl_link_rx #(
   reg nak_pend_reg;
   reg [15:0] nak_count_reg;
 
+  // A timer written below the cycles already spent in discard repeats the NAK
+  // at once. Zero keeps its reading as 65,536 cycles.
   wire [15:0] nak_count_next = nak_count_reg + 1'b1;
-  wire nak_again = discard_reg && !discard_start && (nak_count_next == cfg_nak_timer);
+  wire nak_due = (cfg_nak_timer == 16'd0) ? (nak_count_next == 16'd0) :
+                                            (nak_count_next >= cfg_nak_timer);
+  wire nak_again = discard_reg && !discard_start && nak_due;
 
   always @(posedge clk) begin
     if (rst || link_rst) begin

@@ -108,8 +108,6 @@ def test_link_hold_exact():
     run("link_hold_exact", seed=535)
 
 
-@pytest.mark.xfail(strict=True, reason="QUAR_THRESH written down to the quarantined count raises no link reset, "
-                   "and a further timeout takes the count past it with none")
 def test_quar_thresh_written_down():
     run("quar_thresh_written_down", seed=537)
 
@@ -130,8 +128,6 @@ def test_link_hold_written_up():
     run("link_hold_written_up", seed=545)
 
 
-@pytest.mark.xfail(strict=True, reason="NAK_TIMER written below the cycles a discard has lasted never repeats "
-                   "the NAK (none in 3,000 cycles at NAK_TIMER 100)")
 def test_nak_timer_written():
     run("nak_timer_written", seed=547)
 

@@ -117,7 +117,7 @@ module gsl_cpl_sva #(
   assert property (@(posedge clk) disable iff (rst) cp_quar_count <= TAG_COUNT);
   a_quar_limit :
   assert property (@(posedge clk) disable iff (rst)
-      cp_quar_limit |-> (cp_quar_count == cfg_quar_thresh));
+      cp_quar_limit |-> ($past(cfg_quar_thresh) != 10'd0) && (cp_quar_count >= $past(cfg_quar_thresh)));
 
   // AXI RESPONSES
   a_b_stable :
