@@ -738,7 +738,13 @@ in a cycle after a claim, and ``xt_cm_snp_slot`` is low whenever
 ``xt_cm_go_slot`` is high, so claims are never on adjacent slots. Because a
 GO and a snoop are then never taken in one cycle, a snoop is not taken while
 a GO to its line is valid on ``coh_go_tx``, and the GO presented with it
-stays ahead. A row
+stays ahead. ``coh_snp_tx_ready`` thus depends combinationally on
+``coh_go_tx_valid`` and both 48-bit lines. At the slow corner this
+port-to-port path takes 383 ps at full size and 395 ps at the layout size,
+which leaves 2,117 ps and 2,105 ps of slack with the zero port delays of
+``make synth``, and 1,085 ps at the layout size with the 20% port budgets of
+the layout constraints (``make synth LAYOUT=1``, and ``syn/synth.tcl`` for
+``gsl_coh`` alone at full size, each path reported by OpenSTA). A row
 continuing into a third flit leaves at most seven units there, so a claim on
 that flit needs no further rule. All of these only hold back other sources
 for a slot, and each of those keeps its own cycle count.
