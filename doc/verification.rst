@@ -1189,7 +1189,7 @@ wall time).
        raised from 1,000 to 3,000, it times out in the window of 3,000
        (3,066 seen)
      - 5.6
-   * - ``quar_thresh_written_down`` (expected failure)
+   * - ``quar_thresh_written_down``
      - three tags quarantined under a threshold of 10, then ``QUAR_THRESH``
        written to 3 must raise the link reset with ``QUARANTINE``, or else
        a fourth timeout must
@@ -1206,7 +1206,7 @@ wall time).
        ``LINK_EN``). Raised from 300 to 2,000 after 100 cycles, it leaves
        only after 2,000 (2,007 seen)
      - 4.1 and 3.3
-   * - ``nak_timer_written`` (expected failure)
+   * - ``nak_timer_written``
      - B discarding after a corrupted idle flit of A, with A at rest.
        ``NAK_TIMER`` lowered from 1,024 to 100 after 300 cycles of discard
        must repeat the NAK at once. Raised from 200 to 1,500 after 100
@@ -1250,23 +1250,21 @@ wall time).
        completion flits are answered by B in ``RSTPREP`` with its vectors
      - 4.9
 
-In the last run every case passed except ``quar_thresh_written_down``, which
-is a strict expected failure. With three tags quarantined and the link up,
-``QUAR_THRESH`` was written from 10 to 3. The specification (Requester,
-Timeout and quarantine) raises a link reset when ``QUAR_THRESH`` tags are
-quarantined. No link reset followed within 200 cycles, and a fourth timeout
-took ``STATUS.QUARANTINED`` to 4 with still no link reset and no
-uncorrectable error. The count looks to be compared with the threshold only
-for equality as a tag is added, so a threshold written at or below the count
-no longer bounds the quarantined tags.
-
-``nak_timer_written`` is a strict expected failure too. B was discarding
-after a corrupted idle flit from A, which had nothing to replay, and
-``NAK_TIMER`` was written from 1,024 to 100 after 300 cycles of discard. The
-specification (Replay) sends the NAK again once discard has lasted
-``NAK_TIMER`` cycles. B sent no further NAK in the next 3,000 cycles, so a
-NAK timer lowered during a discard no longer repeats the NAK, and recovery
-is left to the sender's replay timer.
+Two cases found faults, and both now pass. In ``quar_thresh_written_down``,
+with three tags quarantined and the link up, ``QUAR_THRESH`` was written
+from 10 to 3. The specification (Requester, Timeout and quarantine) raises a
+link reset when ``QUAR_THRESH`` tags are quarantined, but the count was
+compared with the threshold only for equality as a tag was added, so no link
+reset followed, and a fourth timeout took ``STATUS.QUARANTINED`` to 4 with
+none. ``gsl_cpl`` now raises the limit once as the count becomes equal to or
+greater than the threshold, whether by a timeout or by a write of the
+threshold. In ``nak_timer_written``, B was discarding after a corrupted idle
+flit from A, which had nothing to replay, and ``NAK_TIMER`` was written from
+1,024 to 100 after 300 cycles of discard. The specification (Replay) sends
+the NAK again once discard has lasted ``NAK_TIMER`` cycles, but the discard
+count was compared only for equality, so B sent no further NAK in the next
+3,000 cycles. ``gsl_link_rx`` now repeats the NAK once the count is at or
+above the timer, and a timer of 0 still stands for 65,536 cycles.
 
 The specification does not decide some of what these cases require, so we
 wrote what a user of the block would expect:

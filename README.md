@@ -283,18 +283,6 @@ Targets missed and checks not yet in place:
   which adds a path from the AR inputs through the calendar to `ARREADY`.
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
-- Quarantine threshold written down. `QUAR_THRESH` written to the number of
-  tags already quarantined raises no link reset, and a further timeout takes
-  the count past the threshold with none, so a lowered threshold no longer
-  bounds the quarantined tags. The specification raises the link reset when
-  `QUAR_THRESH` tags are quarantined. `test_rules_regs.py`
-  `test_quar_thresh_written_down` is a strict expected failure in
-  `make test`.
-- NAK timer written down. `NAK_TIMER` written below the cycles a discard
-  has already lasted never repeats the NAK (none in 3,000 cycles at 100), so
-  recovery is left to the sender's replay timer. The specification repeats
-  the NAK once discard has lasted `NAK_TIMER` cycles. `test_rules_regs.py`
-  `test_nak_timer_written` is a strict expected failure in `make test`.
 - Area. At the layout size three units are above the 60,000 cells a single
   layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
   and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build). `make pnr`
