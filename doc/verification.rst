@@ -870,13 +870,21 @@ folder.
        access in the first cycle after the reset taken
      - ``link_loss_mid_burst``, ``link_reset_mid_write``,
        ``tags_out_at_link_loss``, ``ar_first_cycle``
+   * - a completion applied before the link reset keeps its status, every
+       other outstanding atomic completes with SLVERR, and one taken with
+       the link down never reaches memory
+     - ``atomics_across_link_reset``
+   * - in ``RSTPREP`` every request already sent gets its completion before
+       the link reset
+     - ``reset_prepare``, ``atomics_across_link_reset``
    * - tags outstanding or quarantined at a link reset stay out of use for
        ``RESET_QUAR`` x 256 cycles
      - ``two_link_resets_slow_read``, ``reset_quarantine_tags``
    * - window match on bits 53 to 8 with both bounds included, lowest index
        first, DECERR on a miss, SLVERR on a permission or non-coherent
        refusal, refused write data discarded
-     - ``directed``, ``window_permissions``, ``coh_refuse_log``
+     - ``directed``, ``window_permissions``, ``coh_refuse_log``,
+       ``atomics_at_window_edges``
    * - a window entry changed under traffic applies to the requests that
        arrive after the change
      - ``window_change_traffic``
@@ -888,33 +896,56 @@ folder.
      - ``memory_status_mix``
    * - the completion message of each request kind, an error always as
        ``CPL``, a 32-bit ``CPL_A`` value in both halves
-     - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``
+     - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``,
+       ``atomics_at_window_edges``
    * - ``AxUSER`` on ``m_axi`` carries the coherent flag
      - ``coherent_flag_paths``
    * - every atomic operation, size and endianness, with its result
-     - ``atomics``, ``atomic_operands``
+     - ``atomics``, ``atomic_operands``, ``atomics_at_window_edges``
    * - an atomic's read and write are single beats with the ID of a hazard
        entry, ``AWLOCK`` set exactly when the read was answered EXOKAY,
        ``WSTRB`` exactly the operand's bytes
      - ``address_edges`` (no exclusive support), ``atomic_waits_for_writes``,
-       ``memory_status_mix``
+       ``memory_status_mix``, ``local_write_exclusive``,
+       ``local_write_no_exclusive``
+   * - a local write between an atomic's read and write makes the atomic
+       run again on a memory with exclusive support, and is lost under the
+       atomic's bytes on one without, where link atomics stay atomic
+     - ``local_write_exclusive``, ``local_write_no_exclusive``
    * - a failed exclusive write restarts the atomic, a failed compare writes
        nothing, an ``m_axi`` error ends the atomic with SLVERR and no write
        after a failed read
      - ``atomics``, ``atomic_waits_for_writes``, ``memory_status_mix``
    * - ``CNT_ATOM_DONE``, ``CNT_ATOM_RETRY`` and ``CNT_ATOM_ERR``
-     - ``atomics``, ``atomic_retries``, ``memory_status_mix``
+     - ``atomics``, ``atomic_retries``, ``memory_status_mix``,
+       ``atomic_registers_in_flight``, ``local_write_exclusive``
+   * - ``CNT_ATOM_WAIT`` counts waits on the hazard table only
+     - ``atomic_registers_in_flight``, ``lanes_behind_held_row``
+   * - ``ATOM_STATUS`` count and full bit against the atomics in flight,
+       ``ATOM_PEAK`` the highest count since the last write
+     - ``atomic_registers_in_flight``, ``atom_peak_after_write``
+   * - an atomic takes its hazard entry when it leaves REQ ingress, also
+       when its row is held, and waits at the head of REQ ingress when
+       every entry is taken
+     - ``atomic_registers_in_flight``, ``atomic_hazard_full``
    * - a completer operation in flight at a link reset is dead, and an
        atomic's hazard entry is released when it ends
      - ``quarantine_threshold``, ``two_link_resets_slow_read``,
-       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``
+       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``,
+       ``atomics_across_link_reset``
    * - an atomic starts its read only after every earlier write has its B
-     - ``atomic_waits_for_writes``
+     - ``atomic_waits_for_writes``, ``race_one_word``,
+       ``plain_beside_locked``
    * - a later request to an atomic's row issues after the atomic's write
        completes
-     - ``hazard_table_full``, ``requests_behind_atomic``
+     - ``hazard_table_full``, ``requests_behind_atomic``,
+       ``plain_beside_locked``, ``lanes_behind_held_row``
+   * - requests to other rows are not held by the table, writes and
+       atomics issue in arrival order and reads in their own
+     - ``lanes_behind_held_row``
    * - two atomics to one row run one after the other
-     - ``atomics_mixed``, ``cas_race`` (switch testbench)
+     - ``atomics_mixed``, ``cas_race`` (switch testbench), ``race_one_word``,
+       ``plain_beside_locked``
    * - writes from one source to one address land in arrival order
      - ``same_row_writes``
    * - per-flit caps, placement order and continuation of row messages
@@ -1299,6 +1330,134 @@ These rules are still not checked:
 * How soon ``tb_locked`` falls after a link reset or ``CTRL.ROOT`` is not
   given either. Both cases require it within four cycles after the write
   completes.
+
+Atomic rules
+------------
+
+``dv/top/test_rules_atomic.py`` checks the atomic, hazard and ordering rules
+of the completer at the top level, with contention, local writes to the
+memory and link resets. It runs on the pair testbench at ``LAYOUT=1`` and
+shares the build of the other top-level tests. Every case ends with the
+checks of every test, and values are checked against memory applied in
+arrival order (``dv/model/gsl_atomicmodel.py``) except where the case says
+otherwise.
+
+Two helpers watch each completer. One takes the requests in the order they
+arrive, the other groups the ``m_axi`` handshakes of each atomic by its
+hazard ID, from its first locked read to the B of the write that ends it, or
+to the R of a read that ends it without a write. From the two we check that
+a later request to an atomic's row issues only after the atomic has ended,
+that two atomics to one row never overlap, and that an atomic reads only
+after every earlier write has its B.
+
+In the pair testbench only one peer reaches a memory over the link, so the
+second agent at a word is either another AXI ID of the same requester or
+the local agent. The local agent is the testbench writing into the memory
+model between an atomic's locked read and its write, clearing the exclusive
+reservations its bytes overlap, as a write from the local NoC would.
+
+The table gives the CPU seconds of each case run alone, one after the
+other, on the shared 8-core machine while three layouts ran beside it (121
+seconds in all, 134 seconds of wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``race_one_word``
+     - four AXI IDs a side, both ways at once, run compare-and-swap
+       increments on a 64-bit word (16-byte compare) and a 32-bit word (in
+       the upper half of its 8 bytes), 64-bit and 32-bit fetch-adds on one
+       8-byte word, big-endian adds and swaps, with 20% of exclusive writes
+       failed and backpressure on both ports. Besides arrival order, each
+       counter ends at its start plus its successful increments, the old
+       values of the successful compares are exactly the values in between,
+       the overlapping adds sum, and no swapped value is lost or repeated
+     - 13.7
+   * - ``plain_beside_locked``
+     - 160 requests a side over three words of two rows: atomics of every
+       kind, full-row and 8-byte writes, full-row and 8-byte reads, against
+       a 40-cycle memory that fails 30% of exclusive writes. About 9,700
+       ordered pairs are checked on ``m_axi``
+     - 17.8
+   * - ``local_write_exclusive``
+     - seven atomics, each meeting a local write between its read and its
+       write, on the operand, across it, inside it or beside it. Where the
+       local write touches the operand the atomic runs again, returns the
+       new value (a compare then fails and writes nothing) and
+       ``CNT_ATOM_RETRY`` counts one. Beside it both writes survive with no
+       retry. Then 40 fetch-adds from four IDs on one word
+     - 9.5
+   * - ``local_write_no_exclusive``
+     - the same on a memory that answers locked reads OKAY: every atomic
+       write has ``AWLOCK`` 0, returns the value read first, and leaves its
+       own result on the operand bytes and the local data around them. The
+       40 fetch-adds still sum exactly
+     - 9.1
+   * - ``atomics_across_link_reset``
+     - six IDs a side keep atomics in flight to three words of the peer,
+       each atomic setting a bit of its own, with B and R ready in half the
+       cycles and 30% of exclusive writes failed, when A's link reset is
+       written, when B's ``pcs_link_up`` falls for 150 cycles and when A
+       starts a reset-prepare. Each atomic completes once. It gets OKAY with
+       the value of its ``CPL_A`` exactly when that completion was accepted
+       at the requester before the requester's link reset, otherwise
+       SLVERR, and one taken with the link down never sets its bit. Old
+       values are one serial order of the bits in memory. Under
+       reset-prepare every atomic sent is answered before the link reset.
+       ``ATOM_STATUS`` is zero at rest, and contended atomics to the same
+       words follow arrival order afterwards
+     - 31.3
+   * - ``atomics_at_window_edges``
+     - every operation, size and endianness, both compare halves, and
+       compares that match and that do not (74 atomics) on the last bytes
+       of the top row or the first bytes of the bottom row of 14 rows, both
+       ways: windows with and without A permission, a window ahead of an
+       overlapping one, the hole and both sides of the window at 2^40.
+       Statuses per row, ``CNT_REFUSED`` and, on the wire, every 32-bit
+       ``CPL_A`` value in both halves
+     - 25.2
+   * - ``atomic_registers_in_flight``
+     - waves of 1, 3, 8 and 11 atomics to distinct rows and 12 to one row,
+       their locked reads held at B's memory. ``ATOM_STATUS`` equals the
+       atomics holding entries while they are held, lies between the
+       atomics running and those arrived and not ended at every read, with
+       the full bit and table size, and ``ATOM_PEAK`` is the highest count
+       since its last write. ``CNT_ATOM_DONE``, ``CNT_ATOM_RETRY`` and
+       ``CNT_ATOM_ERR`` follow each wave, and ``CNT_ATOM_WAIT`` stays at
+       zero with distinct rows, also with the table full
+     - 7.9
+   * - ``lanes_behind_held_row``
+     - an atomic to row X held 300 cycles at memory and a second one to X
+       waiting on the table. A read of row Y arriving behind them issues
+       without waiting for X, a write of row Z issues no earlier than the
+       second atomic, and a read of X after both have ended.
+       ``CNT_ATOM_WAIT`` counts the waits on the table
+     - 6.2
+
+All eight cases pass.
+
+The specification does not fix some of what these cases check, so we chose
+the following:
+
+* A completion accepted on ``pcs_rx`` within 32 cycles before the
+  requester's link reset may still be in the receive path when the flush
+  runs, and the atomic may complete either way. The specification gives no
+  figure for that path. One atomic in each of the first two resets fell in
+  this window.
+* An atomic flushed with SLVERR after it was sent may have been executed or
+  not, so only the serial order of the words is checked for it.
+* ``CNT_ATOM_WAIT`` is checked against bounds: at least the cycles from the
+  waiting request's arrival plus 32 to the end of the atomic ahead of it,
+  at most the union of the waits from arrival to issue of the requests
+  behind the held row.
+* ``ATOM_STATUS`` may still count an atomic for 8 cycles after the B of its
+  write, and an entry in use from when its request arrives on ``pcs_rx``.
+* A write to another row issued in the same cycle as the locked read of an
+  earlier atomic counts as in arrival order, since the two handshakes are
+  on different channels.
 
 Random soak
 -----------
