@@ -865,7 +865,8 @@ folder.
        ``window_permissions``, ``memory_status_mix``
    * - tag timeout window and quarantine, late responses
      - ``tag_timeout``, ``quarantine_threshold``, ``write_timeout_late``,
-       ``completion_timeouts``, ``write_piece_timeout``
+       ``completion_timeouts``, ``write_piece_timeout``,
+       ``atomic_timeout_late``
    * - link-reset flush with SLVERR in per-ID order, B after ``WLAST``, an
        access in the first cycle after the reset taken
      - ``link_loss_mid_burst``, ``link_reset_mid_write``,
@@ -932,7 +933,7 @@ folder.
        atomic's hazard entry is released when it ends
      - ``quarantine_threshold``, ``two_link_resets_slow_read``,
        ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``,
-       ``atomics_across_link_reset``
+       ``atomics_across_link_reset``, ``full_table_at_link_reset``
    * - an atomic starts its read only after every earlier write has its B
      - ``atomic_waits_for_writes``, ``race_one_word``,
        ``plain_beside_locked``
@@ -1357,8 +1358,8 @@ model between an atomic's locked read and its write, clearing the exclusive
 reservations its bytes overlap, as a write from the local NoC would.
 
 The table gives the CPU seconds of each case run alone, one after the
-other, on the shared 8-core machine while three layouts ran beside it (121
-seconds in all, 134 seconds of wall time).
+other, on the shared 8-core machine while three layouts ran beside it (136
+seconds in all, 150 seconds of wall time).
 
 .. list-table::
    :header-rows: 1
@@ -1436,8 +1437,23 @@ seconds in all, 134 seconds of wall time).
        second atomic, and a read of X after both have ended.
        ``CNT_ATOM_WAIT`` counts the waits on the table
      - 6.2
+   * - ``full_table_at_link_reset``
+     - twelve fetch-adds to one row of B, the first held at memory, so the
+       table is full with seven waiting at issue and the rest, two atomics
+       to another row and a read, wait in REQ ingress, when B's link reset
+       is written. All complete at A with SLVERR, each word is added to at
+       most once, the table empties once the memory answers, and atomics,
+       reads and writes to the rows work afterwards
+     - 7.6
+   * - ``atomic_timeout_late``
+     - four atomics of each kind held 3,000 cycles at B's memory with
+       ``TAG_TIMEOUT`` of 1,000 at A. Each completes once with SLVERR in the
+       timeout window, with a zero R beat where its kind has one. B still
+       executes them, and A counts four late responses, frees the
+       quarantined tags and records no unexpected completion
+     - 7.0
 
-All eight cases pass.
+All ten cases pass.
 
 The specification does not fix some of what these cases check, so we chose
 the following:
@@ -1449,6 +1465,11 @@ the following:
   this window.
 * An atomic flushed with SLVERR after it was sent may have been executed or
   not, so only the serial order of the words is checked for it.
+* Whether an atomic that holds a hazard entry at issue, or waits in REQ
+  ingress, still runs after a link reset is not given either.
+  ``full_table_at_link_reset`` accepts both but allows each word to change
+  once at most. In the run only the atomic whose read was held reached
+  memory.
 * ``CNT_ATOM_WAIT`` is checked against bounds: at least the cycles from the
   waiting request's arrival plus 32 to the end of the atomic ahead of it,
   at most the union of the waits from arrival to issue of the requests

@@ -13,7 +13,8 @@ from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP, ever
 from gsl_axiram import EXOKAY, OKAY, ExclusiveRam
 from gsl_codec import AK_COMPARE, AK_STORE, atomic_result
 from gsl_env import (
-    CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, Env,
+    CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL,
+    R_ERR_UNCOR_STATUS, R_STATUS, R_TAG_TIMEOUT, Env,
 )
 from gsl_linkmodel import PEER
 from gsl_model import ST_OKAY, ST_SLVERR, SparseBytes, atop_valid
@@ -1312,4 +1313,159 @@ async def lanes_behind_held_row(dut):
         env.error(f"b: CNT_ATOM_WAIT rose by {waited}, the second atomic waited from {second_arrival} to "
                   f"{second.start} behind the first that ended at {first.end}, the read of X from {read_arrival} "
                   f"to {read_x}")
+    await env.finish()
+
+
+# A FULL TABLE AT A LINK RESET
+
+@cocotb.test()
+async def full_table_at_link_reset(dut):
+    """Twelve fetch-adds from A to one row of B, the first held at B's memory, so seven more hold
+    hazard entries at issue and the rest wait in REQ ingress with two atomics to another row and a
+    read behind them, when B's link reset is written. Every one completes at A with SLVERR, each
+    target is added to at most once, the table empties once the memory answers, and atomics, reads
+    and writes to both rows work when the link is back."""
+    env = await setup(dut, mem_latency=6)
+    rng = random.Random(env.rng.getrandbits(32))
+    phase = {"cut": True}
+    keep_atomic_data(env, own=lambda txn: phase["cut"])
+    ram = env.mem["b"]
+    held = HeldReads(ram)
+    ram.reads = held
+    row_x, row_y, row_z = 0x340, 0x341, 0x342
+    targets = [((row_x << 8) + 8 * index, rng.randrange(1, 1 << 20)) for index in range(12)]
+    targets += [((row_y << 8) + 0x40 + 8 * index, rng.randrange(1, 1 << 20)) for index in range(2)]
+    before = {raddr: read_word(ram.mem, raddr, 8) for raddr, _ in targets}
+    for row in (row_x, row_y, row_z):
+        env.touched_rows["b"].add(row)
+    held.hold = True
+    tickets = []
+    for index, (raddr, value) in enumerate(targets):
+        ticket = Ticket(env, "a", raddr=raddr, nbytes=8)
+        tickets.append(ticket)
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(rng, raddr, ATOP_LOAD | OP_ADD, 3, value)],
+                           awid=0x40 + index, size=3, atop=ATOP_LOAD | OP_ADD, info=ticket)
+    env.req["a"].read(env.remote("a", row_z << 8), length=1, arid=1)
+    count = 0
+    for _ in range(100):
+        count = (await env.csr_read("b", R_ATOM_STATUS)) & 0x3F
+        if count == HAZARD_ENTRIES and held.held:
+            break
+        await env.cycles(8, "b")
+    if count != HAZARD_ENTRIES or len(held.held) != 1:
+        env.error(f"b: ATOM_STATUS count {count} with {len(held.held)} locked reads held, expected a full table")
+    marks = before_fault(env)
+    for row in (row_x, row_y, row_z):
+        env.unknown_rows["b"].add(row)
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
+    await env.cycles(100, "b")
+    held.release()
+    await back_up(env, marks)
+    await env.drain(limit=10000)
+    for _ in range(100):
+        status = await env.csr_read("b", R_ATOM_STATUS)
+        if not status & 0x13F:
+            break
+        await env.cycles(16, "b")
+    if status & 0x13F:
+        env.error(f"b: ATOM_STATUS {status:#x} after the memory answered every access")
+    statuses = [ticket.txn.status if ticket.txn is not None else None for ticket in tickets]
+    if any(status != ST_SLVERR for status in statuses):
+        env.error(f"a: atomics cut by B's link reset completed {statuses}, expected SLVERR for all")
+    executed = 0
+    for raddr, value in targets:
+        got = read_word(ram.mem, raddr, 8)
+        if got not in (before[raddr], (before[raddr] + value) & ((1 << 64) - 1)):
+            env.error(f"b: word {raddr:#x} went from {before[raddr]:#x} to {got:#x}, the atomic adds {value:#x} "
+                      f"at most once")
+        executed += got != before[raddr]
+    env.log.info(f"b: {executed} of {len(targets)} cut atomics reached memory")
+
+    phase["cut"] = False
+    env.resync_unknown()
+    start_serial(env)
+    ids = AtomicIds(env, "a", 0x60, 8)
+    for index in range(16):
+        row = (row_x, row_y)[index % 2]
+        raddr = (row << 8) + 8 * rng.randrange(32)
+        axid, pool = await ids.take()
+        atop = (ATOP_LOAD | OP_ADD, ATOP_SWAP, ATOP_STORE | OP_EOR)[index % 3]
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(rng, raddr, atop, 3, rng.getrandbits(64))],
+                           awid=axid, size=3, atop=atop, info=pool)
+        if index % 4 == 0:
+            env.req["a"].read(env.remote("a", row << 8), length=1, arid=2)
+            env.req["a"].write(env.remote("a", row_z << 8), [(rng.getrandbits(1024), (1 << 128) - 1)] * 2, awid=3)
+    await env.finish()
+
+
+# AN ATOMIC THAT TIMES OUT
+
+@cocotb.test()
+async def atomic_timeout_late(dut):
+    """Four atomics from A held 3,000 cycles at B's memory with TAG_TIMEOUT of 1,000 at A. Each
+    completes once with SLVERR inside the timeout window, with a zero R beat where its kind has
+    one. B still executes them, and A drops their late completions, counts them and frees the
+    quarantined tags."""
+    env = await setup(dut, mem_latency=6)
+    rng = random.Random(env.rng.getrandbits(32))
+    timeout = 1000
+    await env.csr_write("a", R_TAG_TIMEOUT, timeout)
+    keep_atomic_data(env, own=lambda txn: True)
+    ram = env.mem["b"]
+    held = HeldReads(ram)
+    ram.reads = held
+    base = 0x360
+    cases = [(ATOP_LOAD | OP_ADD, 3, 0x18), (ATOP_SWAP, 2, 0x94), (ATOP_STORE | OP_SET, 3, 0xF8),
+             (ATOP_COMPARE, 4, 0x40)]
+    counters = {name: await env.csr_read("a", R_CNT[name]) for name in ("TIMEOUT", "LATE_RSP")}
+    held.hold = True
+    env.fuzzy["a"] = True
+    tickets = []
+    wants = []
+    for index, (atop, size, offset) in enumerate(cases):
+        row = base + index
+        raddr = (row << 8) + offset
+        nbytes = operand_bytes(atop, size)
+        old = read_word(ram.mem, raddr, nbytes)
+        value = old if atop == ATOP_COMPARE else rng.getrandbits(8 * nbytes)
+        swap = rng.getrandbits(8 * nbytes)
+        wants.append((raddr, nbytes, new_value(atop, size, raddr, old, value, swap)))
+        env.touched_rows["b"].add(row)
+        env.unknown_rows["b"].add(row)
+        ticket = Ticket(env, "a", raddr=raddr, nbytes=nbytes, atop=atop)
+        tickets.append(ticket)
+        env.req["a"].write(env.remote("a", raddr), [atomic_beat(rng, raddr, atop, size, value, swap)],
+                           awid=0x40 + index, size=size, atop=atop, info=ticket)
+    for ticket in tickets:
+        await ticket.event.wait()
+    env.fuzzy["a"] = False
+    for ticket in tickets:
+        txn = ticket.txn
+        waited = txn.b_cycle - txn.wcycles[-1]
+        what = f"a: atomic {ticket.atop:#04x} at {ticket.raddr:#x}"
+        if txn.status != ST_SLVERR or not timeout + 1 <= waited <= timeout + env.tags + 5 + 8:
+            env.error(f"{what}: completed {txn.status} {waited} cycles after its W beat, expected SLVERR within "
+                      f"{timeout + 1}..{timeout + env.tags + 5} and a few cycles to B")
+        if ticket.atop >> 4 != ATOP_STORE >> 4 and (getattr(txn, "rresp", None) != ST_SLVERR or txn.rdata):
+            env.error(f"{what}: R beat {getattr(txn, 'rresp', None)} with data {getattr(txn, 'rdata', None)}")
+    await env.cycles(3000 - timeout, "b")
+    held.release()
+    for _ in range(100):
+        if not ram.reads and not ram.writes and ram.b_out is None and ram.r_out is None:
+            break
+        await env.cycles(8, "b")
+    await env.cycles(200)
+    for name, count in (("TIMEOUT", 4), ("LATE_RSP", 4)):
+        rose = await env.csr_read("a", R_CNT[name]) - counters[name]
+        if rose != count:
+            env.error(f"a: CNT_{name} rose by {rose}, expected {count}")
+    quarantined = (await env.csr_read("a", R_STATUS)) >> 16 & 0x3FF
+    uncorrectable = await env.csr_read("a", R_ERR_UNCOR_STATUS)
+    if quarantined or uncorrectable:
+        env.error(f"a: STATUS.QUARANTINED {quarantined}, ERR_UNCOR_STATUS {uncorrectable:#x} after the late "
+                  f"completions")
+    for raddr, nbytes, want in wants:
+        got = read_word(ram.mem, raddr, nbytes)
+        if got != want:
+            env.error(f"b: {raddr:#x} holds {got:#x}, the atomic executed after its timeout leaves {want:#x}")
     await env.finish()

@@ -58,3 +58,11 @@ def test_atomic_registers_in_flight():
 
 def test_lanes_behind_held_row():
     run("lanes_behind_held_row", seed=615)
+
+
+def test_full_table_at_link_reset():
+    run("full_table_at_link_reset", seed=617)
+
+
+def test_atomic_timeout_late():
+    run("atomic_timeout_late", seed=619)
