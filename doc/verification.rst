@@ -920,6 +920,8 @@ folder.
    * - ``CNT_ATOM_DONE``, ``CNT_ATOM_RETRY`` and ``CNT_ATOM_ERR``
      - ``atomics``, ``atomic_retries``, ``memory_status_mix``,
        ``atomic_registers_in_flight``, ``local_write_exclusive``
+   * - an ``ATOM`` in a replayed flit runs once
+     - ``atomics_under_replay``
    * - ``CNT_ATOM_WAIT`` counts waits on the hazard table only
      - ``atomic_registers_in_flight``, ``lanes_behind_held_row``
    * - ``ATOM_STATUS`` count and full bit against the atomics in flight,
@@ -1358,8 +1360,8 @@ model between an atomic's locked read and its write, clearing the exclusive
 reservations its bytes overlap, as a write from the local NoC would.
 
 The table gives the CPU seconds of each case run alone, one after the
-other, on the shared 8-core machine while three layouts ran beside it (136
-seconds in all, 150 seconds of wall time).
+other, on the shared 8-core machine while three layouts ran beside it (150
+seconds in all, 165 seconds of wall time).
 
 .. list-table::
    :header-rows: 1
@@ -1446,14 +1448,22 @@ seconds in all, 150 seconds of wall time).
        reads and writes to the rows work afterwards
      - 7.6
    * - ``atomic_timeout_late``
-     - four atomics of each kind held 3,000 cycles at B's memory with
+     - four atomics, one of each kind, held 3,000 cycles at B's memory with
        ``TAG_TIMEOUT`` of 1,000 at A. Each completes once with SLVERR in the
        timeout window, with a zero R beat where its kind has one. B still
        executes them, and A counts four late responses, frees the
        quarantined tags and records no unexpected completion
      - 7.0
+   * - ``atomics_under_replay``
+     - six IDs a side add a bit of their own to three words of the peer,
+       192 atomics a side, with 2% of flits corrupted, 0.5% dropped and
+       0.5% marked with ``pcs_rx_err`` both ways (about 20 replays a side).
+       Every atomic completes OKAY with the value of its ``CPL_A``, and each
+       word ends with all 64 bits set and no carry, so no replayed ``ATOM``
+       ran twice and none was lost
+     - 14.0
 
-All ten cases pass.
+All eleven cases pass.
 
 The specification does not fix some of what these cases check, so we chose
 the following:

@@ -723,7 +723,7 @@ class Bits:
             return None
         return self.words[index // 64], index % 64
 
-    async def agent(self, axid, stop, seed):
+    async def agent(self, axid, stop, seed, kinds=(ATOP_LOAD | OP_ADD, ATOP_LOAD | OP_SET, ATOP_STORE | OP_SET)):
         local = random.Random(seed)
         ids = AtomicIds(self.env, self.side, axid, 1)
         while not stop.is_set():
@@ -731,7 +731,7 @@ class Bits:
             if slot is None:
                 return
             word, bit = slot
-            atop = local.choice((ATOP_LOAD | OP_ADD, ATOP_LOAD | OP_SET, ATOP_STORE | OP_SET))
+            atop = local.choice(kinds)
             ticket = await issue(self.env, self.side, word, atop, 3, 1 << bit, 0, ids, local, word=word, bit=bit)
             self.tickets.append(ticket)
 
@@ -1468,4 +1468,57 @@ async def atomic_timeout_late(dut):
         got = read_word(ram.mem, raddr, nbytes)
         if got != want:
             env.error(f"b: {raddr:#x} holds {got:#x}, the atomic executed after its timeout leaves {want:#x}")
+    await env.finish()
+
+
+# ATOMICS UNDER REPLAY
+
+@cocotb.test()
+async def atomics_under_replay(dut):
+    """Six agents a side add a bit of their own to three words of the peer, 192 atomics a side,
+    while 2% of flits are corrupted, 0.5% dropped and 0.5% marked with pcs_rx_err, both ways. Every
+    atomic completes OKAY with the value of its CPL_A, and each word ends with all its bits set
+    and no carry, so no replayed ATOM was executed twice and none was lost."""
+    env = await setup(dut, mem_latency=10)
+    rng = random.Random(env.rng.getrandbits(32))
+    keep_atomic_data(env, own=lambda txn: True)
+    rows = {"a": [0x380, 0x381], "b": [0x388, 0x389]}
+    for side in SIDES:
+        peer = PEER[side]
+        for row in rows[side]:
+            env.mem[peer].mem.write(row << 8, bytes(256))
+            env.model.memory[peer].write(row << 8, bytes(256))
+            env.touched_rows[peer].add(row)
+            env.unknown_rows[peer].add(row)
+        env.link.corrupt_random(side, 0.02)
+        env.link.err_when(side, lambda record: random.Random(record.cycle * 3 + 1).random() < 0.005)
+        env.link.drop_when(side, lambda record: random.Random(record.cycle * 5 + 2).random() < 0.005
+                           and record.flit.ftype != codec.FT_INIT)
+        env.slave[peer].fail_rate = 0.2
+    replays = {side: await env.csr_read(side, R_CNT["REPLAY"]) for side in SIDES}
+    bits = {side: Bits(env, side, rows[side]) for side in SIDES}
+    stop = Event()
+    tasks = [cocotb.start_soon(bits[side].agent(0x40 + index, stop, rng.getrandbits(32), kinds=(
+        ATOP_LOAD | OP_ADD, ATOP_STORE | OP_ADD))) for side in SIDES for index in range(6)]
+    for task in tasks:
+        await task
+    await env.drain(limit=40000)
+    for side in SIDES:
+        env.link.corrupt_random(side, 0)
+        env.link.err_when(side, None)
+        env.link.drop_when(side, None)
+    await env.cycles(400)
+    for side in SIDES:
+        counts = bits[side].check("under replay", drained=True)
+        if counts.get("answered", 0) != 192:
+            env.error(f"{side}: {dict(counts)}, expected 192 atomics answered")
+        for word in bits[side].words:
+            final = read_word(env.mem[PEER[side]].mem, word, 8)
+            if final != (1 << 64) - 1:
+                env.error(f"{side}: word {word:#x} ends at {final:#018x}, expected every bit set once")
+        rose = await env.csr_read(side, R_CNT["REPLAY"]) - replays[side]
+        env.log.info(f"{side}: {rose} replays")
+        if not rose:
+            env.error(f"{side}: no replay under corruption")
+    env.resync_unknown()
     await env.finish()

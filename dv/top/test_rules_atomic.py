@@ -66,3 +66,7 @@ def test_full_table_at_link_reset():
 
 def test_atomic_timeout_late():
     run("atomic_timeout_late", seed=619)
+
+
+def test_atomics_under_replay():
+    run("atomics_under_replay", seed=621)
