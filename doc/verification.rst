@@ -1361,7 +1361,8 @@ reservations its bytes overlap, as a write from the local NoC would.
 
 The table gives the CPU seconds of each case run alone, one after the
 other, on the shared 8-core machine while three layouts ran beside it (150
-seconds in all, 165 seconds of wall time).
+seconds in all, 165 seconds of wall time). With two pytest workers the
+whole file took 92 seconds of wall time.
 
 .. list-table::
    :header-rows: 1

@@ -24,6 +24,8 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1
 
 SIDES = ("a", "b")
 HAZARD_ENTRIES = 8 if LAYOUT else 32
+
+# AWATOP operations and endianness
 OP_ADD = 0
 OP_EOR = 2
 OP_SET = 3
