@@ -1567,10 +1567,52 @@ arrival order. The wire between every instance and its switch port is the
 link model of the pair tests. Each instance has its own exclusive-capable
 memory.
 
-The switch frees its ingress entries as soon as a message is routed and
-its queues have no bound, so credit starvation at the switch is not
-exercised. A request for a destination that is down is dropped, and its
+Each switch port has its own ingress per channel, and its ``GRANT`` offers
+exactly those sizes (256 REQ, RSP and DAT entries and 4 MGT entries unless a
+test sets others). A routed message holds its entries at its source port
+until the destination port schedules it into a flit, so a source gets its
+credits back only as the switch's egress toward the destination drains.
+Management messages, messages for a destination that is down and messages
+dropped at a link reset free their entries at once. The egress toward each
+endpoint keeps a completion queue and a request queue, each in arrival
+order, and schedules a message only while it holds the endpoint's credits
+for it, so a blocked request never holds back a completion. Requests of one
+source to one destination are forwarded in arrival order.
+
+A test can set, per port:
+
+* the grant, down to one credit per channel (``LEAST`` in
+  ``switch_model.py``). The specification gives no lower bound for the
+  grant, and one credit is the least with which every message can still be
+  sent;
+* a delay from an entry leaving ingress to its credit being counted in the
+  credit unit;
+* a delay of the ``GRANT`` after the endpoint's first flit;
+* stretches in which no message is scheduled toward the endpoint (idle
+  flits with acks and credit units still go), and stretches in which nothing
+  at all is driven on its ``pcs_rx``.
+
+A link reset of a port drops the messages queued toward it and the messages
+it sent that are still queued at other ports. The latter are its unissued
+ingress entries, as they would be in an endpoint. Their sources get the
+credits back, and the port sends its new ``GRANT`` only once its own ingress
+is empty. A request for a destination that is down is dropped, and its
 requester completes it by tag timeout. Time-sync requests are not answered.
+
+Credits are checked on every port's wire by the credit audit of the pair
+tests. For each direction and channel it counts the messages sent against
+the grant received, less the credits returned in the credit units
+received, and flags a side that sends past its grant or returns more
+credits than it was sent. The switch port also flags a message that arrives
+with its ingress full, a protocol flit from the endpoint before the
+switch's ``GRANT``, and any message ahead of the endpoint's own ``GRANT``.
+The starvation cases require every credit back at rest and check that the
+sources really ran dry: the audit's count of messages outstanding must
+reach the grant of REQ or DAT (of RSP in ``starve_responses``, of DAT in
+``dat_starved_reads``). Each case draws its link delays (4 to 32 cycles per
+direction) and its memories' ready and response gaps (up to 20%) from its
+seed, so that other seeds meet the limits at other times. With grants of
+one and two MGT credits the endpoints also used every MGT credit they held.
 
 We do not check the endpoint's init echo count through the switch. The link
 model dates the endpoint's exit from ``INIT`` by its own count, a few cycles
@@ -1614,6 +1656,60 @@ arriving in between is wrongly taken as closing the echo window.
      - one ARID and one AWID spread over a slow B (with a row that answers
        SLVERR) and a fast C. R bursts and B responses come back in request
        order
+   * - ``starve_slow_destination``
+     - grants of 6 REQ, 6 RSP, 4 DAT and 2 MGT credits. A and C each send 48
+       full-row writes (three versions of 16 rows, one AWID per row) and 8
+       reads to B while B's ``m_axi`` takes nothing, until both hold no REQ
+       or DAT credit. B then reads 16 rows from each and writes 8. These
+       must complete while A and C are still dry, and A and C must still be
+       dry 3,000 cycles later. After B's memory is released every response
+       is OKAY with its data, every row holds the last version of its AWID,
+       and each row was written and read on B's ``m_axi`` exactly as often
+       as it was requested
+   * - ``starve_held_egress``
+     - the same grants, every credit counted 150 cycles late, and for 15,000
+       cycles the switch schedules nothing toward B for 2,000 of every 3,000
+       cycles and drives nothing on B's ``pcs_rx`` for 600 of every 5,000.
+       A and C write and read B while B writes and reads A and C, with the
+       checks above. Then B's ``pcs_rx`` is held for 2,600 cycles while A
+       writes B and B reads and writes C, so B's replay timer runs out and
+       the switch must see B's replayed flits as duplicates
+   * - ``least_credits``
+     - one credit per channel on every port. Every instance sends 40
+       requests to each other one: writes of 128, 256 and 512 bytes, some
+       with random strobes, reads of 128, 256 and 512 bytes, and atomic
+       store, load, swap and compare on a 64-bit and a 32-bit word. Data,
+       final memory and atomic results follow the arrival order, and no
+       endpoint had more than one REQ or DAT message outstanding
+   * - ``starve_replay``
+     - ``starve_slow_destination``'s flood with B's memory ready one cycle
+       in ten, and 2% of flits corrupted and 1% dropped both ways on A's and
+       C's ports, credit units included. Both link layers of both ports
+       replay while dry, nothing is lost or repeated, and no link resets
+   * - ``starve_link_reset``
+     - A and C flood B, whose ``m_axi`` is held, and A's link is reset while
+       it is dry. The switch drops A's requests still queued toward B and
+       holds its new ``GRANT`` 600 cycles, before which A sends no protocol
+       flit. All of A's writes complete with SLVERR, the new grant equals
+       the old one, and after it A's new traffic and all of C's complete
+       OKAY
+   * - ``starve_responses``
+     - for 6,000 cycles the switch schedules nothing toward A while A reads
+       56 rows from B, so B holds no RSP credit. B's 16 reads and 16 writes
+       to C must complete within the stretch, with B still dry at its end
+   * - ``dat_starved_reads``
+     - A has 16 REQ and RSP credits and one DAT credit, each counted 400
+       cycles late, and writes 16 rows to B. Its 16 reads of C must finish
+       within 3,000 cycles with at least four of the writes still waiting
+       for DAT, because a source is considered only while it holds its own
+       credits
+   * - ``starve_destination_reset``
+     - B's link is reset while A and C are dry on it, with ``TAG_TIMEOUT``
+       at 4,000 and B's new ``GRANT`` held 600 cycles. B's memory is
+       released 1,500 cycles into the reset, because B grants only once the
+       writes it issued have their data. All 72 requests end, those cut by
+       the reset with SLVERR, every credit comes back, and new traffic from
+       A and C to B completes OKAY
 
 Coherent-attach build
 ---------------------

@@ -73,7 +73,7 @@ class Handle:
 class SwitchEnv:
     """Three instances, each an endpoint on its own port of the Python switch."""
 
-    def __init__(self, dut, seed=1, layout=1, delay=8, mem_latency=8, watchdog=150000):
+    def __init__(self, dut, seed=1, layout=1, delay=8, mem_latency=8, watchdog=150000, grant=None):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
@@ -81,6 +81,8 @@ class SwitchEnv:
         self.tags = 64 if layout else 512
         self.hazard_entries = 8 if layout else 32
         self.switch = Switch(SIDES, AGENTS, delay=delay, seed=seed, log=self.log)
+        for port in self.switch.ports.values():
+            port.grant.update(grant or {})
         self.model = GslModel()
         self.model.windows = {side: [] for side in SIDES}
         self.model.memory = {side: SparseBytes() for side in SIDES}
@@ -286,8 +288,12 @@ class SwitchEnv:
 
     # END OF TEST
 
-    async def finish(self):
-        await self.cycles(200)
+    async def finish(self, balanced=False):
+        await self.cycles(200 + max(port.return_delay for port in self.switch.ports.values()))
+        if balanced:
+            for side in SIDES:
+                for text in self.switch.ports[side].audit.balanced():
+                    self.error(f"port {side} credits at rest: {text}")
         for side in SIDES:
             for books, seen, what in ((self.b_issued, self.b_seen, "B"), (self.r_issued, self.r_bursts, "R burst")):
                 for axid, count in books[side].items():
@@ -298,7 +304,7 @@ class SwitchEnv:
         self.watchdog.stop()
         for side in SIDES:
             port = self.switch.ports[side]
-            self.log.info(f"port {side}: {port.counts}, memory {self.ram[side].counts}")
+            self.log.info(f"port {side}: {port.counts}, memory {self.ram[side].counts}, ingress peak {port.peak}")
         for text in self.errors[:12]:
             self.log.info(f"error: {text}")
         if self.errors:

@@ -5,7 +5,7 @@ from gsl_codec import (
     FT_INIT, FT_PROT, SEQ_MOD, UNITS, Flit, StreamParser, ProtocolError, idle_flit, init_flit,
     pack_credit_unit, unpack_credit_unit, unpack_init_unit,
 )
-from gsl_linkmodel import LinkModel
+from gsl_linkmodel import CreditAudit, LinkModel
 
 ENDPOINT = "a"                  # link model side of the instance
 SWITCH = "b"                    # link model side of the switch port
@@ -21,6 +21,9 @@ REPLAY_LIMIT = 32               # flits unacknowledged before the port stops sch
 REPLAY_TIMER = 2000
 NAK_TIMER = 1000
 INGRESS = {"req": 256, "rsp": 256, "dat": 256, "mgt": 4, "snp": 0}
+# The grant sets no lower bound, and one credit per channel is the least with which every message
+# can still be sent.
+LEAST = {"req": 1, "rsp": 1, "dat": 1, "mgt": 1, "snp": 0}
 
 # messages the switch forwards, by placement rank
 RANK = codec.PLACEMENT_RANK
@@ -37,6 +40,8 @@ class Outbound:
         self.op = message.op if message is not None else codec.OP_GRANT
         self.units = list(units if units is not None else message.header + message.data)
         self.channels = codec.message_channels(self.op)
+        self.source = None              # port whose ingress entries the message holds
+        self.epoch = None               # link epoch of the source when it arrived
 
 
 class SwitchPort:
@@ -49,16 +54,31 @@ class SwitchPort:
         self.log = log
         self.link = LinkModel(delay=delay, seed=seed, log=None)
         self.link.periods = {ENDPOINT: 2500, SWITCH: 2500}
+        self.audit = CreditAudit(self.link)
         self.errors = []
         self.counts = {"resets": 0, "naks_rx": 0, "naks_tx": 0, "replays": 0, "dropped": 0, "forwarded": 0,
-                       "rx_bad": 0, "dup": 0}
+                       "rx_bad": 0, "dup": 0, "forgotten": 0}
         self.delivered = []             # messages sent to the endpoint for the first time, in order
         self.listeners = []             # callable(port, message) on each request delivered
+
+        # INGRESS AND EGRESS KNOBS
+        self.grant = dict(INGRESS)      # ingress entries per channel, granted to the endpoint
+        self.return_delay = 0           # cycles from an entry leaving ingress to its credit being counted
+        self.grant_delay = 0            # cycles the GRANT waits after the endpoint's first flit
+        self.egress_hold = None         # callable(cycle): no message is scheduled toward the endpoint
+        self.wire_hold = None           # callable(cycle): nothing at all is sent toward the endpoint
+        self.peak = {c: 0 for c in INGRESS}
+        self.epoch = 0
+        self.now = 0
         self.reset(0)
 
     # LINK RESET
 
     def reset(self, cycle):
+        self.epoch += 1
+        self.held = {c: 0 for c in INGRESS}
+        self.releases = deque()         # (due cycle, channels) of entries that have left ingress
+        self.peer_flit_cycle = None
         self.state = DOWN
         self.hold_until = cycle + HOLD
         self.got_seen = False
@@ -99,8 +119,16 @@ class SwitchPort:
             self.log.info(f"switch port {self.name}: link reset at cycle {cycle} ({why})")
         dropped = len(self.rsp_queue) + len(self.req_queue) + bool(self.continuation)
         self.counts["dropped"] += dropped
+        for queue in (self.rsp_queue, self.req_queue):
+            for outbound in queue:
+                if outbound.source is not None:
+                    outbound.source.release(outbound.channels, outbound.epoch, cycle)
+        # Messages of this port still queued elsewhere are unissued ingress entries, so they go
+        # with the reset, as an endpoint's would.
+        self.switch.forget_source(self)
         self.reset(cycle)
         self.link.rx_reset(SWITCH, cycle)
+        self.audit.link_reset(SWITCH)
 
     def error(self, text):
         self.errors.append(f"port {self.name}: {text}")
@@ -158,10 +186,14 @@ class SwitchPort:
             return
         if self.state < BOOT:
             return
+        if not self.peer_flit_seen:
+            self.peer_flit_cycle = cycle
         self.peer_flit_seen = True
         self._link_fields(cycle, flit)
         if flit.ftype != FT_PROT:
             return
+        if not self.grant_sent:
+            self.error(f"protocol flit {flit.seq} from the endpoint at cycle {cycle}, before the switch's GRANT")
         if flit.seq == self.expected:
             self.discard = False
             self.expected = (self.expected + 1) % SEQ_MOD
@@ -201,9 +233,16 @@ class SwitchPort:
                 self.tx_credits[channel] += step
 
     def _message(self, cycle, message):
-        for channel in codec.message_channels(message.op):
-            self.freed[channel] += 1
         op = message.op
+        channels = codec.message_channels(op)
+        if not self.granted and op != codec.OP_GRANT:
+            self.error(f"{message} at cycle {cycle} ahead of the endpoint's GRANT")
+        for channel in channels:
+            self.held[channel] += 1
+            self.peak[channel] = max(self.peak[channel], self.held[channel])
+            if self.held[channel] > self.grant[channel]:
+                self.error(f"{message} at cycle {cycle} without a {channel} credit: "
+                           f"{self.held[channel]} entries held of {self.grant[channel]} granted")
         if op == codec.OP_GRANT:
             if self.granted or message["root"]:
                 self.error(f"unexpected GRANT {message}")
@@ -217,11 +256,27 @@ class SwitchPort:
             return
         if op == codec.OP_MGT:
             self._management(message)
+            self.release(channels, self.epoch, cycle)
             return
         if not self.active:
             self.error(f"{message} before the bootstrap ended")
+            self.release(channels, self.epoch, cycle)
             return
         self.switch.route(self, cycle, message)
+
+    # INGRESS CREDITS
+
+    def release(self, channels, epoch, cycle):
+        """Entries of a message that has left this port's ingress; stale after a link reset."""
+        if epoch == self.epoch and channels:
+            self.releases.append((cycle + self.return_delay, channels))
+
+    def _apply_releases(self, cycle):
+        while self.releases and self.releases[0][0] <= cycle:
+            _, channels = self.releases.popleft()
+            for channel in channels:
+                self.held[channel] -= 1
+                self.freed[channel] += 1
 
     def _management(self, message):
         if message["poisoned"]:
@@ -241,10 +296,14 @@ class SwitchPort:
 
     def transmit(self, cycle):
         """Returns (valid, sof, data) for this cycle."""
+        self.now = cycle
+        self._apply_releases(cycle)
         if self.beat1 is not None:
             data = self.beat1
             self.beat1 = None
             return 1, 0, data
+        if self.wire_hold is not None and self.wire_hold(cycle):
+            return 0, 0, 0
         flit = self._next_flit(cycle)
         if flit is None:
             return 0, 0, 0
@@ -280,11 +339,13 @@ class SwitchPort:
             self.replay_cursor = 0
             self.counts["replays"] += 1
             return self._replay_flit(cycle)
-        if not self.grant_sent and self.peer_flit_seen:
+        if (not self.grant_sent and self.peer_flit_seen and cycle >= self.peer_flit_cycle + self.grant_delay
+                and not any(self.held.values())):
             self.grant_sent = True
-            grant = codec.encode_grant(self.agent, True, INGRESS)
+            grant = codec.encode_grant(self.agent, True, self.grant)
             return self._protocol(cycle, [grant])
-        if self.grant_sent and len(self.replay) < REPLAY_LIMIT:
+        holding = self.egress_hold is not None and self.egress_hold(cycle)
+        if self.grant_sent and len(self.replay) < REPLAY_LIMIT and not holding:
             units = self._pack()
             if units is not None:
                 return self._protocol(cycle, None, units)
@@ -344,6 +405,8 @@ class SwitchPort:
     def _take(self, outbound):
         for channel in outbound.channels:
             self.tx_credits[channel] -= 1
+        if outbound.source is not None:
+            outbound.source.release(outbound.channels, outbound.epoch, self.now)
         if outbound.message is not None and outbound.op in codec.REQUESTS + codec.COMPLETIONS:
             self.delivered.append(outbound.message)
             for listener in self.listeners:
@@ -418,19 +481,34 @@ class Switch:
         if target is None or not target.active:
             self.unroutable.append((cycle, source.name, message))
             source.counts["dropped"] += 1
+            source.release(codec.message_channels(message.op), source.epoch, cycle)
             return
         outbound = Outbound(message)
+        outbound.source = source
+        outbound.epoch = source.epoch
         source.counts["forwarded"] += 1
         if message.op in codec.COMPLETIONS:
             target.rsp_queue.append(outbound)
         else:
             target.req_queue.append(outbound)
 
+    def forget_source(self, source):
+        dropped = 0
+        for port in self.ports.values():
+            for name in ("rsp_queue", "req_queue"):
+                queue = getattr(port, name)
+                kept = deque(outbound for outbound in queue if outbound.source is not source)
+                dropped += len(queue) - len(kept)
+                setattr(port, name, kept)
+        source.counts["dropped"] += dropped
+        source.counts["forgotten"] += dropped
+
     @property
     def errors(self):
         found = []
         for port in self.ports.values():
             found += port.errors
+            found += [f"port {port.name} credits: {text}" for text in port.audit.errors[:10]]
             # The link model dates the endpoint's exit from INIT by its own count, a few cycles ahead of
             # the receive pipeline, so an idle flit of the switch that arrives in between wrongly closes
             # the echo window there. Its echo count is therefore not checked through the switch.

@@ -60,3 +60,35 @@ def test_per_id_order():
 
 def test_routing_corrupted():
     run("routing_corrupted", seed=139)
+
+
+def test_starve_slow_destination():
+    run("starve_slow_destination", seed=149)
+
+
+def test_starve_held_egress():
+    run("starve_held_egress", seed=151)
+
+
+def test_least_credits():
+    run("least_credits", seed=157)
+
+
+def test_starve_replay():
+    run("starve_replay", seed=163)
+
+
+def test_starve_link_reset():
+    run("starve_link_reset", seed=167)
+
+
+def test_starve_responses():
+    run("starve_responses", seed=173)
+
+
+def test_starve_destination_reset():
+    run("starve_destination_reset", seed=179)
+
+
+def test_dat_starved_reads():
+    run("dat_starved_reads", seed=181)
