@@ -1577,7 +1577,9 @@ dropped at a link reset free their entries at once. The egress toward each
 endpoint keeps a completion queue and a request queue, each in arrival
 order, and schedules a message only while it holds the endpoint's credits
 for it, so a blocked request never holds back a completion. Requests of one
-source to one destination are forwarded in arrival order.
+source to one destination are forwarded in arrival order. A ``LAYOUT=1``
+endpoint, with 64 tags and 64 completer slots of each kind, never fills the
+default sizes, so only the cases with small grants below starve the switch.
 
 A test can set, per port:
 
@@ -1613,6 +1615,12 @@ reach the grant of REQ or DAT (of RSP in ``starve_responses``, of DAT in
 direction) and its memories' ready and response gaps (up to 20%) from its
 seed, so that other seeds meet the limits at other times. With grants of
 one and two MGT credits the endpoints also used every MGT credit they held.
+
+The nine starvation cases below take about 145 CPU-seconds in all, the
+longest ``starve_held_egress`` at 35 (``pytest dv/switch/test_switch.py -n
+2`` beside three layouts, with the case times ``make test`` records). Each
+also passed at seeds 201 to 206, except ``starve_destination_rst``, which
+was written after that sweep and has run at its own seed only.
 
 We do not check the endpoint's init echo count through the switch. The link
 model dates the endpoint's exit from ``INIT`` by its own count, a few cycles
@@ -1690,9 +1698,10 @@ arriving in between is wrongly taken as closing the echo window.
      - A and C flood B, whose ``m_axi`` is held, and A's link is reset while
        it is dry. The switch drops A's requests still queued toward B and
        holds its new ``GRANT`` 600 cycles, before which A sends no protocol
-       flit. All of A's writes complete with SLVERR, the new grant equals
-       the old one, and after it A's new traffic and all of C's complete
-       OKAY
+       flit. Some of A's requests must still be queued at the switch at
+       the reset and some of its writes must complete with SLVERR. The new
+       grant equals the old one, and after it A's new traffic and all of C's
+       complete OKAY
    * - ``starve_responses``
      - for 6,000 cycles the switch schedules nothing toward A while A reads
        56 rows from B, so B holds no RSP credit. B's 16 reads and 16 writes
@@ -1703,13 +1712,13 @@ arriving in between is wrongly taken as closing the echo window.
        within 3,000 cycles with at least four of the writes still waiting
        for DAT, because a source is considered only while it holds its own
        credits
-   * - ``starve_destination_reset``
-     - B's link is reset while A and C are dry on it, with ``TAG_TIMEOUT``
-       at 4,000 and B's new ``GRANT`` held 600 cycles. B's memory is
-       released 1,500 cycles into the reset, because B grants only once the
-       writes it issued have their data. All 72 requests end, those cut by
-       the reset with SLVERR, every credit comes back, and new traffic from
-       A and C to B completes OKAY
+   * - ``starve_destination_reset``, ``starve_destination_rst``
+     - B's link is reset, or its ``rst`` pulsed, while A and C are dry on
+       it, with ``TAG_TIMEOUT`` at 4,000 and B's new ``GRANT`` held 600
+       cycles. For the link reset B's memory is released 1,500 cycles into
+       the reset, because B grants only once the writes it issued have
+       their data. All 72 requests end, at least one with SLVERR, every
+       credit comes back, and new traffic from A and C to B completes OKAY
 
 Coherent-attach build
 ---------------------

@@ -962,11 +962,7 @@ async def starve_responses(dut):
     await env.finish(balanced=True)
 
 
-@cocotb.test()
-async def starve_destination_reset(dut):
-    """B's link resets while A and C are starved on it, and the switch holds B's new GRANT 600
-    cycles. A's and C's requests end by completion or tag timeout, every credit comes back, and new
-    traffic to B completes."""
+async def destination_reset(dut, pulse_rst):
     def knobs(env):
         env.switch.ports["b"].grant_delay = 600
     env, rng = await starve_env(dut, 200, config=TIMEOUT_CONFIG, knobs=knobs)
@@ -981,12 +977,16 @@ async def starve_destination_reset(dut):
     await env.cycles(500)
 
     # B sends its GRANT only once the writes it had issued on m_axi have their data, so the hold ends
-    # during the reset.
+    # during a link reset.
     port = env.switch.ports["b"]
-    await env.link_reset("b")
-    await env.cycles(1500)
-    env.ram["b"].ready_gap = env.gap["b"]
-    await env.wait_active("b")
+    if pulse_rst:
+        await rst_pulse(env, "b")
+        env.ram["b"].ready_gap = env.gap["b"]
+    else:
+        await env.link_reset("b")
+        await env.cycles(1500)
+        env.ram["b"].ready_gap = env.gap["b"]
+        await env.wait_active("b")
     refused = 0
     for flood in old:
         await flood.check(okay=False)
@@ -995,7 +995,7 @@ async def starve_destination_reset(dut):
     env.log.info(f"{refused} of the starved requests ended with SLVERR, {port.counts['dropped']} messages "
                  f"toward B dropped at the switch")
     if not refused:
-        env.error("no request to B was cut by its link reset")
+        env.error("no request to B was cut by its reset")
     grant = port.audit.state[ENDPOINT]["grant"]
     if grant != {channel: STARVE_GRANT[channel] for channel in grant}:
         env.error(f"b: re-granted {grant}, expected {STARVE_GRANT}")
@@ -1010,6 +1010,20 @@ async def starve_destination_reset(dut):
         await flood.check()
     report_starvation(env)
     await env.finish(balanced=True)
+
+
+@cocotb.test()
+async def starve_destination_reset(dut):
+    """B's link resets while A and C are starved on it, and the switch holds B's new GRANT 600
+    cycles. A's and C's requests end by completion or tag timeout, every credit comes back, and new
+    traffic to B completes."""
+    await destination_reset(dut, pulse_rst=False)
+
+
+@cocotb.test()
+async def starve_destination_rst(dut):
+    """The same with B's rst pulsed in place of its link reset."""
+    await destination_reset(dut, pulse_rst=True)
 
 
 @cocotb.test()

@@ -92,3 +92,7 @@ def test_starve_destination_reset():
 
 def test_dat_starved_reads():
     run("dat_starved_reads", seed=181)
+
+
+def test_starve_destination_rst():
+    run("starve_destination_rst", seed=191)
