@@ -1617,10 +1617,11 @@ seed, so that other seeds meet the limits at other times. With grants of
 one and two MGT credits the endpoints also used every MGT credit they held.
 
 The nine starvation cases below take about 145 CPU-seconds in all, the
-longest ``starve_held_egress`` at 35 (``pytest dv/switch/test_switch.py -n
-2`` beside three layouts, with the case times ``make test`` records). Each
-also passed at seeds 201 to 206, except ``starve_destination_rst``, which
-was written after that sweep and has run at its own seed only.
+longest ``starve_held_egress`` at 35, measured per case by ``pytest
+dv/switch/test_switch.py -n 2`` while three layouts ran. Each also passed at
+seeds 201 to 206, run by hand outside ``make test``. With one DAT credit too
+many returned to A on purpose in a local copy of the model,
+``starve_slow_destination`` failed on A's first write without a credit.
 
 We do not check the endpoint's init echo count through the switch. The link
 model dates the endpoint's exit from ``INIT`` by its own count, a few cycles
