@@ -1580,6 +1580,10 @@ for it, so a blocked request never holds back a completion. Requests of one
 source to one destination are forwarded in arrival order. A ``LAYOUT=1``
 endpoint, with 64 tags and 64 completer slots of each kind, never fills the
 default sizes, so only the cases with small grants below starve the switch.
+Credits belong to a link and a channel, not to a destination, so a source
+whose REQ or DAT credits are all held by requests for a blocked destination
+reaches no other destination until they drain. The cases require traffic
+toward idle destinations to flow only from sources that still hold credits.
 
 A test can set, per port:
 
@@ -1608,18 +1612,21 @@ received, and flags a side that sends past its grant or returns more
 credits than it was sent. The switch port also flags a message that arrives
 with its ingress full, a protocol flit from the endpoint before the
 switch's ``GRANT``, and any message ahead of the endpoint's own ``GRANT``.
-The starvation cases require every credit back at rest and check that the
-sources really ran dry: the audit's count of messages outstanding must
+The starvation cases require every credit back at rest, waiting up to 640
+cycles for it because a credit unit lost on a quiet link is sent again only
+after 255 quiet cycles, and check that the sources really ran dry: the audit's count of messages outstanding must
 reach the grant of REQ or DAT (of RSP in ``starve_responses``, of DAT in
 ``dat_starved_reads``). Each case draws its link delays (4 to 32 cycles per
 direction) and its memories' ready and response gaps (up to 20%) from its
 seed, so that other seeds meet the limits at other times. With grants of
 one and two MGT credits the endpoints also used every MGT credit they held.
 
-The nine starvation cases below take about 145 CPU-seconds in all, the
-longest ``starve_held_egress`` at 35, measured per case by ``pytest
-dv/switch/test_switch.py -n 2`` while three layouts ran. Each also passed at
-seeds 201 to 206, run by hand outside ``make test``. With one DAT credit too
+The ten starvation cases below take about 175 CPU-seconds in all, the
+longest ``starve_random`` and ``starve_held_egress`` at 36 and 35, measured
+per case by ``pytest dv/switch/test_switch.py -n 2`` while three layouts
+ran. Each also passed at
+seeds 201 to 206, and ``starve_random`` at seeds 301 to 332, run by hand
+outside ``make test``. With one DAT credit too
 many returned to A on purpose in a local copy of the model,
 ``starve_slow_destination`` failed on A's first write without a credit.
 
@@ -1713,6 +1720,14 @@ arriving in between is wrongly taken as closing the echo window.
        within 3,000 cycles with at least four of the writes still waiting
        for DAT, because a source is considered only while it holds its own
        credits
+   * - ``starve_random``
+     - ``least_credits``' traffic, 30 requests per pair, with everything
+       else drawn from the seed: grants of 1 to 8 REQ and RSP, 1 to 6 DAT
+       and 1 to 4 MGT credits per port, credit return delays of 0, 40 or
+       200 cycles, memory latencies of 10, 60 or 200 cycles, one memory's
+       ``m_axi`` held for 500 to 3,000 cycles, and on each port by chance
+       held egress, a held wire and 1% of flits corrupted both ways. No
+       link resets
    * - ``starve_destination_reset``, ``starve_destination_rst``
      - B's link is reset, or its ``rst`` pulsed, while A and C are dry on
        it, with ``TAG_TIMEOUT`` at 4,000 and B's new ``GRANT`` held 600

@@ -1051,3 +1051,59 @@ async def dat_starved_reads(dut):
         await flood.check()
     report_starvation(env)
     await env.finish(balanced=True)
+
+
+@cocotb.test()
+async def starve_random(dut):
+    """Grants, late credit returns, held egress and wire, held memories and corrupted flits all drawn
+    from the seed, under the mixed traffic of least_credits between every pair."""
+    draw = random.Random(SEED * 7919 + 1)
+    latency = {side: draw.choice((10, 60, 200)) for side in SIDES}
+    grants = {side: {"req": draw.randint(1, 8), "rsp": draw.randint(1, 8), "dat": draw.randint(1, 6),
+                     "mgt": draw.randint(1, 4)} for side in SIDES}
+
+    def knobs(env):
+        for side, port in env.switch.ports.items():
+            port.grant.update(grants[side])
+            port.return_delay = draw.choice((0, 0, 40, 200))
+    env, rng = await starve_env(dut, 20, grant={}, knobs=knobs)
+    for side in SIDES:
+        env.ram[side].latency = latency[side]
+    now = env.cycle
+    for port in env.switch.ports.values():
+        if draw.random() < 0.5:
+            port.egress_hold = hold_pattern(draw.randint(2000, 5000), draw.randint(300, 1500), now, now + 12000)
+        if draw.random() < 0.3:
+            port.wire_hold = hold_pattern(6000, draw.randint(100, 800), now + 1000, now + 12000)
+        if draw.random() < 0.3:
+            for sender in (ENDPOINT, SWITCH):
+                port.link.corrupt_random(sender, 0.01)
+    held = draw.choice(SIDES)
+    hold_at, hold_for = draw.randint(0, 5000), draw.randint(500, 3000)
+    env.log.info(f"grants {grants}, return delays {[p.return_delay for p in env.switch.ports.values()]}, "
+                 f"latencies {latency}, {held}'s m_axi held {hold_for} cycles from {hold_at}")
+
+    async def hold_memory():
+        await env.cycles(hold_at)
+        env.ram[held].ready_gap = 1.0
+        await env.cycles(hold_for)
+        env.ram[held].ready_gap = env.gap[held]
+    holder = cocotb.start_soon(hold_memory())
+
+    pairs = [(side, dst) for side in SIDES for dst in SIDES if dst != side]
+    words = {pair: mixed_words(env, *pair, rng) for pair in pairs}
+    orders = {dst: follow_arrivals(env, dst) for dst in SIDES}
+    pools = {side: IdPool(env, range(0x40, 0x44)) for side in SIDES}
+    workers = [cocotb.start_soon(mixed_source(env, side, dst, random.Random(rng.getrandbits(32)), orders[dst],
+                                              pools[side], words[side, dst], 30)) for side, dst in pairs]
+    for worker in workers:
+        await worker
+    await holder
+    for port in env.switch.ports.values():
+        for sender in (ENDPOINT, SWITCH):
+            port.link.corrupt_random(sender, 0)
+    for side in SIDES:
+        if await env.csr_read(side, R_CNT["LINK_RESET"]):
+            env.error(f"{side}: link reset")
+    report_starvation(env)
+    await env.finish(balanced=True)

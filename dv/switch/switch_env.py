@@ -291,6 +291,12 @@ class SwitchEnv:
     async def finish(self, balanced=False):
         await self.cycles(200 + max(port.return_delay for port in self.switch.ports.values()))
         if balanced:
+            # A credit unit lost just before the link went quiet is sent again only by the idle
+            # flit that follows 255 quiet cycles.
+            for _ in range(40):
+                if not any(port.audit.balanced() for port in self.switch.ports.values()):
+                    break
+                await self.cycles(16)
             for side in SIDES:
                 for text in self.switch.ports[side].audit.balanced():
                     self.error(f"port {side} credits at rest: {text}")

@@ -96,3 +96,7 @@ def test_dat_starved_reads():
 
 def test_starve_destination_rst():
     run("starve_destination_rst", seed=191)
+
+
+def test_starve_random():
+    run("starve_random", seed=193)
