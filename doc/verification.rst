@@ -1625,8 +1625,8 @@ The ten starvation cases below take about 175 CPU-seconds in all, the
 longest ``starve_random`` and ``starve_held_egress`` at 36 and 35, measured
 per case by ``pytest dv/switch/test_switch.py -n 2`` while three layouts
 ran. Each also passed at
-seeds 201 to 206, and ``starve_random`` at seeds 301 to 332, run by hand
-outside ``make test``. With one DAT credit too
+seeds 201 to 206, and ``starve_random`` at seeds 301 to 332 and 401 to
+432, run by hand outside ``make test``. With one DAT credit too
 many returned to A on purpose in a local copy of the model,
 ``starve_slow_destination`` failed on A's first write without a credit.
 
