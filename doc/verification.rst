@@ -2263,6 +2263,14 @@ The proofs assume these rules on the inputs:
    * - the packer schedules only as above (built into the model)
      - scheduling against ``lt_stop`` and ``REPLAY_DEPTH``, and the 14-cycle
        calendar (Replay, Slot calendar and latencies)
+   * - in ``credit_cadence``, the link state takes its states in order, and
+       only a link reset returns it to ``DOWN``
+     - the states and their changes (Link state and link reset)
+   * - in ``credit_cadence``, nothing is scheduled before ``BOOT``, and a
+       protocol flit is marked for a credit unit (``xt_flit_cu``) exactly
+       when its number is a multiple of 8
+     - ``INIT`` sends init flits only (Link state and link reset), and the
+       flits that carry a credit unit (Credit unit)
 
 The replay start is proved from ``lr_peer_nak`` to the first replayed beat on
 ``pcs_tx`` (21 cycles) and the link fields from the last beat on ``pcs_rx`` to
@@ -2338,6 +2346,54 @@ a time under a load of about 15, in which the other five passed as well
 (``delivery`` 28 s, ``replay_time`` 20 s, ``buffer`` 12 s, ``retry_limit``
 10 s, ``restart`` 10 s).
 
+The credit unit cadence is proved on ``gsl_link_tx`` alone, with its own
+harness ``link_tx_cadence.sv`` (``credit_cadence``). A credit unit header is
+a flit in stage A of the transmitter that takes ``cr_cu`` into its credit
+unit, which is an idle flit or a protocol flit numbered a multiple of 8. We
+call the link quiet while it is past ``INIT``, no replay is under way and no
+init flit is owed to the peer. A replay is under way from the NAK or timer
+trigger until its last flit is launched (``replay_busy``), and an init flit
+is owed from ``mg_init_echo`` until it is launched. The proof asserts two
+properties:
+
+* While the link is quiet, a count on ``cr_cu`` that differs from the count
+  in the last credit unit header gets a credit unit header within 29 cycles.
+  The count of cycles starts again whenever the link is not quiet.
+* Every credit unit header puts its first beat on ``pcs_tx`` three cycles
+  later with the count it took, unless a link reset comes first, and no
+  other flit on ``pcs_tx`` carries a credit unit.
+
+These are the assumption and the transmitter model of the ``credit_return``
+proof, with its ``cu_fix`` taken as a credit unit header in stage A, so the
+two proofs compose (Credits and completion tracker).
+
+The harness differs from ``link_pair.sv`` in these ways:
+
+* The link state moves from ``DOWN`` through ``INIT``, ``BOOT``, ``CAP`` and
+  ``ACTIVE`` to ``RSTPREP`` at a pace set by a free input, and a link reset
+  from a free input returns it to ``DOWN``. The transmitter treats every
+  state from ``BOOT`` on alike, so the cadence is asserted in all of them.
+* The packer model schedules only from ``BOOT`` on and ignores
+  ``lt_gap_req``, so the empty slot in 4,096 may never come.
+* ``mg_init_echo``, ``lr_ack_due``, ``lr_nak_pend`` and the credit counts are
+  free in every cycle. Two bits of count stand for the credit unit, because
+  the transmitter only compares ``cr_cu`` with the count it last sent and
+  copies it.
+* The replay timer's expiry is a cut point (``timer_expired``), so a timer
+  replay may start in any cycle.
+
+These inputs allow more than the specification does, so the proof covers
+every run its rules allow. It is unbounded (``abc pdr``) and asserts one
+invariant with the properties: the count the transmitter last sent
+(``cu_sent_reg``) is that of the last credit unit header. Its harness
+carries a cover of a count that has waited 24 quiet cycles without a header,
+which was reached at step 40 with the cover turned into an assertion (``-D
+REACH``). There the count changes in the cycle after an echoed init flit,
+and the next eight protocol flits leave three cycles apart, which leaves no
+free slot for an idle flit, so the eighth carries the header. Its time in
+the table is from ``make formal`` with ``FORMAL_SBY`` set to this proof
+alone (one job, 18 s of processor time) under a load of about 20.
+
 The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
 ``mgmt_reset.sv``), at full size and with every input free. The only
 assumption is ``rst`` high in the first cycle. The harness computes the
@@ -2389,6 +2445,10 @@ Each proof was also run once by hand against a planted fault, outside
 * ``rx_fields`` expecting the link fields one cycle early fails;
 * ``link_reset`` with the retry limit taken only in ``ACTIVE`` fails at step
   3, where ``lt_retry_limit`` rises in ``INIT`` and no link reset follows.
+* ``credit_cadence`` with idle flits no longer asked for by a changed credit
+  count fails at step 36 on the cadence, and with the credit unit taking the
+  count last sent in place of ``cr_cu`` it fails at step 10 on the count on
+  ``pcs_tx``.
 
 .. list-table::
    :header-rows: 1
@@ -2452,6 +2512,17 @@ Each proof was also run once by hand against a planted fault, outside
      - smtbmc yices, k-induction
      - unbounded (induction depth 10)
      - pass, 26 s
+   * - ``gsl_link_tx``
+     - ``REPLAY_DEPTH=8``, ``SEQ_W=4``, any link states, link resets,
+       replays and init echoes
+     - while the link is quiet, a credit count that differs from the one in
+       the last credit unit header gets a header within 29 cycles, and every
+       such header starts on ``pcs_tx`` three cycles later with its count,
+       the only flits there with a credit unit (``credit_cadence``, with
+       ``credit_unit_cadence``)
+     - abc pdr
+     - unbounded
+     - pass, 21 s
    * - ``gsl_link_rx``
      - ``SEQ_W=4``
      - ack and NAK of a good idle or protocol flit come exactly three cycles
@@ -2534,28 +2605,39 @@ counts differ, and every protocol flit numbered a multiple of 8 carries a
 credit unit (Credit unit, Replay), so at most seven protocol flits, each
 within three cycles of the last, and one gap stretched by two cycles by the
 empty slot in 4,096 (Slot calendar and latencies) come before the next
-header. A counterexample to an induction on the ``link_pair.sv`` harness,
-not checked for reachability, waits 24 cycles right after a replay, with the
-empty slot among them. An init flit
-echoed to a peer still closing ``INIT`` takes a free slot without a credit
-unit, so the cadence is not claimed while one is owed. The proof assumes
-29, the most for which the return bound holds. With 30 ``smtbmc`` finds a
-return of 33 cycles at step 33 of a bounded run.
+header. On ``gsl_link_tx`` the ``credit_cadence`` proof reaches a wait of 24
+cycles (Link layer). An init flit echoed to a peer still closing ``INIT``
+takes a free slot without a credit unit, so the cadence is not claimed while
+one is owed. The proof assumes 29, the most for which the return bound
+holds. With 30 ``smtbmc`` finds a return of 33 cycles at step 33 of a
+bounded run.
 
 The bound is not claimed while the link is down or a replay is under way.
 After a link reset the counts start again from zero (Channels and credits),
 so credits freed before it are not returned. Against a ``gsl_credit`` that
 counts only one of two ``REQ`` frees in a cycle, the proof fails at step 2.
 
-The cadence itself is not proved on ``gsl_link_tx``. An ``abc pdr`` run of
-it on the ``link_pair.sv`` harness, with the packer free, was stopped
-undecided after 7 minutes, and a k-induction at depth 28 does not close
-without invariants we have not written. ``gsl_link_tx_sva`` checks the
-cadence of 29 cycles (``credit_unit_cadence``) and the return from ``cr_cu``
-to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``) on the real
-transmitter in every test, outside replays, owed init flits and the 31
-cycles after them, and ``credit_unit_forward`` in every cycle. The top-level
-tests measure the return at every freed credit, replays included (Results).
+The ``credit_cadence`` proof (Link layer) proves this cadence on
+``gsl_link_tx``, and that a header fixed in stage A starts on ``pcs_tx`` three
+cycles later with its count, as modelled here. Its count of cycles also
+starts again whenever the link is not quiet, so the two counts agree
+whenever the link has been quiet in every cycle of the wait. On every run in
+which no replay is under way and no init flit is owed while a count waits for
+its header, ``gsl_link_tx`` therefore meets the assumption of
+``credit_return`` and puts on ``pcs_tx`` exactly the credit units of its
+transmitter model. For ``gsl_credit`` in ``ACTIVE`` and ``gsl_link_tx``
+together, such runs have the 32-cycle return and every freed credit counted
+once. A count that waits across a replay or an owed init flit is covered by
+neither proof.
+
+In simulation ``gsl_link_tx_sva`` checks the cadence of 29 cycles
+(``credit_unit_cadence``) and the return from ``cr_cu`` to ``pcs_tx`` within
+31 cycles (``credit_unit_in_time``) on the real transmitter in every test,
+outside replays, owed init flits and the 31 cycles after them, and
+``credit_unit_forward`` in every cycle. The step from stage A to ``pcs_tx``
+has no concurrent assertion of its own, and only the return it gives is
+checked there. The top-level tests measure the return at every freed credit,
+replays included (Results).
 
 The times in the ``gsl_credit`` rows come from ``dv/formal/run.py`` run on
 the three credit proofs alone, two at a time, on the shared 8-core build
@@ -2595,7 +2677,7 @@ of it alone.
        ``pcs_tx`` within 32 cycles of its ``rx_free_*`` pulse, and the counts
        on ``pcs_tx`` only move forward, by no more than was freed, so each
        credit is returned once. Assumes the credit unit cadence of 29
-       cycles above.
+       cycles above, which ``credit_cadence`` proves on ``gsl_link_tx``.
      - smtbmc yices, k-induction
      - unbounded (k = 6)
      - PASS, 81 s
@@ -2880,7 +2962,8 @@ register add up to the slot's beat index.
 Input rules assumed, each from the specification:
 
 * ``gsl_credit``: in ``credit_return`` only the credit unit cadence above, with
-  the link up and not replaying. In ``memory`` and ``coherent``: a message is
+  the link up and not replaying, which ``credit_cadence`` proves on
+  ``gsl_link_tx``. In ``memory`` and ``coherent``: a message is
   scheduled only on credits held (Channels and
   credits); a receiver frees only entries it holds; a credit unit carries a
   count the receiver has reached, never older than one already delivered,

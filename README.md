@@ -135,7 +135,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
-| formal proofs | every proof PASS | 33 of 33 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
+| formal proofs | every proof PASS | 33 of 33 in the last full run, and `credit_cadence`, added since, run alone (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
@@ -362,10 +362,13 @@ Targets missed and checks not yet in place:
   `gsl_mgmt` proof state one cycle. The credit return proof replaces the
   transmitter with free inputs that send a credit-unit header within 29
   cycles of a count changing while the link is up, not replaying and owing
-  no init flit. That cadence is not proved on `gsl_link_tx`, only checked in
-  simulation by its bound checker, and the return bound is not claimed while
-  the link is down or replaying. "Nothing before the first grant" is proved
-  as credits staying zero until it.
+  no init flit. The `credit_cadence` proof shows, with a replay buffer of 8
+  flits and the replay timer, init echoes and the packer's empty slot left
+  free, that `gsl_link_tx` keeps that cadence and puts each such header on
+  `pcs_tx` three cycles later, so the two proofs compose. The return bound
+  is still not claimed while the link is down, or for a count that waits
+  across a replay or an owed init flit. "Nothing before the first grant" is
+  proved as credits staying zero until it.
 - `gsl_link_rx` keeps a lone first beat across a link reset, so the first
   beat of the new link counts one bad flit in INIT.
 - Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. Coverage about doubles the compile time of each
