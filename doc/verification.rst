@@ -2381,6 +2381,8 @@ The harness differs from ``link_pair.sv`` in these ways:
   copies it.
 * The replay timer's expiry is a cut point (``timer_expired``), so a timer
   replay may start in any cycle.
+* Inputs that only fill flit fields no property reads (the units, the ack
+  number and the init unit's bits) are held constant.
 
 These inputs allow more than the specification does, so the proof covers
 every run its rules allow. It is unbounded (``abc pdr``) and asserts one
@@ -2393,6 +2395,16 @@ and the next eight protocol flits leave three cycles apart, which leaves no
 free slot for an idle flit, so the eighth carries the header. Its time in
 the table is from ``make formal`` with ``FORMAL_SBY`` set to this proof
 alone (one job, 18 s of processor time) under a load of about 20.
+
+The longest wait lies deeper. In a copy of the RTL with the empty slot due
+after 24 cycles without one in place of 7,168, ``abc bmc3`` reaches a count
+that has waited 25 cycles at step 40. There the empty slot stretches one gap
+between protocol flits to five cycles, which is the 26 cycles of the
+specification's rules. With the shipped period the same state lies more than
+7,000 cycles from reset. We did not prove a bound below 29. With 26, ``abc
+pdr`` was stopped undecided after about six minutes, also with invariants on
+the gap counter added, and a k-induction at depth 30 fails on replay buffer
+contents that no run reaches.
 
 The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
 ``mgmt_reset.sv``), at full size and with every input free. The only
