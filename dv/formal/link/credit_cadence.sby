@@ -1,4 +1,4 @@
-# seconds 40
+# seconds 20
 [options]
 timeout 600
 mode prove

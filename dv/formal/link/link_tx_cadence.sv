@@ -130,8 +130,7 @@ module link_tx_cadence #(
   // flits unacknowledged or scheduled stay within the replay buffer, at most
   // one every two cycles. It is handed over 10 cycles later and its beats
   // follow 4 and 5 cycles after. A link reset drops what was scheduled. The
-  // packer may ignore lt_gap_req, which only keeps the empty slot in 4,096
-  // from ever coming.
+  // packer ignores lt_gap_req, so the empty slot in 4,096 may never come.
   reg [14:0] schedule_hist_reg;  // bit i: scheduled i + 1 cycles ago
   reg [SEQ_W-1:0] schedule_seq_reg;  // number of the next flit to schedule
   reg [SEQ_W-1:0] issued_reg;  // last number handed over
@@ -247,7 +246,7 @@ module link_tx_cadence #(
     end
   end
 
-  // Longest wait found, for the proof to reach.
+  // A count that has waited 24 quiet cycles, the longest reached from reset.
   always @(*) begin
     if (started) begin
 `ifdef REACH
