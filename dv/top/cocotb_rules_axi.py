@@ -458,6 +458,12 @@ def wrap_shapes(base):
             for start in (first, (first + beats // 2) % beats):
                 shapes.append((page + PAGE - total + start * (1 << size), beats - 1, size))
                 page += PAGE
+
+    # blocks of several rows entered in the middle of a row, which the wrap comes back to
+    for size, beats, start in ((7, 16, 15), (7, 16, 1), (6, 16, 3), (5, 16, 9), (7, 8, 5), (6, 8, 1)):
+        total = beats << size
+        shapes.append((page + PAGE - total + start * (1 << size), beats - 1, size))
+        page += PAGE
     return shapes
 
 
@@ -514,8 +520,8 @@ async def wrap_edges(dut):
 @cocotb.test()
 async def local_edges(dut):
     """Requests completed at the requester at the largest AxLEN: FIXED and reserved bursts of one and
-    of 256 beats, and atomics with AWLEN up to 255, which return AWLEN+1 R beats, or half that for
-    AtomicCompare. Every W beat is taken, nothing is sent, and the bursts behind them on the same
+    of 256 beats, and atomics with AWLEN up to 255 or an AWSIZE their kind does not allow, which
+    return AWLEN+1 R beats, or half that for AtomicCompare. Every W beat is taken, nothing is sent, and the bursts behind them on the same
     IDs complete with their own data."""
     env = await setup_axi(dut)
     await env.bring_up()
@@ -532,6 +538,7 @@ async def local_edges(dut):
     atomics = [
         (ATOP_LOAD | 3, 3, 255), (ATOP_COMPARE, 4, 255), (ATOP_COMPARE, 4, 1), (ATOP_SWAP, 2, 254),
         (ATOP_STORE | 5, 3, 255), (0b111111, 3, 3), (0b110100, 2, 0), (ATOP_LOAD | 8, 3, 1),
+        (ATOP_LOAD | 6, 0, 0), (ATOP_STORE | 1, 7, 0), (ATOP_SWAP, 4, 0), (ATOP_COMPARE, 5, 0), (ATOP_COMPARE, 1, 0),
     ]
     for index, (atop, size, length) in enumerate(atomics):
         raddr = base + 0x10000 + index * PAGE
@@ -901,4 +908,84 @@ async def slots_fill(dut):
         ram.reads.mode = "fifo"
         ram.writes.mode = "fifo"
         await env.drain(limit=20000)
+    await env.finish()
+
+
+# STALLS ON ONE SIDE
+
+@cocotb.test()
+async def w_beats_slow(dut):
+    """W beats of multi-row writes offered one every 100 cycles, long after their AW, while reads
+    flow on A and traffic runs from B. Each piece still leaves 14 cycles after its last W beat, and
+    every burst completes with its data."""
+    env = await setup_axi(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    req = env.req["a"]
+    stop = []
+
+    async def trickle():
+        while not stop:
+            req.w.pause = True
+            await env.cycles(100)
+            req.w.pause = False
+            await env.cycles(1)
+    task = cocotb.start_soon(trickle())
+    for index in range(4):
+        raddr = 0x28000 + 0x400 * index + (0x40 if index % 2 else 0)
+        send_write(env, "a", raddr, random_beats(rng, 4, ALL_LANES if index < 2 else rng.getrandbits(128)),
+                   awid=index % 2, size=7 if index % 2 == 0 else 6)
+    for index in range(24):
+        send_read(env, "a", 0x2A000 + 0x100 * (index % 12), 1, arid=4 + index % 4)
+    traffic = Traffic(env, "b", random.Random(rng.getrandbits(32)), regions=[("rw", 1)])
+    await traffic.run(40)
+    while not req.w.empty() or req.w.active:
+        await env.cycles(16)
+    stop.append(True)
+    await task
+    req.w.pause = False
+    await env.drain(limit=20000)
+    for index in range(4):
+        raddr = 0x28000 + 0x400 * index
+        send_read(env, "a", raddr, 3, arid=index % 2)
+    await env.drain(limit=20000)
+    if len(env.lat["write"]) < 8:
+        env.error(f"a: {len(env.lat['write'])} write pieces measured, expected at least 8")
+    await env.finish()
+
+
+@cocotb.test()
+async def peer_runs_while_held(dut):
+    """A takes every tag with reads and writes to B and then holds B and R low on s_axi for 6,000
+    cycles. Requests from B to A must still complete in that time, since the peer's requests and
+    responses have credits of their own (Channels and credits). Then A's bursts complete too."""
+    env = await setup_axi(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    req = env.req["a"]
+    req.b.pause = True
+    req.r.pause = True
+    for index in range(64):
+        raddr = 0x30000 + 0x100 * index
+        if index % 3 == 0:
+            send_write(env, "a", raddr, full_row(rng), awid=index % 8)
+        else:
+            send_read(env, "a", raddr, 1, arid=index % 8)
+    start = env.now()
+    while env.outstanding["a"] < 64 and env.now() - start < 2000:
+        await env.cycles(16)
+    held = env.now()
+    traffic = Traffic(env, "b", random.Random(rng.getrandbits(32)), regions=[("rw", 1)])
+    await traffic.run(120)
+    while (env.outstanding["b"] or not env.req["b"].idle()) and env.now() - held < 6000:
+        await env.cycles(16)
+    env.log.info(f"a: {env.outstanding['a']} bursts held; b: {len(env.completed['b'])} bursts completed, "
+                 f"{env.outstanding['b']} outstanding {env.now() - held} cycles after A's hold began")
+    if env.outstanding["b"] or not env.req["b"].idle():
+        env.error(f"b: {env.outstanding['b']} requests to A not complete {env.now() - held} cycles after A "
+                  f"stopped taking B and R")
+    await env.cycles(max(0, 6000 - (env.now() - held)))
+    req.b.pause = False
+    req.r.pause = False
+    await env.drain(limit=20000)
     await env.finish()

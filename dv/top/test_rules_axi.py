@@ -70,3 +70,13 @@ def test_writes_reordered():
 
 def test_slots_fill():
     run("slots_fill", seed=617)
+
+
+# STALLS ON ONE SIDE
+
+def test_w_beats_slow():
+    run("w_beats_slow", seed=619)
+
+
+def test_peer_runs_while_held():
+    run("peer_runs_while_held", seed=621)
