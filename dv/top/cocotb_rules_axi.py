@@ -7,13 +7,14 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import gsl_codec as codec
 import gsl_env
 from cocotb_errors import expect_counter
+from cocotb_top import AtomicIds
 from cocotb_rules_xact import (
     ALL_LANES, ROW_STROBES, FormLog, MasterLog, StatusRam, atomic_beat, fill, full_row, read_piece_status, setup,
     short_ok, write_row_strobes,
 )
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
-from gsl_env import R_CNT, Window
+from gsl_env import Window
 from gsl_model import BURST_FIXED, BURST_INCR, BURST_WRAP, ST_DECERR, ST_OKAY, ST_SLVERR, split_pieces
 from gsl_traffic import Traffic
 
@@ -37,7 +38,7 @@ CHANNELS = {
 # REQUEST HELPERS
 
 def send_write(env, side, raddr, beats, awid, size=7, burst=BURST_INCR, length=None, lock=0, cache=0, prot=0,
-               atop=0):
+               atop=0, info=None):
     """A write with every AW field chosen; beats are (data, strobe)."""
     req = env.req[side]
     aw = req.aw._transaction_obj()
@@ -51,7 +52,7 @@ def send_write(env, side, raddr, beats, awid, size=7, burst=BURST_INCR, length=N
     aw.awprot = prot
     aw.awuser = 0
     aw.awatop = atop
-    req.infos["write"].append(None)
+    req.infos["write"].append(info)
     req.aw.send_nowait(aw)
     for index, (data, strobe) in enumerate(beats):
         w = req.w._transaction_obj()
@@ -111,7 +112,7 @@ class WireLog:
         env.link.tx_listeners.append(self._listen)
 
     def _listen(self, record):
-        if record.side != self.side:
+        if record.side != self.side or record.flit.replayed:
             return
         for message in record.messages:
             if message.op in codec.REQUESTS:
@@ -193,7 +194,7 @@ class Handshakes:
                 for (side, name), count in self.stalled.items() if count}
 
 
-# M_AXI RESPONSE ORDER
+# M_AXI OBSERVERS AND MEMORY
 
 class ResponseOrder:
     """Order of responses on one side's m_axi against the order of their requests."""
@@ -521,8 +522,8 @@ async def wrap_edges(dut):
 async def local_edges(dut):
     """Requests completed at the requester at the largest AxLEN: FIXED and reserved bursts of one and
     of 256 beats, and atomics with AWLEN up to 255 or an AWSIZE their kind does not allow, which
-    return AWLEN+1 R beats, or half that for AtomicCompare. Every W beat is taken, nothing is sent, and the bursts behind them on the same
-    IDs complete with their own data."""
+    return AWLEN+1 R beats, or half that for AtomicCompare. Every W beat is taken, nothing is sent,
+    and the bursts behind them on the same IDs complete with their own data."""
     env = await setup_axi(dut)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
@@ -731,10 +732,11 @@ async def m_axi_held_low(dut):
         traffic = Traffic(env, "b", random.Random(rng.getrandbits(32)), regions=[("rw", 1)])
         task = cocotb.start_soon(traffic.run(10))
         await env.cycles(stretch)
-        for name in names:
-            if len(names) == 1 and name in stalled and watch.stalled[("b", f"m_axi_{name}")] - stalled[name] < stretch - 200:
-                env.error(f"b: m_axi {name.upper()}VALID waited only "
-                          f"{watch.stalled[('b', f'm_axi_{name}')] - stalled[name]} cycles while held")
+        if len(names) == 1 and names[0] in stalled:
+            name = names[0]
+            waited = watch.stalled[("b", f"m_axi_{name}")] - stalled[name]
+            if waited < stretch - 200:
+                env.error(f"b: m_axi {name.upper()}VALID waited only {waited} cycles while held")
         order = list(names)
         rng.shuffle(order)
         for name in order:
@@ -748,7 +750,7 @@ async def m_axi_held_low(dut):
     await env.finish()
 
 
-# M_AXI RESPONSE ORDER
+# MEMORY RESPONSE ORDER
 
 @cocotb.test()
 async def reads_reordered(dut):
@@ -867,6 +869,54 @@ async def writes_reordered(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def reordered_mix(dut):
+    """Random traffic up to 4 KB a burst and atomics both ways, with both memories interleaving R
+    beats and returning R and B newest ID first, 20% of exclusive writes failed, and backpressure on
+    s_axi."""
+    env = await setup_reorder(dut)
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    orders = {side: ResponseOrder(env, side) for side in ("a", "b")}
+    for side in ("a", "b"):
+        ram = env.mem[side]
+        ram.reads.mode = "interleave"
+        ram.reads.batch = 6
+        ram.reads.patience = 120
+        ram.writes.mode = "reverse"
+        ram.writes.batch = 5
+        ram.writes.patience = 120
+        ram.fail_rate = 0.2
+        env.req[side].backpressure(random.Random(rng.getrandbits(32)), valid_gap=0.1, ready_gap=0.3)
+    kinds = [(ATOP_LOAD | 0, 3), (ATOP_LOAD | 8 | 5, 2), (ATOP_SWAP, 3), (ATOP_STORE | 2, 2), (ATOP_COMPARE, 4)]
+
+    async def atomics(side, seed):
+        local = random.Random(seed)
+        ids = AtomicIds(env, side, 0x40, 8)
+        for index in range(24):
+            atop, size = local.choice(kinds)
+            raddr = 0x24000 + 0x100 * index + local.randrange(8) * 16
+            axid, info = await ids.take()
+            send_write(env, side, raddr, [atomic_beat(raddr, size, local.getrandbits(8 << size), local)], awid=axid,
+                       size=size, atop=atop, info=info)
+            await env.cycles(local.randrange(40), side)
+
+    tasks = []
+    for side in ("a", "b"):
+        traffic = Traffic(env, side, random.Random(rng.getrandbits(32)), max_len=31)
+        tasks.append(cocotb.start_soon(traffic.run(80)))
+        tasks.append(cocotb.start_soon(atomics(side, rng.getrandbits(32))))
+    for task in tasks:
+        await task
+    await env.drain(limit=40000)
+    for side, order in orders.items():
+        env.log.info(f"{side}: memory reordered {order.r_reordered} R bursts and {order.b_reordered} B, "
+                     f"interleaved {order.interleaved} beats")
+        if not (order.r_reordered and order.b_reordered and order.interleaved):
+            env.error(f"{side}: the memory did not reorder R and B and interleave R")
+    await env.finish()
+
+
 # COMPLETER SLOTS
 
 @cocotb.test()
@@ -908,6 +958,55 @@ async def slots_fill(dut):
         ram.reads.mode = "fifo"
         ram.writes.mode = "fifo"
         await env.drain(limit=20000)
+    await env.finish()
+
+
+@cocotb.test()
+async def slots_full_size(dut):
+    """At full size a completer holds at most 128 reads and 128 writes on m_axi. With B's memory
+    holding every response, 160 reads from A put exactly 128 on B's m_axi, and a write that arrives
+    behind the waiting reads waits too, since requests leave REQ ingress in arrival order. The same
+    holds with the kinds swapped. Everything completes once the memory lets go."""
+    env = await setup_reorder(dut)
+    if env.layout:
+        raise AssertionError("slots_full_size needs the full-size build")
+    await env.bring_up()
+    rng = random.Random(env.rng.getrandbits(32))
+    master = MasterLog(env, "b")
+    ram = env.mem["b"]
+    base = 0xD0000
+    for phase, kind in enumerate(("read", "write")):
+        ram.reads.mode = "hold"
+        ram.writes.mode = "hold"
+        first_ar = len(master.ar)
+        first_aw = len(master.aw)
+        held = master.ar if kind == "read" else master.aw
+        first = first_ar if kind == "read" else first_aw
+        for index in range(160):
+            raddr = base + 0x10000 * phase + 0x100 * index
+            if kind == "read":
+                send_read(env, "a", raddr, 1, arid=index % 16)
+            else:
+                send_write(env, "a", raddr, full_row(rng), awid=index % 16)
+        start = env.now()
+        while env.now() - start < 4000 and len(held) - first < 128:
+            await env.cycles(16)
+        await env.cycles(300)
+        behind = base + 0x10000 * phase + 0xC000
+        if kind == "read":
+            send_write(env, "a", behind, full_row(rng), awid=0x20)
+        else:
+            send_read(env, "a", behind, 1, arid=0x20)
+        await env.cycles(400)
+        issued = (len(master.ar) - first_ar, len(master.aw) - first_aw)
+        env.log.info(f"{kind}s held: {issued} reads and writes on m_axi, {env.now() - start} cycles")
+        wanted = (128, 0) if kind == "read" else (0, 128)
+        if issued != wanted:
+            env.error(f"b: with 160 {kind}s held and one request behind them, {issued[0]} reads and {issued[1]} "
+                      f"writes reached m_axi, expected {wanted[0]} and {wanted[1]}")
+        ram.reads.mode = "fifo"
+        ram.writes.mode = "fifo"
+        await env.drain(limit=40000)
     await env.finish()
 
 
@@ -989,3 +1088,4 @@ async def peer_runs_while_held(dut):
     req.r.pause = False
     await env.drain(limit=20000)
     await env.finish()
+

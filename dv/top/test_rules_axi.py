@@ -14,19 +14,19 @@ SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_axi"
 
 
-def run(testcase, seed):
-    # same build as the other top-level tests
-    name = "top_layout1"
+def run(testcase, seed, layout=1):
+    # same builds as the other top-level tests
+    name = f"top_layout{layout}"
     gsl_runner.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
         testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
+        parameters={"COHERENT": 0, "LAYOUT": layout},
         seed=seed,
         test_dir=gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1"},
+        extra_env={"GSL_LAYOUT": str(layout)},
     )
 
 
@@ -68,8 +68,16 @@ def test_writes_reordered():
     run("writes_reordered", seed=615)
 
 
+def test_reordered_mix():
+    run("reordered_mix", seed=623)
+
+
 def test_slots_fill():
     run("slots_fill", seed=617)
+
+
+def test_slots_full_size():
+    run("slots_full_size", seed=625, layout=0)
 
 
 # STALLS ON ONE SIDE
