@@ -816,8 +816,10 @@ check them. Where a rule is checked in every test, the scoreboard or the link
 model does it (Checks in every test). The cases written for rules that no
 other test checked are in ``dv/top/test_rules_xact.py`` (pair testbench,
 memory build, ``LAYOUT=1`` unless marked) and ``dv/coh/test_rules_coh.py``
-(coherent-attach build). Both reuse the builds of the other tests in their
-folder.
+(coherent-attach build). The cases for the ``s_axi`` and ``m_axi`` rules that
+were untested, or tested at one easy point only, are in
+``dv/top/test_rules_axi.py`` (AXI port cases below). All of them reuse the
+builds of the other tests in their folder.
 
 .. list-table::
    :header-rows: 1
@@ -830,14 +832,29 @@ folder.
    * - a burst is split at 256-byte boundaries in beat order, a WRAP read
        with its wrap point inside a row is split there
      - ``directed``, ``narrow_forms`` (pieces and row strobes on the wire)
+   * - INCR bursts of every ``AxSIZE``, from one beat to the longest that
+       fits in a 4 KB page, unaligned starts, bursts ending on the last byte
+       of a page, of a row, at address bit 39 and at the top of the 54-bit
+       space
+     - ``incr_edges``
+   * - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, pieces in
+       wrap order
+     - ``wrap_edges``
    * - local SLVERR for FIXED, reserved and WRAP bursts of a length other
        than 2, 4, 8 or 16, for bad atomics, for ``AxUSER`` in the memory
        build and with the link down, zero read data with the full beat count
      - ``local_errors``, ``atomics``, ``local_atomics``,
-       ``local_completions_held``
+       ``local_completions_held``, ``wrap_edges``, ``local_edges`` (256
+       beats)
    * - R beats of a locally completed atomic: ``AWLEN+1``, or
        ``(AWLEN+2)/2`` for AtomicCompare
-     - ``local_errors``, ``local_atomics``
+     - ``local_errors``, ``local_atomics``, ``local_edges`` (``AWLEN`` up to
+       255, reserved codes of the ``0b11xxxx`` group)
+   * - an R beat with an error status carries zero data on every byte lane
+     - every case of ``test_rules_axi.py``; other tests check only the
+       lanes of the beat's address
+   * - ``AxCACHE`` and ``AxPROT`` accepted and ignored
+     - ``attributes_ignored``
    * - the beat count of a write comes from ``AWLEN``, not ``WLAST``
      - ``wlast_from_awlen``
    * - W beats are taken only for an AW already taken
@@ -853,9 +870,18 @@ folder.
        ``m_axi``
      - ``directed`` (status), ``narrow_forms`` (``m_axi``)
    * - exclusive accesses answered OKAY
-     - ``directed``
+     - ``directed``, ``attributes_ignored`` (narrow, unaligned, wrapping,
+       multi-row, atomics)
    * - write latency of exactly 14 cycles, issue latency of exactly 16
      - every test
+   * - no AR taken in the cycle ``ARVALID`` rises, and none in two
+       consecutive cycles
+     - ``handshakes_held``, ``m_axi_held_low``, ``ar_first_cycle`` (first
+       cycle after a reset)
+   * - a valid on ``s_axi`` B and R and on ``m_axi`` AW, W and AR stays high
+       with its payload until the handshake
+     - ``handshakes_held`` (B and R not ready for 400 cycles at a time),
+       ``m_axi_held_low``
    * - a piece stalls at the handshake while no tag is free
      - ``tag_exhaustion``, ``tags_out_at_link_loss``
    * - per-ID order, no interleaved R bursts, B with the worst status of its
@@ -883,9 +909,26 @@ folder.
    * - ``m_axi`` bursts, ``AxADDR = {10'b0, A}``, ``AWID`` the source
        agent, ``ARID`` a read slot
      - every test, ``address_edges`` (top of the 54-bit space)
+   * - a plain ``m_axi`` write has two W beats with ``WLAST`` on the second,
+       and no plain access is locked
+     - ``attributes_ignored``, ``writes_reordered``
+   * - at the layout size every request reaches ``m_axi`` without waiting
+       for a completer slot, reads on distinct slots below 64, atomics on
+       hazard entries below 8
+     - ``slots_fill``, ``writes_reordered``
+   * - at full size at most 128 reads and 128 writes on ``m_axi``, and a
+       request behind one that waits for a slot waits too
+     - ``slots_full_size``
+   * - ``m_axi`` held not ready on AW, W or AR, or without B or R, for long
+       stretches
+     - ``m_axi_held_low`` (1,500 cycles each, then all five at once)
+   * - R bursts from memory out of AR order across IDs, interleaved beat by
+       beat, B out of AW order across IDs
+     - ``completion_order``, ``read_interleaved_memory``,
+       ``reads_reordered``, ``writes_reordered``
    * - a completion carries the ``m_axi`` response, a read takes the worse
        of its two R beats with EXOKAY as OKAY
-     - ``memory_status_mix``
+     - ``memory_status_mix``, ``reads_reordered``, ``writes_reordered``
    * - the completion message of each request kind, an error always as
        ``CPL``, a 32-bit ``CPL_A`` value in both halves
      - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``
@@ -1064,8 +1107,9 @@ Some rules are checked only loosely or not at all:
   whose agent bits name itself, so no test sends one. A one-off run sent
   reads to agents 0x3FF, 0x000 and the requester's own ID. All three went
   to the peer, which executed them and answered OKAY.
-* The ``s_axi`` rates (one AR every two cycles, one AW and one W a cycle)
-  are reached by the rate tests but not asserted.
+* The ``s_axi`` rates of one AW and one W a cycle are reached by the rate
+  tests but not asserted. The AR rate is checked as a bound only (no two
+  AR handshakes in consecutive cycles).
 * The specification gives a lower bound for the reset quarantine of tags but
   no upper bound. ``reset_quarantine_tags`` only requires every tag back in
   use within 2,400 cycles after it ends.
@@ -1299,6 +1343,149 @@ These rules are still not checked:
 * How soon ``tb_locked`` falls after a link reset or ``CTRL.ROOT`` is not
   given either. Both cases require it within four cycles after the write
   completes.
+
+AXI port cases
+--------------
+
+We went through every rule that the specification gives for ``s_axi`` and
+``m_axi`` (Ports, Requester, Completer, Ordering) and matched each against
+the tests. The rules are in the transaction rules table above.
+``dv/top/test_rules_axi.py`` holds the cases for the rules that had no test
+and for those tested at one easy point only, such as one burst size, one
+memory response order or short stalls. It runs on the pair testbench at
+``LAYOUT=1`` unless marked full size, shares the builds of the other
+top-level tests, and every case ends with the checks of every test. In these cases an R beat with an error
+status must also be zero on all 128 byte lanes.
+
+The memory behind ``m_axi`` in the reordering cases is the exclusive memory
+of the atomic tests with chosen rows answered SLVERR, DECERR or EXOKAY. Its
+read and write queues can hold their entries until a batch has gathered (or
+the oldest has waited a set time) and then serve the newest ID first, or
+send R beats of different IDs in turn. Entries of one ID keep their order.
+A watcher on both sides flags any ``s_axi`` B or R valid, or ``m_axi`` AW,
+W or AR valid, that falls or changes its payload before its handshake, and
+any AR that ``s_axi`` takes in the cycle ``ARVALID`` rises or in the cycle
+after another AR.
+
+The table gives the seconds of each case in one run of the file with two
+pytest workers on the shared 8-core machine, with its builds already made
+(152 seconds in all, 117 CPU seconds and 83 seconds of wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - s
+   * - ``incr_edges``
+     - INCR bursts of every ``AxSIZE`` in their own 4 KB page: the longest
+       that fits (256 beats up to 16 bytes a beat, 4 KB above), an
+       unaligned start, and one beat, each ending on the last byte of the
+       page, and two beats across a row boundary. A 4 KB burst ends at
+       address bit 39 and one at the top of the 54-bit space, and one starts
+       at bit 39. Each piece goes once in its form with its row strobes, no
+       request names a row outside the burst, and the data reads back by
+       shape and by page
+     - 16.5
+   * - ``wrap_edges``
+     - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, each from two
+       first beats half a block apart, and six blocks of several rows whose
+       wrap returns to the first row. Pieces go in wrap order, a read splits
+       at a wrap point inside a row, and the data reads back. WRAP lengths of
+       1, 3, 5, 6, 7, 9, 15, 17, 31, 32 and 256 beats complete with SLVERR
+       and their full beat count, send nothing and leave ``CNT_REFUSED`` at 0
+     - 10.6
+   * - ``local_edges``
+     - FIXED and reserved bursts of 1 and 256 beats, atomics with ``AWLEN``
+       up to 255, with an ``AWSIZE`` their kind refuses (0, 1, 4, 5 and 7),
+       with a FIXED burst and with reserved ``0b11xxxx`` codes. All end with
+       SLVERR and zero data, AtomicCompare with ``(AWLEN+2)/2`` R beats and
+       the others of its group with ``AWLEN+1``, every W beat is taken,
+       nothing is sent, and later bursts on the same IDs get their own data
+     - 11.3
+   * - ``attributes_ignored``
+     - every ``AxCACHE`` and ``AxPROT`` value on AW and on AR, and
+       ``AxLOCK`` on full rows and on narrow, unaligned, wrapping, multi-row
+       and atomic requests. Full rows go as ``WR_S`` and ``RD_S``, every
+       burst ends OKAY (never EXOKAY), and ``m_axi`` plain writes have two W
+       beats with ``WLAST`` on the second and no lock
+     - 9.3
+   * - ``handshakes_held``
+     - B and R not ready on both ``s_axi`` ports for 400 cycles at a time,
+       ``m_axi`` ready and responses in 70% of cycles, with 26 reads queued
+       at once on each side, random traffic and atomics. Valids hold with
+       their payload, and the AR rules above hold
+     - 14.5
+   * - ``m_axi_held_low``
+     - B's ``m_axi`` with ``AWREADY`` low, ``WREADY`` low, ``ARREADY`` low,
+       no B and no R, 1,500 cycles each, then all five at once and released
+       one at a time 300 cycles apart, under writes, reads and atomics from A
+       and traffic from B. The held valid waits at least 1,300 cycles of each
+       stretch with its payload, every burst completes with its data, and
+       ``CNT_TIMEOUT`` stays 0. The issue figure is not checked at B here
+     - 19.5
+   * - ``reads_reordered``
+     - B's memory returns R bursts newest ID first in batches of eight, then
+       beat by beat in turn across IDs, with two-beat statuses mixing OKAY,
+       SLVERR, DECERR and EXOKAY, 4 KB and WRAP reads of many pieces and
+       atomics among them. At least 20 bursts come out of AR order and 20
+       beats interleave. Then random traffic both ways with both memories
+       reordering
+     - 10.2
+   * - ``writes_reordered``
+     - B's memory returns B newest ID first in batches of six, so the writes
+       of atomics (hazard entry IDs) and plain writes (source agent ID)
+       complete out of AW order, with rows answered SLVERR and DECERR and
+       atomics whose write fails. At least 8 B come out of AW order, atomic
+       IDs stay below 8, and a 4 KB write over an SLVERR and a DECERR row
+       ends with DECERR
+     - 10.0
+   * - ``reordered_mix``
+     - random traffic of up to 4 KB a burst and 24 atomics from each side,
+       with both memories interleaving R and returning R and B newest ID
+       first, 20% of exclusive writes failed and backpressure on ``s_axi``
+     - 10.9
+   * - ``slots_fill``
+     - with B's memory holding every response, 64 reads from A, then 64
+       writes, then 32 of each, all reach B's ``m_axi`` (reads on 64
+       distinct slots below 64, 128 W beats), and complete once released
+     - 7.7
+   * - ``slots_full_size`` (full size)
+     - with B's memory holding every response, 160 reads from A put exactly
+       128 on B's ``m_axi``, and a write arriving behind them does not issue
+       in the next 400 cycles. The same with 160 writes and a read behind
+       them. Everything completes once released
+     - 12.1
+   * - ``w_beats_slow``
+     - W beats of four two-row writes taken one every 100 cycles, while
+       reads flow on A and traffic runs from B. Every piece leaves exactly
+       14 cycles after its last W beat
+     - 8.3
+   * - ``peer_runs_while_held``
+     - A holds all 64 tags with B and R not ready for 6,000 cycles, and 120
+       random requests from B to A complete meanwhile (within 1,178
+       cycles). Then A's bursts complete
+     - 10.9
+
+In the last run every case passed, and no case of this file is an expected
+failure. Outside ``make test`` we also ran ``reordered_mix``,
+``handshakes_held`` and ``m_axi_held_low`` at seeds 11 to 15, and all of
+them passed.
+
+These ``s_axi`` and ``m_axi`` rules are still not checked, for the reasons
+given:
+
+* Bursts that cross a 4 KB boundary, WRAP bursts with an unaligned start, and
+  an atomic on an ID in use by another transaction are not legal AXI, and
+  the specification gives no outcome for them, so no case sends one.
+  ``AxSIZE`` has no value wider than the 128-byte bus, and ``s_axi`` has no
+  ``AxQOS`` or ``AxREGION`` ports.
+* Plain writes from one source share one ``AWID`` on ``m_axi``, so the
+  memory returns their B in order. B is reordered only across the IDs of
+  atomics and the source agent.
+* The specification does not say whether ``m_axi`` may present W before its
+  AW, nor whether reads pass a write held at ``AWREADY``, so
+  ``m_axi_held_low`` requires neither.
 
 Random soak
 -----------
