@@ -950,7 +950,8 @@ builds of the other tests in their folder.
    * - a completer operation in flight at a link reset is dead, and an
        atomic's hazard entry is released when it ends
      - ``quarantine_threshold``, ``two_link_resets_slow_read``,
-       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``
+       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``,
+       ``dead_responses_reordered`` (dead responses behind new ones)
    * - an atomic starts its read only after every earlier write has its B
      - ``atomic_waits_for_writes``
    * - a later request to an atomic's row issues after the atomic's write
@@ -1369,7 +1370,7 @@ after another AR.
 
 The table gives the seconds of each case in one run of the file with two
 pytest workers on the shared 8-core machine, with its builds already made
-(152 seconds in all, 117 CPU seconds and 83 seconds of wall time).
+(161 seconds in all, 130 CPU seconds and 88 seconds of wall time).
 
 .. list-table::
    :header-rows: 1
@@ -1386,7 +1387,7 @@ pytest workers on the shared 8-core machine, with its builds already made
        at bit 39. Each piece goes once in its form with its row strobes, no
        request names a row outside the burst, and the data reads back by
        shape and by page
-     - 16.5
+     - 16.4
    * - ``wrap_edges``
      - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, each from two
        first beats half a block apart, and six blocks of several rows whose
@@ -1394,7 +1395,7 @@ pytest workers on the shared 8-core machine, with its builds already made
        at a wrap point inside a row, and the data reads back. WRAP lengths of
        1, 3, 5, 6, 7, 9, 15, 17, 31, 32 and 256 beats complete with SLVERR
        and their full beat count, send nothing and leave ``CNT_REFUSED`` at 0
-     - 10.6
+     - 10.0
    * - ``local_edges``
      - FIXED and reserved bursts of 1 and 256 beats, atomics with ``AWLEN``
        up to 255, with an ``AWSIZE`` their kind refuses (0, 1, 4, 5 and 7),
@@ -1402,20 +1403,20 @@ pytest workers on the shared 8-core machine, with its builds already made
        SLVERR and zero data, AtomicCompare with ``(AWLEN+2)/2`` R beats and
        the others of its group with ``AWLEN+1``, every W beat is taken,
        nothing is sent, and later bursts on the same IDs get their own data
-     - 11.3
+     - 11.0
    * - ``attributes_ignored``
      - every ``AxCACHE`` and ``AxPROT`` value on AW and on AR, and
        ``AxLOCK`` on full rows and on narrow, unaligned, wrapping, multi-row
        and atomic requests. Full rows go as ``WR_S`` and ``RD_S``, every
        burst ends OKAY (never EXOKAY), and ``m_axi`` plain writes have two W
        beats with ``WLAST`` on the second and no lock
-     - 9.3
+     - 7.4
    * - ``handshakes_held``
      - B and R not ready on both ``s_axi`` ports for 400 cycles at a time,
        ``m_axi`` ready and responses in 70% of cycles, with 26 reads queued
        at once on each side, random traffic and atomics. Valids hold with
        their payload, and the AR rules above hold
-     - 14.5
+     - 10.2
    * - ``m_axi_held_low``
      - B's ``m_axi`` with ``AWREADY`` low, ``WREADY`` low, ``ARREADY`` low,
        no B and no R, 1,500 cycles each, then all five at once and released
@@ -1423,7 +1424,7 @@ pytest workers on the shared 8-core machine, with its builds already made
        and traffic from B. The held valid waits at least 1,300 cycles of each
        stretch with its payload, every burst completes with its data, and
        ``CNT_TIMEOUT`` stays 0. The issue figure is not checked at B here
-     - 19.5
+     - 20.8
    * - ``reads_reordered``
      - B's memory returns R bursts newest ID first in batches of eight, then
        beat by beat in turn across IDs, with two-beat statuses mixing OKAY,
@@ -1431,7 +1432,7 @@ pytest workers on the shared 8-core machine, with its builds already made
        atomics among them. At least 20 bursts come out of AR order and 20
        beats interleave. Then random traffic both ways with both memories
        reordering
-     - 10.2
+     - 11.7
    * - ``writes_reordered``
      - B's memory returns B newest ID first in batches of six, so the writes
        of atomics (hazard entry IDs) and plain writes (source agent ID)
@@ -1439,33 +1440,42 @@ pytest workers on the shared 8-core machine, with its builds already made
        atomics whose write fails. At least 8 B come out of AW order, atomic
        IDs stay below 8, and a 4 KB write over an SLVERR and a DECERR row
        ends with DECERR
-     - 10.0
+     - 12.4
    * - ``reordered_mix``
      - random traffic of up to 4 KB a burst and 24 atomics from each side,
        with both memories interleaving R and returning R and B newest ID
        first, 20% of exclusive writes failed and backpressure on ``s_axi``
-     - 10.9
+       and ``m_axi``. Valids hold with their payload
+     - 12.9
+   * - ``dead_responses_reordered``
+     - eight reads and two writes from A held in B's memory across a link
+       reset of A complete at A with SLVERR. Sixteen new reads from A reach
+       B's ``m_axi`` (on read slots other than the eight held), and the
+       memory then lets everything go newest ID first, beat by beat in
+       turn. B counts exactly ten dropped responses, A records no
+       ``UNEXP_CPL``, and the new reads get their own data
+     - 8.2
    * - ``slots_fill``
      - with B's memory holding every response, 64 reads from A, then 64
        writes, then 32 of each, all reach B's ``m_axi`` (reads on 64
        distinct slots below 64, 128 W beats), and complete once released
-     - 7.7
+     - 9.3
    * - ``slots_full_size`` (full size)
      - with B's memory holding every response, 160 reads from A put exactly
        128 on B's ``m_axi``, and a write arriving behind them does not issue
        in the next 400 cycles. The same with 160 writes and a read behind
        them. Everything completes once released
-     - 12.1
+     - 13.3
    * - ``w_beats_slow``
      - W beats of four two-row writes taken one every 100 cycles, while
        reads flow on A and traffic runs from B. Every piece leaves exactly
        14 cycles after its last W beat
-     - 8.3
+     - 7.3
    * - ``peer_runs_while_held``
      - A holds all 64 tags with B and R not ready for 6,000 cycles, and 120
        random requests from B to A complete meanwhile (within 1,178
        cycles). Then A's bursts complete
-     - 10.9
+     - 10.6
 
 In the last run every case passed, and no case of this file is an expected
 failure. Outside ``make test`` we also ran ``reordered_mix``,

@@ -6,7 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import gsl_codec as codec
 import gsl_env
-from cocotb_errors import expect_counter
+from cocotb_errors import ERRU_UNEXP_CPL, back_up, before_fault, expect_counter
 from cocotb_top import AtomicIds
 from cocotb_rules_xact import (
     ALL_LANES, ROW_STROBES, FormLog, MasterLog, StatusRam, atomic_beat, fill, full_row, read_piece_status, setup,
@@ -14,8 +14,8 @@ from cocotb_rules_xact import (
 )
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_axiram import EXOKAY, OKAY, SLVERR, ExclusiveRam
-from gsl_env import Window
-from gsl_model import BURST_FIXED, BURST_INCR, BURST_WRAP, ST_DECERR, ST_OKAY, ST_SLVERR, split_pieces
+from gsl_env import CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, R_CNT, R_CTRL, R_ERR_UNCOR_STATUS, R_RESET_QUAR, Window
+from gsl_model import BURST_FIXED, BURST_INCR, BURST_WRAP, LINK_DOWN, ST_DECERR, ST_OKAY, ST_SLVERR, split_pieces
 from gsl_traffic import Traffic
 
 PAGE = 0x1000
@@ -204,7 +204,6 @@ class ResponseOrder:
         self.side = side
         self.ar_open = []               # ids of AR bursts with no R beat yet, in order
         self.aw_open = []               # ids of AWs with no B yet, in order
-        self.r_burst = None             # id of an R burst with beats still to come
         self.open_r = {}                # id -> R bursts begun and not ended
         self.r_reordered = 0
         self.b_reordered = 0
@@ -334,8 +333,8 @@ async def setup_reorder(dut, **kwargs):
 
 def memory_statuses(env, read_rows, write_rows):
     """Expected completion statuses of the rows the memory answers with errors."""
-    ReorderRam.read_status = read_rows
-    ReorderRam.write_status = write_rows
+    env.mem["b"].read_status = read_rows
+    env.mem["b"].write_status = write_rows
     plain = env.model.memory_status
 
     def memory_status(side, row, kind, coherent=False):
@@ -873,12 +872,14 @@ async def writes_reordered(dut):
 async def reordered_mix(dut):
     """Random traffic up to 4 KB a burst and atomics both ways, with both memories interleaving R
     beats and returning R and B newest ID first, 20% of exclusive writes failed, and backpressure on
-    s_axi."""
+    s_axi and m_axi."""
     env = await setup_reorder(dut)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     orders = {side: ResponseOrder(env, side) for side in ("a", "b")}
+    watch = Handshakes(env)
     for side in ("a", "b"):
+        env.memory_backpressure(side, rng, 0.2)
         ram = env.mem[side]
         ram.reads.mode = "interleave"
         ram.reads.batch = 6
@@ -914,6 +915,66 @@ async def reordered_mix(dut):
                      f"interleaved {order.interleaved} beats")
         if not (order.r_reordered and order.b_reordered and order.interleaved):
             env.error(f"{side}: the memory did not reorder R and B and interleave R")
+    env.log.info(f"stalled cycles and longest stall per channel: {watch.summary()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def dead_responses_reordered(dut):
+    """Eight reads and two writes from A held in B's memory across a link reset of A, then sixteen
+    new reads from A on B's m_axi. The memory lets them all go newest ID first and beat by beat in
+    turn, so new responses overtake dead ones. B drops exactly the ten dead responses, A records no
+    UNEXP_CPL, and every new read gets its own data."""
+    env = await setup_reorder(dut, link_hold=300)
+    await env.bring_up()
+    await env.csr_write("a", R_RESET_QUAR, 2)
+    rng = random.Random(env.rng.getrandbits(32))
+    master = MasterLog(env, "b")
+    ram = env.mem["b"]
+    ram.reads.mode = "hold"
+    ram.writes.mode = "hold"
+    base = 0xF0000
+    for index in range(8):
+        send_read(env, "a", base + 0x100 * index, 1, arid=index)
+    for index in range(2):
+        send_write(env, "a", base + 0x1000 + 0x100 * index, full_row(rng), awid=8 + index)
+    start = env.now()
+    while (len(master.ar) < 8 or len(master.aw) < 2) and env.now() - start < 2000:
+        await env.cycles(16)
+    dead = {entry[1] for entry in master.ar}
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    await back_up(env, marks)
+    # the held writes still land once the memory lets them go
+    env.unknown_rows["b"].update({(base + 0x1000) >> 8, (base + 0x1100) >> 8})
+    flushed = [txn.status for txn in env.completed["a"]]
+    if flushed != [ST_SLVERR] * 10:
+        env.error(f"a: the held bursts completed with {flushed}, expected ten SLVERR")
+
+    first = len(master.ar)
+    for index in range(16):
+        send_read(env, "a", base + 0x2000 + 0x100 * index, 1, arid=index % 8)
+    start = env.now()
+    while len(master.ar) - first < 16 and env.now() - start < 3000:
+        await env.cycles(16)
+    fresh = {entry[1] for entry in master.ar[first:]}
+    env.log.info(f"b: dead read slots {sorted(dead)}, new read slots {sorted(fresh)}")
+    ram.reads.mode = "interleave"
+    ram.reads.batch = 1
+    ram.writes.mode = "reverse"
+    ram.writes.batch = 1
+    await env.drain(limit=20000)
+    await env.cycles(400)
+    dropped = await env.csr_read("b", R_CNT["RSP_DROP"])
+    uncor = await env.csr_read("a", R_ERR_UNCOR_STATUS)
+    if dropped != 10:
+        env.error(f"b: CNT_RSP_DROP {dropped}, expected the ten dead responses")
+    if uncor >> ERRU_UNEXP_CPL & 1:
+        env.error("a: UNEXP_CPL, so a dead response reached the requester")
+    if any(txn.status != ST_OKAY for txn in env.completed["a"][10:]):
+        env.error("a: a read sent after the link reset did not complete OKAY")
+    env.resync_unknown()
     await env.finish()
 
 

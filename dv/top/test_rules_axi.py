@@ -72,6 +72,10 @@ def test_reordered_mix():
     run("reordered_mix", seed=623)
 
 
+def test_dead_responses_reordered():
+    run("dead_responses_reordered", seed=627)
+
+
 def test_slots_fill():
     run("slots_fill", seed=617)
 
