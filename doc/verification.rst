@@ -881,7 +881,7 @@ builds of the other tests in their folder.
    * - a valid on ``s_axi`` B and R and on ``m_axi`` AW, W and AR stays high
        with its payload until the handshake
      - ``handshakes_held`` (B and R not ready for 400 cycles at a time),
-       ``m_axi_held_low``
+       ``m_axi_held_low``, ``reordered_mix``
    * - a piece stalls at the handshake while no tag is free
      - ``tag_exhaustion``, ``tags_out_at_link_loss``
    * - per-ID order, no interleaved R bursts, B with the worst status of its
@@ -1355,8 +1355,9 @@ the tests. The rules are in the transaction rules table above.
 and for those tested at one easy point only, such as one burst size, one
 memory response order or short stalls. It runs on the pair testbench at
 ``LAYOUT=1`` unless marked full size, shares the builds of the other
-top-level tests, and every case ends with the checks of every test. In these cases an R beat with an error
-status must also be zero on all 128 byte lanes.
+top-level tests, and every case ends with the checks of every test. In
+these cases an R beat with an error status must also be zero on all 128
+byte lanes.
 
 The memory behind ``m_axi`` in the reordering cases is the exclusive memory
 of the atomic tests with chosen rows answered SLVERR, DECERR or EXOKAY. Its
