@@ -108,12 +108,15 @@ pnr:
 # Gate-level runs at the layout size in Icarus, outside CI. The reset check takes
 # the whole netlist of the memory build from X. Each unit row then puts the netlist
 # of one unit in instance A of the pair, the routed one where GATES_LAYOUT has it,
-# and runs the row's pair tests, GATES_JOBS rows at a time. GATES_SYNTH names
-# finished make synth LAYOUT=1 output to use instead of synthesizing afresh.
+# and runs the row's pair tests, GATES_JOBS rows at a time. The top row puts the
+# whole netlist in instance A. GATES_SYNTH names finished make synth LAYOUT=1
+# output to use instead of synthesizing afresh, and GATES_ROWS picks rows by
+# instance (u_cpl top), all of them when empty.
 GATES_DIR := $(BUILD)/gates
 GATES_SYNTH ?=
 GATES_LAYOUT ?= $(PNR_DIR)
 GATES_JOBS ?= 3
+GATES_ROWS ?=
 GATES_NETLISTS := $(or $(GATES_SYNTH),$(BUILD)/synth/layout)
 
 .PHONY: gates
@@ -122,7 +125,7 @@ gates:
 	status=0; \
 	$(PYTHON) dv/gates/run.py reset $(GATES_NETLISTS) $(GATES_DIR) || status=1; \
 	$(PYTHON) dv/gates/run.py rows $(GATES_NETLISTS) $(GATES_DIR) $(addprefix --layout ,$(GATES_LAYOUT)) \
-	    --jobs $(GATES_JOBS) || status=1; \
+	    $(addprefix --unit ,$(GATES_ROWS)) --jobs $(GATES_JOBS) || status=1; \
 	exit $$status
 
 # MODEL

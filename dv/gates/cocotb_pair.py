@@ -149,14 +149,24 @@ async def watch_unknowns(dut, side):
             raise AssertionError(FIRST_UNKNOWN[-1])
 
 
+def find(scope, path):
+    for name in path.split("."):
+        if name:
+            scope = getattr(scope, name)
+    return scope
+
+
 class UnitWatch:
-    """Records every cycle after rst in which a control output of the netlist unit is X or Z."""
+    """Records every cycle after rst in which a control output of the netlist unit is X or Z.
+
+    With no unit named, the unit is the whole of instance A, and its control
+    outputs may be those of its unit instances (u_cpl.cp_timeout).
+    """
 
     def __init__(self, dut):
-        self.unit = dut.u_a
-        for name in UNIT.split("."):
-            self.unit = getattr(self.unit, name)
-        self.ports = [getattr(self.unit, name) for name in UNIT_CONTROL]
+        self.unit = find(dut.u_a, UNIT)
+        self.label = UNIT or "u_a"
+        self.ports = [find(self.unit, name) for name in UNIT_CONTROL]
         self.cycles = 0
         self.unknown = []
         self.names = {}
@@ -174,13 +184,13 @@ class UnitWatch:
             if int(rst.value):
                 continue
             self.cycles += 1
-            bad = [port._name for port in self.ports if not port.value.is_resolvable]
+            bad = [name for name, port in zip(UNIT_CONTROL, self.ports) if not port.value.is_resolvable]
             if bad:
                 if not self.unknown:
                     self.unknown.append((self.cycles, bad))
                     self.sources = self.unknown_sources()
                     self.inputs = [name for name in UNIT_INPUTS
-                                   if not getattr(self.unit, name).value.is_resolvable]
+                                   if not find(self.unit, name).value.is_resolvable]
                 for name in bad:
                     self.names.setdefault(name, self.cycles)
 
@@ -188,23 +198,32 @@ class UnitWatch:
         """Flip-flops and macros of the unit whose outputs are unknown, by instance name.
 
         The pins are found by iterating each cell, because a look-up by name fails
-        under the escaped, dotted instance names of a flattened netlist.
+        under the escaped, dotted instance names of a flattened netlist. Cells
+        inside a netlist module instance are named instance/cell.
         """
         names = []
-        for handle in self.unit:
-            if type(handle).__name__ != "HierarchyObject" or not handle._def_name.startswith(("DFF", "fake")):
-                continue
-            try:
-                pins = [pin for pin in handle if pin._name in ("Q", "QN", "rd_out")]
-                if any(not pin.value.is_resolvable for pin in pins):
-                    names.append(handle._name)
-            except (AttributeError, ValueError) as error:
-                names.append(f"{handle._name} (not read: {error})")
+
+        def visit(scope, prefix):
+            for handle in scope:
+                if type(handle).__name__ != "HierarchyObject":
+                    continue
+                if handle._def_name.startswith("gates_"):
+                    visit(handle, f"{prefix}{handle._name}/")
+                    continue
+                if not handle._def_name.startswith(("DFF", "fake")):
+                    continue
+                try:
+                    pins = [pin for pin in handle if pin._name in ("Q", "QN", "rd_out")]
+                    if any(not pin.value.is_resolvable for pin in pins):
+                        names.append(prefix + handle._name)
+                except (AttributeError, ValueError) as error:
+                    names.append(f"{prefix}{handle._name} (not read: {error})")
+        visit(self.unit, "")
         return names
 
     def snapshot(self):
         """Control outputs of the unit unknown now, in or out of rst."""
-        bad = [port._name for port in self.ports if not port.value.is_resolvable]
+        bad = [name for name, port in zip(UNIT_CONTROL, self.ports) if not port.value.is_resolvable]
         return f"rst {self.unit.rst.value}, unknown now: {', '.join(bad) or 'none'}"
 
     def problem(self):
@@ -212,7 +231,7 @@ class UnitWatch:
             return ""
         first = ", ".join(f"{name} (cycle {cycle})" for name, cycle in sorted(self.names.items(),
                                                                                key=lambda item: item[1]))
-        return f"unknown control outputs of {UNIT} after rst: {first}"
+        return f"unknown control outputs of {self.label} after rst: {first}"
 
 
 async def gate_start(dut):
@@ -224,8 +243,8 @@ async def gate_start(dut):
         dut._log.info(f"{side}: {power_up(instance, rng)} unknown regs and memory words set at random")
     watch = UnitWatch(dut)
     if len(watch.ports) != len(UNIT_CONTROL) or not watch.ports:
-        raise AssertionError(f"control outputs of {UNIT} not found: {UNIT_CONTROL}")
-    dut._log.info(f"{UNIT}: watching {len(watch.ports)} control outputs: {' '.join(UNIT_CONTROL)}")
+        raise AssertionError(f"control outputs of {watch.label} not found: {UNIT_CONTROL}")
+    dut._log.info(f"{watch.label}: watching {len(watch.ports)} control outputs: {' '.join(UNIT_CONTROL)}")
     cocotb.start_soon(watch.run())
     for side in ("a", "b"):
         cocotb.start_soon(watch_unknowns(dut, side))

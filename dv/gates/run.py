@@ -25,10 +25,13 @@ PHYSICAL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 OUTPUT = re.compile(r"^\s*output\s+(?:wire\s+)?(\[[^\]]*\]\s*)?(\w+)\s*;", re.M)
 CONTROL = re.compile(r"valid|ready|err|irq|^link_rst$")
 STROBE = re.compile(r"grant|pop|push|take|_we$")
+TOP_CONTROL = re.compile(r"(valid|ready)$|^pcs_tx_sof$|^s_apb_pslverr$|^irq$|^err_(cor|uncor)$")
 
 # UNITS
-# Instance in gsl_top, module, build, and the pair tests of its row.
+# Instance in gsl_top, module, build, and the pair tests of its row. The top row
+# puts the whole netlist of gsl_top in instance A.
 TRAFFIC = "short_traffic"
+TOP = "top"
 UNITS = [
     ("u_axi_tx", "gsl_axi_tx", "mem", [TRAFFIC]),
     ("u_cpl", "gsl_cpl", "mem", [TRAFFIC]),
@@ -42,6 +45,7 @@ UNITS = [
     ("u_time", "gsl_time", "mem", [TRAFFIC, "sync_exchange"]),
     ("u_csr", "gsl_csr", "mem", [TRAFFIC, "register_fields"]),
     ("u_coh", "gsl_coh", "coh", ["coh_traffic"]),
+    (TOP, "gsl_top", "mem", [TRAFFIC]),
 ]
 BENCH = {
     "mem": (ROOT / "dv" / "top" / "tb_pair.v", "tb_pair", "gsl_mem.f", {"COHERENT": 0, "LAYOUT": 1}),
@@ -75,16 +79,22 @@ def check(results):
 
 # RESET CHECK OF THE WHOLE NETLIST
 
-def whole_netlist(synth, out):
-    """One file of the unit netlists and the glue of gsl_top, every module renamed gates_*."""
+def whole_text(synth):
+    """The unit netlists and the glue of gsl_top in one text, every module renamed gates_*."""
     units = (synth / "jobs").read_text().split()
+    missing = [unit for unit in units if not (synth / f"{unit}.v").is_file()]
+    if missing:
+        raise SystemExit(f"no netlist of {', '.join(missing)} in {synth}")
     text = "\n".join((synth / f"{unit}.v").read_text() for unit in units)
     names = sorted({name for name in MODULE.findall(text) if name.startswith("gsl_")})
     if "gsl_top" not in names:
         raise SystemExit(f"no gsl_top in the netlists of {synth}")
-    text = re.sub(r"\b(" + "|".join(names) + r")\b", r"gates_\1", text)
+    return re.sub(r"\b(" + "|".join(names) + r")\b", r"gates_\1", text)
+
+
+def whole_netlist(synth, out):
     out.mkdir(parents=True, exist_ok=True)
-    return write_changed(out / "gsl_top_gates.v", text)
+    return write_changed(out / "gsl_top_gates.v", whole_text(synth))
 
 
 def reset_check(synth, out):
@@ -136,11 +146,7 @@ def unit_netlist(path, module, instance, top):
         text, count = re.subn(r"^(module gates_" + module + r")\b", r"\1 #(" + declared + ")", text, flags=re.M)
         if count != 1:
             raise SystemExit(f"module {module} not found once in {path}")
-    cells = {}
-    for name in CELL.findall(text):
-        if not PHYSICAL.match(name):
-            cells[name] = cells.get(name, 0) + 1
-    return text, sum(cells.values()), sum(count for name, count in cells.items() if name.startswith("fake"))
+    return (text, *count_cells(text))
 
 
 def control_ports(text, module, instance, top):
@@ -149,7 +155,7 @@ def control_ports(text, module, instance, top):
     Error outputs are those named err and those that gsl_top wires into the
     CSR error events, whatever their name (cp_timeout, lr_bad_flit).
     """
-    body = re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
+    body = module_body(text, module)
     outputs = [name for _, name in OUTPUT.findall(body)]
     wide = {name for width, name in OUTPUT.findall(body) if width}
     events = set()
@@ -231,6 +237,79 @@ def explain(text, entry):
     return lines
 
 
+def module_body(text, module):
+    return re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
+
+
+def input_ports(body):
+    return re.findall(r"^\s*input\s+(?:wire\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", body, flags=re.M)
+
+
+def count_cells(text):
+    """Cells without tap, filler and decap cells, and the macros among them."""
+    cells = {}
+    for name in CELL.findall(text):
+        if not PHYSICAL.match(name):
+            cells[name] = cells.get(name, 0) + 1
+    return sum(cells.values()), sum(count for name, count in cells.items() if name.startswith("fake"))
+
+
+# WHOLE NETLIST IN THE PAIR
+
+def top_netlist(synth, out):
+    """The whole memory-build netlist as gates_gsl_top, with its control outputs and inputs.
+
+    The watched outputs are the control outputs of gsl_top that the pair monitor
+    checks, and every unit's control outputs as instance.port, so that the first
+    unknown one names its unit. Unknown flip-flops and macros are reported as
+    instance/cell.
+    """
+    text = whole_text(synth / "mem")
+    rtl = (ROOT / "rtl" / "gsl_top.v").read_text()
+    header = re.search(r"\bgsl_top\s*#\s*\(((?:[^()]|\([^()]*\))*)\)\s*u_a\b", BENCH["mem"][0].read_text())
+    params = re.findall(r"\.(\w+)\s*\(", header.group(1)) if header else []
+    if params:
+        # The bench's parameters are taken as unused ones; the netlist is already the memory build at LAYOUT=1.
+        declared = ", ".join(f"parameter {name} = 0" for name in params)
+        text, count = re.subn(r"^(module gates_gsl_top)\b", r"\1 #(" + declared + ")", text, flags=re.M)
+        if count != 1:
+            raise SystemExit("module gsl_top not found once in the whole netlist")
+    body = module_body(text, "gsl_top")
+    control = [name for _, name in OUTPUT.findall(body) if TOP_CONTROL.search(name)]
+    inputs = input_ports(body)
+    for instance, module, build, _ in UNITS:
+        if build != "mem" or instance == TOP:
+            continue
+        if not re.search(r"^\s*gates_" + module + r"\s+\\?" + re.escape(instance) + r"\s*\(", body, flags=re.M):
+            raise SystemExit(f"instance {instance} of {module} not found in the whole netlist")
+        unit = module_body(text, module)
+        control += [f"{instance}.{name}" for name in control_ports(text, module, instance, rtl)]
+        inputs += [f"{instance}.{name}" for name in input_ports(unit)]
+    cells, macros = count_cells(text)
+    out.mkdir(parents=True, exist_ok=True)
+    return text, control, inputs, write_changed(out / "gsl_top_gates.v", text), cells, macros
+
+
+def explain_top(text, entry):
+    """The unknown flip-flops and macros behind the first unknown outputs, unit by unit."""
+    modules = {instance: module for instance, module, build, _ in UNITS if build == "mem" and instance != TOP}
+    lines = []
+    for port in entry.get("first_unknown", []):
+        instance, _, name = port.rpartition(".")
+        if instance:
+            prefix = instance + "/"
+            sources = [source[len(prefix):] for source in entry.get("unknown_sources", []) if source.startswith(prefix)]
+            inputs = [net.split(".", 1)[1] for net in entry.get("unknown_inputs", []) if net.startswith(instance + ".")]
+            body = module_body(text, modules[instance])
+        else:
+            sources = [source for source in entry.get("unknown_sources", []) if "/" not in source]
+            inputs = [net for net in entry.get("unknown_inputs", []) if "." not in net]
+            body = module_body(text, "gsl_top")
+        found = explain(body, {"first_unknown": [name], "unknown_sources": sources, "unknown_inputs": inputs})
+        lines += [f"{instance}.{line}" if instance else line for line in found]
+    return lines
+
+
 def gates_top(top, module, instance):
     """gsl_top as gates_top with the one unit instance taken from the netlist."""
     match, _ = instantiation(top, instance)
@@ -243,9 +322,9 @@ def gates_top(top, module, instance):
     return text
 
 
-def bench(build, out):
+def bench(build, out, module="gates_top"):
     path, toplevel, _, _ = BENCH[build]
-    text, count = re.subn(r"\bgsl_top(\s*#\((?:[^()]|\([^()]*\))*\)\s*u_a\b)", r"gates_top\1", path.read_text())
+    text, count = re.subn(r"\bgsl_top(\s*#\((?:[^()]|\([^()]*\))*\)\s*u_a\b)", module + r"\1", path.read_text())
     if count != 1:
         raise SystemExit(f"instance u_a not found in {path.name}")
     return write_changed(out / path.name, text)
@@ -265,21 +344,27 @@ def run_row(instance, synth, layouts, out):
         summary.write_text(json.dumps(row, indent=1))
         return row
 
-    kind, path = find_netlist(instance, build, synth, layouts)
-    row.update(netlist=kind, path=str(path))
-    print(f"{instance}: {kind} netlist {path}", flush=True)
-    if not path.is_file():
-        return finish(f"no netlist at {path}")
-    top = (ROOT / "rtl" / "gsl_top.v").read_text()
-    text, cells, macros = unit_netlist(path, module, instance, top)
-    row.update(cells=cells, macros=macros)
-    control = control_ports(text, module, instance, top)
+    if instance == TOP:
+        text, control, inputs, netlist, cells, macros = top_netlist(synth, out)
+        row.update(netlist="synthesis", path=str(synth / build), cells=cells, macros=macros)
+        sources = [bench(build, out, "gates_gsl_top"), *models(), netlist]
+        unit = ""
+    else:
+        kind, path = find_netlist(instance, build, synth, layouts)
+        row.update(netlist=kind, path=str(path))
+        print(f"{instance}: {kind} netlist {path}", flush=True)
+        if not path.is_file():
+            return finish(f"no netlist at {path}")
+        top = (ROOT / "rtl" / "gsl_top.v").read_text()
+        text, cells, macros = unit_netlist(path, module, instance, top)
+        row.update(cells=cells, macros=macros)
+        control = control_ports(text, module, instance, top)
+        inputs = input_ports(module_body(text, module))
+        netlist = write_changed(out / f"{instance}_gates.v", text)
+        wrapper = write_changed(out / "gates_top.v", gates_top(top, module, instance))
+        sources = [wrapper, bench(build, out), *models(), netlist]
+        unit = PATH.get(instance, instance)
     row["control"] = control
-    body = re.search(r"^module gates_" + module + r"\b.*?^endmodule", text, flags=re.M | re.S).group(0)
-    inputs = re.findall(r"^\s*input\s+(?:wire\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", body, flags=re.M)
-    netlist = write_changed(out / f"{instance}_gates.v", text)
-    wrapper = write_changed(out / "gates_top.v", gates_top(top, module, instance))
-    tb_file = bench(build, out)
     _, toplevel, file_list, parameters = BENCH[build]
 
     # BUILD
@@ -287,7 +372,7 @@ def run_row(instance, synth, layouts, out):
     runner = get_runner("icarus")
     try:
         runner.build(
-            sources=gsl_runner.file_list(file_list) + [wrapper, tb_file, *models(), netlist],
+            sources=gsl_runner.file_list(file_list) + sources,
             includes=[ROOT / "rtl"],
             hdl_toplevel=toplevel,
             parameters=parameters,
@@ -308,7 +393,7 @@ def run_row(instance, synth, layouts, out):
         results.unlink(missing_ok=True)
         report.unlink(missing_ok=True)
         env = {"GSL_LAYOUT": "1", "GSL_COHERENT": str(parameters["COHERENT"]),
-               "GSL_COHERENT_B": str(parameters.get("COHERENT_B", 0)), "GSL_GATES_UNIT": PATH.get(instance, instance),
+               "GSL_COHERENT_B": str(parameters.get("COHERENT_B", 0)), "GSL_GATES_UNIT": unit,
                "GSL_GATES_CONTROL": " ".join(control), "GSL_GATES_INPUTS": " ".join(inputs),
                "GSL_GATES_BENCH": str(BENCH[build][0]),
                "GSL_GATES_REPORT": str(report)}
@@ -327,7 +412,7 @@ def run_row(instance, synth, layouts, out):
             passed = entry["passed"] = False
             reasons.append(f"{testcase} wrote no report")
         if entry.get("first_unknown"):
-            entry["cone"] = explain(text, entry)
+            entry["cone"] = explain_top(text, entry) if instance == TOP else explain(text, entry)
             print("\n".join(entry["cone"]), flush=True)
         row["tests"].append(entry)
         if not passed and entry.get("error"):
