@@ -90,7 +90,7 @@ These run outside `make ci`:
 | `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
-| `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, and runs one row per unit with that unit's netlist in instance A of the pair (Gate level) |
+| `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, runs one row per unit with that unit's netlist in instance A of the pair, and a top row with the whole memory-build netlist in instance A (Gate level) |
 | `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
 | `make model` | the Murphi models with rumur |
 | `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill |
@@ -143,6 +143,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
 | each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (four rerun alone on the final RTL, Gate level) | `make gates` |
+| whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 13.4 minutes | `make gates GATES_ROWS=top` |
 
 ## Coverage
 
@@ -208,6 +209,12 @@ otherwise its `make synth LAYOUT=1` netlist. The three units that
 `make pnr` splits into blocks go in whole, from synthesis. Cells are the
 PDK's `verilog/stdcell` models and macros the RAM models of `dv/ram`.
 
+The top row puts the whole memory-build netlist of `make synth LAYOUT=1`
+(the eleven unit netlists and the glue of `gsl_top`) in instance A, with B
+in RTL, and runs `short_traffic`. Its control outputs are the 23 that the
+pair's own monitor checks on `gsl_top` and the 75 of the units inside the
+netlist, so that the first unknown one names its unit.
+
 The netlist's flip-flops and macros start at X and are clocked with `rst`
 held from the first edge, while the unknown registers of the RTL are set at
 random, as Verilator does. A row passes only if its tests pass and no
@@ -232,7 +239,12 @@ measured by one run of `make gates`, given the finished `make synth
 LAYOUT=1` netlists of the memory build and the routed `u_coh` (24 minutes
 with the reset check, on eight cores shared with two layouts and other
 builds), with four rows rerun afterwards as noted below the table. No
-other whole unit had a routed netlist. Cells are counted
+other whole unit had a routed netlist. The top row was measured on its own
+by `make gates GATES_ROWS=top`, with `GATES_SYNTH` set to a fresh
+`make synth LAYOUT=1` of the memory build on the current RTL (14 minutes).
+That run took 15.6 minutes with the reset check, which passed again on the
+same netlist. The Icarus compile of the top row peaks at 4.6 GB and its
+simulation at 1.7 GB (resident size sampled every 5 s). Cells are counted
 without tap, filler and decap cells.
 
 | unit | netlist | tests | cycles | result | minutes | by |
@@ -249,6 +261,7 @@ without tap, filler and decap cells.
 | `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.9 | `make gates` |
 | `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 4.3 | `make gates` |
 | `gsl_coh` (`u_coh`, coherent build) | synthesis, 14,793 cells | `coh_traffic` | 3,508 | pass | 8.8 | `make gates` (row `u_coh` alone, on the RTL after the coherence port change) |
+| `gsl_top`, whole (`top`) | synthesis, 452,883 cells with 166 macros | `short_traffic` | 3,460 | pass | 13.4 | `make gates GATES_ROWS=top` |
 
 The `gsl_axi_tx` row first failed at the first write after bring-up. The
 netlist's next-state logic of the write beat counter (`beat_left_reg`)
