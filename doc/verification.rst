@@ -3034,8 +3034,10 @@ In simulation ``gsl_link_tx_sva`` checks the cadence of 29 cycles
 31 cycles (``credit_unit_in_time``) on the real transmitter in every test,
 outside replays, owed init flits and the 31 cycles after them, and
 ``credit_unit_forward`` in every cycle. The step from stage A to ``pcs_tx``
-has no concurrent assertion of its own, and only the return it gives is
-checked there. The top-level tests measure the return at every freed credit,
+is checked as in the proof by ``credit_unit_header_out`` (a header fixed in
+stage A starts on ``pcs_tx`` three cycles later with the count it took) and
+``credit_unit_header_only`` (no other flit carries a credit unit), both
+outside link resets. The top-level tests measure the return at every freed credit,
 replays included (Results).
 
 The times in the ``gsl_credit`` rows come from ``dv/formal/run.py`` run on

@@ -250,6 +250,15 @@ module gsl_link_tx_sva #(
   credit_unit_cadence :
   assert property (@(posedge clk) disable iff (rst || link_rst) cu_wait < CU_CADENCE);
 
+  // A header fixed in stage A starts on pcs_tx three cycles later with the
+  // count it took, and no other flit carries a credit unit.
+  credit_unit_header_out :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      cu_fix |-> ##3 (tx_cu && (pcs_tx_unit0 == $past(cr_cu, 3))));
+  credit_unit_header_only :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      tx_cu |-> $past(cu_fix, 3));
+
   wire [`GSL_UNIT_W-1:0] cu_wire_now = tx_cu ? pcs_tx_unit0 : cu_wire;
   reg [`GSL_UNIT_W-1:0] cu_history[0:CU_RETURN-1];  // cr_cu of the last cycles, newest first
   wire [`GSL_UNIT_W-1:0] cu_due = cu_history[CU_RETURN-1];
