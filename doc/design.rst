@@ -1522,6 +1522,11 @@ whose flip-flops start at X, and the macros are the RAM models of
   ``build/gates/summary.md`` gets one line per unit from its latest run.
   A unit that has no netlist, does not build or does not finish gets a
   failing line with its reason.
+* Top row (row ``top``). Instance A is the whole memory-build netlist of
+  ``gsl_top``, the eleven unit netlists with the glue of the top, and B
+  stays RTL. The unit monitor watches the control outputs of every unit
+  inside the netlist as well as those of ``gsl_top``, so the first unknown
+  output names its unit. ``GATES_ROWS`` picks rows by instance name.
 
 In a row, both instances are clocked for four cycles with ``rst`` held
 before the environment starts, then the unknown registers and memory words
