@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import gsl_codec as codec
-from cocotb_coh import INGRESS, credits_left, row_line, setup, starve_rsp, wait_for
+from cocotb_coh import INGRESS, check_registers, row_line, setup, starve_rsp, wait_for
 from gsl_cohagent import R_COH_CNT, R_COH_REFUSE_ADDR, R_COH_REFUSE_LOG, R_COH_SNP_CREDIT, R_COH_STATUS
 from gsl_cohagent import SNP_INGRESS, SNP_POOL, TRACKER
 from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, MAP, R_CNT, R_CTRL, Env
@@ -184,6 +184,8 @@ async def snoop_behind_gos_many_lines(dut):
     env.log.info(f"packed: GO(X) {go_x1.packed}, GO(Y) {go_y.packed}, GO(X) {go_x2.packed}, GO(V) {go_v.packed}, "
                  + ", ".join(f"SNP({n.upper()}) {e.packed}" for n, e in snp.items()))
     no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -255,6 +257,8 @@ async def go_snoop_interleaved_full_rate(dut):
         env.error(f"a: CNT_SNP_HELD rose by {held}, expected one for each of the {len(pairs)} snoops taken "
                   f"while the GO to their line was in the tracker")
     no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -409,6 +413,8 @@ async def rx_held_each_channel(dut):
             env.error(f"b: {entry.channel.upper()} txn {entry.txn:#x} delivered at {entry.delivered}, before the "
                       f"GO ahead of it at {first[-1].delivered}")
     no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -609,6 +615,8 @@ async def coh_quiet_link_edges(dut):
     env.log.info(f"snoop after GO (cycles after, GO latency, snoop latency, held): {results}")
     await env.coh_drain()
     no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -771,6 +779,8 @@ async def coh_fields_at_limits(dut):
             env.error(f"{side}: {len(delivered)} of {3 * len(cases)} messages with fields at their limits "
                       f"delivered")
     no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -818,6 +828,8 @@ async def snoop_counts_go_in_its_flit(dut):
             env.error(f"b: snoop delivered at {snoop_entry.delivered}, GO packed ahead of it at "
                       f"{go_entry.delivered}")
     no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()
 
 
@@ -842,7 +854,6 @@ async def link_reset_at_grant(dut):
     env = await setup(dut, watchdog=600000)
     track_deliveries(env)
     await env.bring_up()
-    a = env.agent["a"]
     port = env.ports["a"]
     fresh = Lines(0x7F800)
     outcome = []
@@ -971,4 +982,141 @@ async def coh_drop_during_bringup(dut):
         for index in range(6):
             env.agent[side].send(("go", "snp", "srsp")[index % 3], fresh())
     await env.coh_drain()
+    await env.finish()
+
+
+# A SNOOP BEHIND A GO STILL ON THE PORT
+
+@cocotb.test()
+async def snoop_behind_waiting_go(dut):
+    """With the tracker full, GO(X) waits on coh_go_tx. SNP(X) offered after it must not be taken
+    before it, and is delivered after it."""
+    env = await setup(dut)
+    track_deliveries(env)
+    await env.bring_up()
+    a = env.agent["a"]
+    fresh = Lines(0x7A000)
+    tracker = TRACKER[env.layout]
+    await starve_rsp(env, "a", [fresh() for _ in range(tracker)])
+    await wait_for(env, lambda: a.pending() == 0, 600, "the tracker to fill")
+    x = fresh()
+    go_x = a.send("go", x)
+    await env.cycles(20)
+    snoop_x = a.send("snp", x)
+    await env.cycles(300)
+    snp_x = entry_of(env, "a", "snp", snoop_x)
+    if entry_of(env, "a", "go", go_x) is not None:
+        env.error("a: GO(X) taken with the tracker full")
+    if snp_x is not None:
+        env.error(f"a: SNP(X) taken at {snp_x.cycle} while GO(X) to its line waited on coh_go_tx")
+    env.agent["b"].hold["go"] = False
+    await env.coh_drain()
+    go_entry = entry_of(env, "a", "go", go_x)
+    snp_x = entry_of(env, "a", "snp", snoop_x)
+    if go_entry is None or snp_x is None or not go_entry.cycle < snp_x.cycle:
+        env.error(f"a: GO(X) taken at {go_entry and go_entry.cycle}, SNP(X) at {snp_x and snp_x.cycle}, "
+                  f"expected the GO first")
+    elif snp_x.delivered is None or snp_x.delivered <= go_entry.delivered:
+        env.error(f"b: SNP(X) delivered at {snp_x.delivered}, GO(X) at {go_entry.delivered}")
+    no_go_snoop_same_cycle(env)
+    await check_registers(env)
+    await env.finish()
+
+
+# SNOOP POOL ORDER
+
+@cocotb.test()
+async def snoop_pool_order(dut):
+    """With both SNP and RSP credits out, the pool holds S1 to line P, S2 to line Q (held by GO(Q) in
+    the tracker), S3 to line P and S4 to line R. As SNP credits come back one at a time, S1, S3 and S4
+    leave in that order, and S2 leaves only after GO(Q)."""
+    env = await setup(dut, watchdog=400000)
+    track_deliveries(env)
+    await env.bring_up()
+    a, b = env.agent["a"], env.agent["b"]
+    fresh = Lines(0x7B000)
+    snp_ingress = SNP_INGRESS[env.layout]
+    b.hold["snp"] = True
+    for _ in range(snp_ingress + STAGE):
+        await offer(env, "a", "snp", fresh(), gap=10)
+    await starve_rsp(env, "a", [])
+    await env.cycles(100)
+    p, q, r = fresh(), fresh(), fresh()
+    go_q = a.send("go", q)
+    await wait_for(env, lambda: a.pending() == 0, 200, "GO(Q)")
+    names = ("S1", "S2", "S3", "S4")
+    snoops = [a.send("snp", line) for line in (p, q, p, r)]
+    await wait_for(env, lambda: a.pending() == 0, 400, "the pool to fill")
+    await env.cycles(100)
+    await expect_fields(env, "a", "with the pool full", pool=4, tracker=1, snp_credit=0)
+    entries = [entry_of(env, "a", "snp", m) for m in snoops]
+    if any(e is None for e in entries):
+        env.error("a: the four snoops were not all taken into the pool")
+        await env.finish(drain=False, memory=False, balanced=False)
+        return
+    order = []
+    for step in range(3):
+        await take_one(env, "b", "snp")
+        await env.cycles(120)
+        sent = [name for name, e in zip(names, entries) if e.packed is not None and name not in order]
+        order += sent
+        env.log.info(f"after SNP credit {step + 1}: sent {sent}")
+    if order != ["S1", "S3", "S4"]:
+        env.error(f"a: with one SNP credit at a time the pool sent {order}, expected S1, S3, S4 and S2 held")
+    b.hold["snp"] = False
+    await env.cycles(200)
+    if entries[1].packed is not None:
+        env.error(f"a: S2 sent at {entries[1].packed} while GO(Q) waited in the tracker")
+    b.hold["go"] = False
+    await env.coh_drain()
+    go_entry = entry_of(env, "a", "go", go_q)
+    if entries[1].packed is None or go_entry.packed is None or entries[1].packed < go_entry.packed:
+        env.error(f"a: S2 packed at {entries[1].packed}, GO(Q) at {go_entry.packed}")
+    no_go_snoop_same_cycle(env)
+    await check_registers(env)
+    await env.finish()
+
+
+# COHERENCE OPCODES AT A MEMORY BUILD
+
+@cocotb.test()
+async def coh_opcode_at_memory_build(dut):
+    """A memory-build B receives a GO, an SRSP and a SNP written into A's flits by the link model. Each
+    is a protocol error at B, a link reset with PROTOCOL there and PEER_RESET at A."""
+    from cocotb_errors import ERRU_PROTOCOL, MgtInjector, back_up, before_fault, clear_status, expect_status
+    from cocotb_errors import keep_sending
+    from gsl_env import ERRC_PEER_RESET, R_RESET_QUAR, R_RESP_LIFETIME
+
+    env = await setup(dut)
+    await env.bring_up()
+    # tags outstanding at each link reset come back after RESET_QUAR, which must exceed the peer's
+    # RESP_LIFETIME plus one
+    for side in ("a", "b"):
+        await env.csr_write(side, R_RESP_LIFETIME, 1)
+        await env.csr_write(side, R_RESET_QUAR, 3)
+    line = row_line(0x4E000)
+    cases = [("GO", codec.OP_GO, "rsp"), ("SRSP", codec.OP_SRSP, "rsp"), ("SNP", codec.OP_SNP, "snp")]
+    for name, op, channel in cases:
+        for side in ("a", "b"):
+            await clear_status(env, side)
+        resets = {side: await env.csr_read(side, R_CNT["LINK_RESET"]) for side in ("a", "b")}
+        marks = before_fault(env)
+        injector = MgtInjector(env, "a", channel=channel)
+        stop = {"done": False}
+        sender = cocotb.start_soon(keep_sending(env, "a", stop))
+        injector.send(codec.encode_coherence(op, 0x321, AGENT["a"], AGENT["b"], 6, line))
+        await injector.wait()
+        await env.cycles(100)
+        stop["done"] = True
+        await sender
+        await expect_status(env, "b", uncor=1 << ERRU_PROTOCOL)
+        await back_up(env, marks)
+        await expect_status(env, "a", uncor=0, cor_has=(ERRC_PEER_RESET,))
+        for side in ("a", "b"):
+            count = await env.csr_read(side, R_CNT["LINK_RESET"])
+            if count != resets[side] + 1:
+                env.error(f"{side}: {name} at the memory build gave {count - resets[side]} link resets, expected 1")
+        env.link.mutate_when("a", None)
+        env.__dict__.pop("mutate_chains", None)
+    await env.drain()
     await env.finish()

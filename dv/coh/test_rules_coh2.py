@@ -77,3 +77,15 @@ def test_link_reset_at_grant():
 
 def test_coh_drop_during_bringup():
     run("coh_drop_during_bringup", seed=421)
+
+
+def test_snoop_behind_waiting_go():
+    run("snoop_behind_waiting_go", seed=423)
+
+
+def test_snoop_pool_order():
+    run("snoop_pool_order", seed=425)
+
+
+def test_coh_opcode_at_memory_build():
+    run("coh_opcode_at_memory_build", seed=427, coherent_b=0)
