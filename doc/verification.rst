@@ -1976,6 +1976,309 @@ Measured with ``pytest dv/coh``:
      - RSP credits, tracker entries and the output stage of two: 50 at
        ``LAYOUT=1``, 322 at full size
      - 50 and 322, the credits and tracker plus the output stage of two
+   * - GO and SRSP send latency, bursts of ten under writes
+     - exactly 17
+     - 17 in all 60 and 60 messages of ``go_snoop_interleaved_full_rate``
+   * - SNP send latency, the same run
+     - exactly 18
+     - 18 in all 60 messages, one of each kind taken per flit
+   * - send latency one message at a time up to the last credit
+     - exactly 17 and 18
+     - 17 for all 28 GOs and 36 SRSPs, 18 for all 22 snoops of
+       ``rx_held_each_channel``
+   * - GO delivery latency, the same run
+     - exactly 10
+     - 10 in all 78 GOs. An SRSP behind the GO of its flit took 11, a snoop
+       in the flit of a GO 13, where the figure does not apply
+   * - snoops taken with ``coh_snp_rx`` held
+     - SNP credits, stage and pool: 22
+     - 22
+   * - SRSPs taken with ``coh_srsp_rx`` held and two read completions in RSP
+       ingress
+     - stage, 30 credits and the queue: 34
+     - 34
+   * - GOs taken with ``coh_go_rx`` held and seven other entries in RSP
+       ingress
+     - stage, 26 credits and the tracker: 44
+     - 44
+
+Coherent-attach rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The table lists every rule that the interface specification gives for the
+coherent-attach build, with the tests that check it. Where it says every
+test, the coherence model and the wire monitor do the check in every test of
+``dv/coh``. The cases in ``dv/coh/test_rules_coh2.py`` were written for the
+rules that no test checked, or checked at one easy point only. They run at
+``LAYOUT=1`` on the builds of ``test_coh.py``, with ``COHERENT_B=0`` for the
+two cases with a memory-build peer, and every case ends with the checks of
+every test. Each new case also fails if a GO and a snoop are ever taken in
+the same cycle on either side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - memory build: coherence outputs held at zero, inputs ignored, zero
+       SNP credits granted, coherence registers absent
+     - ``memory_build_port``
+   * - every header carries this side's agent ID as source and the port's
+       ``agent`` as destination, ``agent`` on receipt is the source, ``txn``,
+       ``type`` and ``line`` carried unchanged, unused bits zero
+     - every test, ``coh_fields_at_limits`` (every field at its extremes,
+       destinations other than the peer's own ID)
+   * - tracker of 16 (64 at full size), ``coh_go_tx_ready`` low while it is
+       full, GOs sent and delivered in acceptance order
+     - every test, ``go_tracker_full`` (both sizes),
+       ``rx_held_each_channel``, ``link_reset_every_stage``
+   * - a snoop is not offered while the tracker holds an earlier GO to its
+       line, or one of the same cycle
+     - ``snoop_behind_go_no_credit``, ``ce8_snoop_overtakes_go``,
+       ``dr04_snoop_behind_70_gos``, ``snoop_behind_gos_many_lines`` (two
+       GOs to the line among GOs to others, sent one credit at a time)
+   * - pool of 4 (8 at full size), ``coh_snp_tx_ready`` low while it is full
+     - ``go_tracker_full`` (pool full of held snoops),
+       ``rx_held_each_channel`` (pool full for want of SNP credits),
+       ``snoop_pool_order``
+   * - the oldest snoop that no GO holds back goes first, snoops to one line
+       keep their order
+     - every test (order per line), ``snoop_pool_order``,
+       ``snoop_behind_gos_many_lines``
+   * - SRSP queue of two, SRSPs in acceptance order
+     - every test (order), ``rx_held_each_channel``,
+       ``link_reset_every_stage``
+   * - GO and SRSP taken only where a flit can start at ``t+17``, a snoop at
+       ``t+18``, so under back-to-back flits one of each per flit on
+       alternate cycles
+     - ``coh_latency_under_writes``, ``go_snoop_interleaved_full_rate``
+   * - a GO or SRSP waiting on a quiet link is taken in the next cycle
+     - ``coh_quiet_link_edges``
+   * - a GO and a snoop are never taken in one cycle, and a GO presented no
+       later than a snoop to its line is taken first
+     - every new case, ``go_snoop_interleaved_full_rate`` (pairs presented
+       together), ``snoop_behind_waiting_go`` (the GO waits on a full
+       tracker), ``go_snoop_one_cycle_link_down`` (link not ``ACTIVE``,
+       expected failure)
+   * - at most one ``GO``, ``SNP`` and ``SRSP`` of the port per flit, in that
+       order
+     - every test
+   * - each coherence message leaves as its own credits allow
+     - ``snoop_behind_go_no_credit``, ``rx_held_each_channel``
+   * - full rate of one of each kind per flit
+     - ``coh_full_rate``, ``go_snoop_interleaved_full_rate`` (under writes)
+   * - a snoop counts the GOs unpacked before it, one earlier in its own flit
+       included, and is delivered only after them
+     - every test, ``dr04_snoop_behind_70_gos``,
+       ``snoop_counts_go_in_its_flit``
+   * - snoops delivered in arrival order, GOs and SRSPs in the order of RSP
+       ingress, where one at the head holds back the completions behind it
+     - every test (order), ``rx_held_each_channel``
+   * - an output stage of two per ``coh_*_rx`` channel, its credit freed on
+       entry, ``COH_SNP_CREDIT`` counting GOs in the stage
+     - ``go_tracker_full``, ``rstprep_coh_held``, ``rx_held_each_channel``
+       (exact counts on each channel), ``link_reset_every_stage``
+   * - ``COH_STATUS`` and ``COH_SNP_CREDIT`` fields
+     - ``go_tracker_full``, ``coh_mixed_backpressure`` (bounds),
+       ``rx_held_each_channel``, ``link_reset_every_stage``,
+       ``snoop_pool_order``, and at rest in every case that calls the
+       register check
+   * - ``CNT_GO_TX`` and ``CNT_SNP_HELD``
+     - the register check of ``coh_random`` and others,
+       ``go_tracker_full``, ``snoop_behind_gos_many_lines``,
+       ``go_snoop_interleaved_full_rate`` (exact counts)
+   * - send latencies of 17 and 18 and the delivery latency of 10
+     - ``coh_latency``, ``coh_latency_under_writes``,
+       ``go_snoop_interleaved_full_rate``, ``rx_held_each_channel`` (up to
+       the last credit), ``coh_quiet_link_edges`` (a snoop right after the
+       grant of a GO to its line)
+   * - ready low in ``rst`` and in the link reset cycle, valid low from the
+       second cycle of ``rst`` and in the link reset cycle
+     - ``rst_root_held``, ``rstprep_coh_held``, ``rst_endpoint_inflight``,
+       ``rst_first_cycle_coh`` (ready in the first cycle of ``rst``)
+   * - a message presented in the first cycle after a reset is taken,
+       dropped and counted
+     - ``link_reset_coh``, ``rst_one_side_coh`` (GO),
+       ``link_reset_every_stage`` (GO, SRSP and snoop),
+       ``link_reset_at_grant``
+   * - messages sent only in ``ACTIVE`` and ``RSTPREP`` to a peer with a snoop
+       channel, others taken, dropped and counted
+     - ``coh_drop_down`` (``DOWN``), ``coh_drop_during_bringup`` (``INIT``,
+       ``BOOT`` and ``CAP``), ``memory_build_peer``, ``rstprep_coh_held``
+   * - a link reset drops and counts every message this side holds, and
+       loses uncounted those granted or on the wire
+     - ``link_reset_every_stage`` (exact counts with every place full),
+       ``link_reset_at_grant`` (a GO and a snoop in each place at the
+       calendar), ``link_reset_coh``, ``rst_root_held``,
+       ``rst_endpoint_inflight`` (bounds)
+   * - nothing is delivered across a link reset, GO counts start again at
+       zero
+     - every test, ``link_reset_every_stage``, ``link_reset_coh``
+   * - ``rst`` clears all of it, counters included
+     - ``rst_root_held``
+   * - ``AxUSER`` requests complete with SLVERR in the memory build, without
+       a message
+     - ``memory_build_port``, ``memory_peer_coherent_requests``
+   * - a coherent request to a non-coherent window gets SLVERR in both
+       builds, and the coherent build logs and counts it
+     - ``coh_refuse_log``, ``coherent_to_noncoh_window``,
+       ``coherent_window_edges`` (pieces on both sides of a window edge,
+       atomics), ``memory_peer_coherent_requests`` (memory-build completer)
+   * - a coherence opcode at a memory build, and a ``SNP`` continuing into the
+       next flit, are protocol errors
+     - ``coh_opcode_at_memory_build``, ``coh_snoop_split``
+   * - SNP credits conserved
+     - every test
+
+The new cases, with the CPU seconds of one run of ``pytest -n 2
+dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
+place (169 seconds in all, 150 seconds of wall time). ``make test`` runs
+the same cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``snoop_behind_gos_many_lines``
+     - GO(X), GO(Y), GO(X) and GO(V) in the tracker without RSP credits,
+       then snoops to X, Z, Y and W. Z and W leave at once and X and Y stay
+       (tracker 4, pool 2). With credits released one at a time, SNP(Y)
+       leaves after GO(Y) and SNP(X) only after the second GO(X). Z and W
+       are delivered after the GOs ahead of them, and ``CNT_SNP_HELD`` rises
+       by exactly 2
+     - 9.2
+   * - ``go_snoop_interleaved_full_rate``
+     - six bursts of ten GOs, ten snoops and ten SRSPs offered at once while
+       A's flits run back to back under 256-byte writes, and 18 pairs of a
+       GO and a snoop to one line presented in the same cycle. Every GO and
+       SRSP leaves at 17 and every snoop at 18, each burst is taken one per
+       flit, the GO of a pair first, every GO is delivered at 10 and
+       ``CNT_SNP_HELD`` rises by one per pair
+     - 10.5
+   * - ``coh_quiet_link_edges``
+     - GOs and SRSPs on a quiet link are taken one cycle after they are
+       presented. A snoop presented one to eight cycles after a GO to its
+       line leaves at 18 and is not counted held once the GO is granted
+     - 7.5
+   * - ``rx_held_each_channel``
+     - B holds ``coh_snp_rx``, then ``coh_srsp_rx``, then ``coh_go_rx``. With
+       the snoops held, A takes exactly 22 (16 SNP credits, the stage and the
+       pool), ``COH_STATUS`` and ``COH_SNP_CREDIT`` show them, and 40 GOs and
+       40 SRSPs are delivered and B's reads complete meanwhile. With an SRSP at the head
+       of RSP ingress, B's reads behind it wait, snoops are still delivered,
+       and A takes exactly 34 SRSPs. With a GO at the head, SRSPs, reads and
+       snoops behind it wait and A takes exactly 44 GOs. Every message sent
+       one at a time leaves at its figure, the last credit included
+     - 12.5
+   * - ``link_reset_every_stage``
+     - 18 snoops in B's SNP ingress and stage, 20 GOs and 14 SRSPs in its RSP
+       ingress and GO stage, and at A a full tracker, a full pool (two
+       snoops held by GOs, two by credits) and a full SRSP queue. A's link
+       reset counts exactly 24 (with a GO and an SRSP taken in its first
+       cycle) and B's peer reset 50 to 52. A link reset at rest counts only
+       the snoop taken in its first cycle, and new GOs and snoops flow after
+     - 11.1
+   * - ``link_reset_at_grant``
+     - a GO and then a snoop offered from 25 cycles before a written link
+       reset to just after it, 13 times. Each one still in the tracker or
+       pool is counted, each one granted and not yet on ``pcs_tx`` is lost
+       uncounted, and each whose flit had begun is delivered
+     - 46.8
+   * - ``coh_fields_at_limits``
+     - ``txn``, ``type``, ``line`` and destination at their extremes both
+       ways, with destinations other than the peer's ID
+     - 5.7
+   * - ``snoop_counts_go_in_its_flit``
+     - a snoop and then a GO to another line, zero to three cycles apart,
+       with B holding ``coh_go_rx``. Where the two share a flit the snoop
+       waits for the GO
+     - 6.3
+   * - ``snoop_behind_waiting_go``
+     - GO(X) waits on a full tracker, and SNP(X) presented after it is not
+       taken before it and is delivered after it
+     - 7.0
+   * - ``snoop_pool_order``
+     - SNP and RSP credits out, the pool holding S1 to P, S2 to Q behind
+       GO(Q), S3 to P and S4 to R. With one SNP credit at a time they leave
+       as S1, S3, S4, and S2 only after GO(Q)
+     - 6.8
+   * - ``rst_first_cycle_coh``
+     - B's agent keeps a GO, a snoop and an SRSP valid as ``rst`` of B rises.
+       Every ``coh_*_tx_ready`` is low in the first cycle of ``rst``, and the
+       link comes back after A's peer reset. It uses
+       ``GslCohModelOwnReset``, as the cases of ``test_coh_mixed.py`` do
+     - 7.5
+   * - ``go_snoop_one_cycle_link_down``
+     - a GO and a snoop presented in the same cycle on a ``DOWN`` link,
+       before the link is enabled and after a written link reset, to another
+       line and to the GO's own line. Both must be taken and dropped in
+       different cycles, the GO first. Strict expected failure, below
+     - 8.0
+   * - ``coh_drop_during_bringup``
+     - messages offered on both sides from ``LINK_EN`` through ``INIT``,
+       ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
+       delivered
+     - 4.7
+   * - ``coherent_window_edges``
+     - four-row coherent reads and writes across the edge of a non-coherent
+       window into a coherent one, plain bursts over the same rows, and
+       coherent atomics to the non-coherent window. Refused pieces get
+       SLVERR and the others OKAY, ``CNT_COH_REFUSED`` and ``CNT_REFUSED``
+       count three pieces and the atomic, and ``COH_REFUSE_LOG`` logs the
+       first piece, and after a clear the atomic
+     - 5.9
+   * - ``memory_peer_coherent_requests`` (``COHERENT_B=0``)
+     - A's coherent reads, writes and atomics run at a memory-build B with
+       ``AxUSER`` set on its ``m_axi``, those to its non-coherent window are
+       refused and counted in ``CNT_REFUSED``, and B's own ``AxUSER``
+       requests complete with SLVERR without a message
+     - 5.6
+   * - ``coh_opcode_at_memory_build`` (``COHERENT_B=0``)
+     - a ``GO``, an ``SRSP`` and a ``SNP`` written into A's flits to a
+       memory-build B. Each gives a link reset with ``PROTOCOL`` at B and
+       ``PEER_RESET`` at A
+     - 13.6
+
+Every new case passes except ``go_snoop_one_cycle_link_down``, which is a
+strict expected failure. On a link that is not ``ACTIVE`` port A takes the
+GO and the snoop of each pair in the same cycle (cycles 31, 72, 1,740 and
+1,781 of A), where the specification says a GO and a snoop are never taken
+in one cycle and keeps ``coh_snp_tx_ready`` low while ``coh_go_tx_valid`` is
+high with the snoop's line. Both messages are dropped and counted, so
+nothing reaches the peer out of order. We suspect the drop path of the
+coherence transmit port (``gsl_coh``). Note that the ordering table still
+gives an outcome for a GO and a snoop to one line accepted in the same
+cycle.
+
+Where the specification gives no figure, the cases saw the following:
+
+* On a quiet link a snoop presented in the first cycles after a GO to its
+  line was taken three cycles after the GO, in the cycle of the GO's grant,
+  and was not counted in ``CNT_SNP_HELD``. The next-cycle handshake is
+  stated for GOs and SRSPs only. With A's flits back to back every snoop
+  presented together with a GO to its line was counted.
+* B's peer reset counted the two snoops of its ``coh_snp_rx`` stage (52),
+  which the specification leaves open.
+* An SRSP behind a GO of the same flit was delivered 11 cycles after the
+  flit, and a snoop sharing a flit with a GO 13 cycles after it. The
+  figure of 10 covers neither.
+* A snoop taken four cycles before a link reset, whose grant would fall in
+  the link reset cycle, was dropped and counted. ``link_reset_at_grant``
+  accepts either at that cycle.
+
+Not checked:
+
+* the cycle in which ``CNT_COH_DROP`` rises (one after the link reset),
+  since an APB read sees it four cycles later at the earliest;
+* the new cases at full size, where only ``go_tracker_full`` and
+  ``dr04_snoop_behind_70_gos`` run;
+* what a receiver does with a message whose destination is not its own
+  agent ID. The specification gives no rule, and ``coh_fields_at_limits``
+  requires such messages to be delivered like any other;
+* the duty of the local agent to take ``coh_go_rx`` and ``coh_srsp_rx``
+  without waiting, which the held cases break on purpose.
 
 Unit testbench for gsl_xfr
 --------------------------

@@ -1,4 +1,3 @@
-import os
 import random
 
 import cocotb
@@ -8,12 +7,11 @@ import gsl_codec as codec
 from cocotb_coh import INGRESS, check_registers, row_line, setup, starve_rsp, wait_for
 from gsl_cohagent import R_COH_CNT, R_COH_REFUSE_ADDR, R_COH_REFUSE_LOG, R_COH_SNP_CREDIT, R_COH_STATUS
 from gsl_cohagent import SNP_INGRESS, SNP_POOL, TRACKER
+from gsl_cohmodel import GslCohModelOwnReset
 from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, MAP, R_CNT, R_CTRL, Env
 from gsl_linkmodel import PEER
 from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR, Window
 from gsl_traffic import Traffic
-
-LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 
 REQUEST_OPS = (codec.OP_RD_S, codec.OP_WR_S, codec.OP_RD_L, codec.OP_WR_L, codec.OP_ATOM)
 
@@ -246,9 +244,13 @@ async def go_snoop_interleaved_full_rate(dut):
             env.error(f"a: GO and snoop to line {go_message['line']:#x} presented together were taken at "
                       f"{go and go.cycle} and {snoop and snoop.cycle}, expected the GO first")
     rx = {}
+    go_flits = {m.packed for m in env.coh.accepted["a"] if m.channel == "go"}
     for channel, values in env.coh.rx_latency.items():
         rx[channel] = sorted({latency for latency, _ in values})
-    env.log.info(f"delivery latencies at b: {rx}")
+        for shared in (True, False):
+            seen = sorted({latency for latency, e in values if (e.packed in go_flits) == shared})
+            env.log.info(f"delivery latencies at b of {channel} {'with' if shared else 'without'} a GO in "
+                         f"the flit: {seen}")
     if rx.get("go") != [LAT_RX]:
         env.error(f"b: GO delivery latencies {rx.get('go')}, expected {LAT_RX} with nothing ahead of a GO")
     held = await env.csr_read("a", R_COH_CNT["SNP_HELD"]) - held_before
@@ -343,7 +345,7 @@ async def rx_held_each_channel(dut):
         env.error(f"b: {len(late)} of 6 snoops not delivered while only coh_srsp_rx was held")
     # RSP ingress now holds the third SRSP and the two read completions
     rest = []
-    for _ in range(credits - STAGE - 1 - 1):
+    for _ in range(credits - 1 - 2):
         entry = await offer(env, "a", "srsp", gap=24)
         if entry is None:
             break
@@ -351,7 +353,7 @@ async def rx_held_each_channel(dut):
     packed = [e for e in first + rest if e is not None]
     await env.cycles(60)
     expect_latency(env, packed, LAT_GO, "SRSPs with credits while b holds coh_srsp_rx")
-    for _ in range(SRSP_QUEUE + 3):
+    for _ in range(SRSP_QUEUE + 2):
         a.send("srsp")
     await env.cycles(300)
     taken = sum(1 for m in env.coh.accepted["a"] if m.channel == "srsp" and m.cycle >= start)
@@ -912,7 +914,7 @@ async def link_reset_at_grant(dut):
                 state = "granted"
             else:
                 state = "on the wire"
-            outcome.append((offset, channel, entry.cycle - reset, state, entry.packed, entry.delivered))
+            outcome.append((offset, channel, entry.cycle - reset, state, entry.packed, entry.delivered, counted))
             if state in ("after", "held", "granted") and entry.delivered is not None:
                 env.error(f"a: {channel.upper()} taken {entry.cycle - reset} cycles from the link reset "
                           f"({state}) was delivered at {entry.delivered}")
@@ -922,7 +924,7 @@ async def link_reset_at_grant(dut):
             env.error(f"a: CNT_COH_DROP rose by {counted} at the link reset with offset {offset}, expected "
                       f"{want_low} to {want_high}; {outcome[-len(messages):]}")
     env.log.info("GO and snoop at the link reset (offset, channel, taken from reset, stage, packed, "
-                 f"delivered): {outcome}")
+                 f"delivered, counted at that reset): {outcome}")
     env.fuzzy["a"] = False
     env.fuzzy["b"] = False
     for side in ("a", "b"):
@@ -1119,4 +1121,113 @@ async def coh_opcode_at_memory_build(dut):
         env.link.mutate_when("a", None)
         env.__dict__.pop("mutate_chains", None)
     await env.drain()
+    await env.finish()
+
+
+# FIRST CYCLE OF RST
+
+@cocotb.test()
+async def rst_first_cycle_coh(dut):
+    """B's local agent keeps GOs, snoops and SRSPs on every coh_*_tx channel while rst of B rises.
+    Every coh_*_tx_ready is low from the first cycle of rst, so nothing is taken in it."""
+    env = await setup(dut, watchdog=400000)
+    # after rst of B alone, A keeps delivering what it holds until its own link reset
+    env.coh = GslCohModelOwnReset(dict(AGENT), TRACKER[env.layout])
+    track_deliveries(env)
+    await env.bring_up()
+    b = env.agent["b"]
+    port = env.ports["b"]
+    fresh = Lines(0x7D000)
+    for _ in range(40):
+        b.send("go", fresh())
+        b.send("snp", fresh())
+        b.send("srsp")
+    await env.cycles(37, "b")
+    if not b.pending():
+        env.error("b: the agent ran out of messages before rst")
+    env.mark_outstanding_fuzzy("a")
+    env.void_requester("b")
+    await RisingEdge(port.clk)
+    port.rst.value = 1
+    env.link_state["b"] = LINK_DOWN
+    await ReadOnly()
+    flags = int(b.mon.value)
+    readies = {c: int(b.sig(f"coh_{c}_tx_ready").value) for c in ("go", "snp", "srsp")}
+    valids = {c: int(b.sig(f"coh_{c}_tx_valid").value) for c in ("go", "snp", "srsp")}
+    env.log.info(f"b: first cycle of rst, coh_*_tx_valid {valids}, coh_*_tx_ready {readies}")
+    if any(readies.values()) or flags & 0x7:
+        env.error(f"b: coh_*_tx_ready {readies} in the first cycle of rst with valid {valids}")
+    await RisingEdge(port.clk)
+    b.withdraw()
+    for channel in b.queues:
+        b.queues[channel].clear()
+    await env.cycles(6, "b")
+    await RisingEdge(port.clk)
+    port.rst.value = 0
+    await env.cycles(20, "b")
+    resets_a = len(env.link_resets["a"])
+    await env.program_windows("b")
+    await env.csr_write("b", R_CTRL, CTRL_LINK_EN)
+    await wait_for(env, lambda: len(env.link_resets["a"]) > resets_a, 20000, "a's peer reset")
+    for side in ("a", "b"):
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    env.fuzzy["a"] = False
+    env.resync_unknown()
+    for side in ("a", "b"):
+        for index in range(9):
+            env.agent[side].send(("go", "snp", "srsp")[index % 3], fresh())
+    await env.coh_drain()
+    no_go_snoop_same_cycle(env)
+    await env.finish()
+
+
+# A GO AND A SNOOP ON A LINK THAT IS NOT ACTIVE
+
+@cocotb.test()
+async def go_snoop_one_cycle_link_down(dut):
+    """A GO and a snoop presented in the same cycle while the link is DOWN, before it is enabled and
+    after a written link reset, to another line and to the GO's own line. Both are taken and dropped,
+    never in the same cycle, and the GO first."""
+    env = await setup(dut)
+    track_deliveries(env)
+    a = env.agent["a"]
+    port = env.ports["a"]
+    fresh = Lines(0x7DC00)
+    seen = []
+
+    async def present_pairs(when):
+        for same in (False, True):
+            await env.cycles(20)
+            await RisingEdge(port.clk)
+            await ReadOnly()
+            line = fresh()
+            go = a.send("go", line)
+            snoop = a.send("snp", line if same else fresh())
+            await env.cycles(20)
+            go_entry = entry_of(env, "a", "go", go)
+            snoop_entry = entry_of(env, "a", "snp", snoop)
+            if go_entry is None or snoop_entry is None:
+                env.error(f"a: {when}, the GO or the snoop was not taken on a DOWN link")
+                continue
+            seen.append((when, "same line" if same else "other line", go_entry.cycle, snoop_entry.cycle))
+            if not go_entry.cycle < snoop_entry.cycle:
+                env.error(f"a: {when}, a GO and a snoop to {'its' if same else 'another'} line presented together "
+                          f"were taken at {go_entry.cycle} and {snoop_entry.cycle}, expected the GO first")
+
+    await present_pairs("before the link is enabled")
+    await env.bring_up()
+    resets = len(env.link_resets["a"])
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    await wait_for(env, lambda: len(env.link_resets["a"]) > resets, 200, "a's link reset")
+    await present_pairs("after a link reset")
+    env.log.info(f"GO and snoop handshake cycles (when, line, GO, snoop): {seen}")
+    for side in ("a", "b"):
+        await env.wait_active(side, limit=40000)
+        env.link_state[side] = LINK_ACTIVE
+    for index in range(6):
+        a.send(("go", "snp", "srsp")[index % 3], fresh())
+    await env.coh_drain()
+    no_go_snoop_same_cycle(env)
     await env.finish()

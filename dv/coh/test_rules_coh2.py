@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -33,6 +35,14 @@ def test_snoop_behind_gos_many_lines():
     run("snoop_behind_gos_many_lines", seed=401)
 
 
+def test_snoop_behind_waiting_go():
+    run("snoop_behind_waiting_go", seed=423)
+
+
+def test_snoop_pool_order():
+    run("snoop_pool_order", seed=425)
+
+
 def test_go_snoop_interleaved_full_rate():
     run("go_snoop_interleaved_full_rate", seed=403)
 
@@ -41,19 +51,45 @@ def test_coh_quiet_link_edges():
     run("coh_quiet_link_edges", seed=405)
 
 
-# RECEIVE CHANNELS HELD
+def test_coh_fields_at_limits():
+    run("coh_fields_at_limits", seed=415)
+
+
+# RECEIVE SIDE
 
 def test_rx_held_each_channel():
     run("rx_held_each_channel", seed=407)
 
 
-# LINK RESETS
+def test_snoop_counts_go_in_its_flit():
+    run("snoop_counts_go_in_its_flit", seed=417)
+
+
+# RESETS AND LINK STATE
 
 def test_link_reset_every_stage():
     run("link_reset_every_stage", seed=409)
 
 
-# COHERENT REQUESTS
+def test_link_reset_at_grant():
+    run("link_reset_at_grant", seed=419)
+
+
+def test_rst_first_cycle_coh():
+    run("rst_first_cycle_coh", seed=429)
+
+
+def test_coh_drop_during_bringup():
+    run("coh_drop_during_bringup", seed=421)
+
+
+@pytest.mark.xfail(strict=True, reason="on a link that is not ACTIVE a GO and a snoop presented together, to "
+                   "its line or another, are taken and dropped in the same cycle")
+def test_go_snoop_one_cycle_link_down():
+    run("go_snoop_one_cycle_link_down", seed=431)
+
+
+# COHERENT REQUESTS AND MEMORY-BUILD PEERS
 
 def test_coherent_window_edges():
     run("coherent_window_edges", seed=411)
@@ -61,30 +97,6 @@ def test_coherent_window_edges():
 
 def test_memory_peer_coherent_requests():
     run("memory_peer_coherent_requests", seed=413, coherent_b=0)
-
-
-def test_coh_fields_at_limits():
-    run("coh_fields_at_limits", seed=415)
-
-
-def test_snoop_counts_go_in_its_flit():
-    run("snoop_counts_go_in_its_flit", seed=417)
-
-
-def test_link_reset_at_grant():
-    run("link_reset_at_grant", seed=419)
-
-
-def test_coh_drop_during_bringup():
-    run("coh_drop_during_bringup", seed=421)
-
-
-def test_snoop_behind_waiting_go():
-    run("snoop_behind_waiting_go", seed=423)
-
-
-def test_snoop_pool_order():
-    run("snoop_pool_order", seed=425)
 
 
 def test_coh_opcode_at_memory_build():
