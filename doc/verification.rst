@@ -2038,9 +2038,9 @@ the same cycle on either side.
        ``dr04_snoop_behind_70_gos``, ``snoop_behind_gos_many_lines`` (two
        GOs to the line among GOs to others, sent one credit at a time)
    * - pool of 4 (8 at full size), ``coh_snp_tx_ready`` low while it is full
-     - ``go_tracker_full`` (pool full of held snoops),
-       ``rx_held_each_channel`` (pool full for want of SNP credits),
-       ``snoop_pool_order``
+     - ``go_tracker_full`` (pool full of held snoops, both sizes),
+       ``snoops_taken_snp_held`` (pool full for want of SNP credits, both
+       sizes), ``rx_held_each_channel``, ``snoop_pool_order``
    * - the oldest snoop that no GO holds back goes first, snoops to one line
        keep their order
      - every test (order per line), ``snoop_pool_order``,
@@ -2086,7 +2086,9 @@ the same cycle on either side.
    * - ``CNT_GO_TX`` and ``CNT_SNP_HELD``
      - the register check of ``coh_random`` and others,
        ``go_tracker_full``, ``snoop_behind_gos_many_lines``,
-       ``go_snoop_interleaved_full_rate`` (exact counts)
+       ``go_snoop_interleaved_full_rate`` (exact counts),
+       ``link_reset_at_grant`` (a GO granted and lost at a link reset is
+       counted)
    * - send latencies of 17 and 18 and the delivery latency of 10
      - ``coh_latency``, ``coh_latency_under_writes``,
        ``go_snoop_interleaved_full_rate``, ``rx_held_each_channel`` (up to
@@ -2127,13 +2129,14 @@ the same cycle on either side.
    * - a coherence opcode at a memory build, and a ``SNP`` continuing into the
        next flit, are protocol errors
      - ``coh_opcode_at_memory_build``, ``coh_snoop_split``
-   * - SNP credits conserved
-     - every test
+   * - SNP credits conserved, the ``GRANT`` carrying the SNP ingress size
+     - every test, ``snoops_taken_snp_held`` (both sizes)
 
 The new cases, with the CPU seconds of one run of ``pytest -n 2
 dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
-place (169 seconds in all, 150 seconds of wall time). ``make test`` runs
-the same cases.
+place (131 seconds in all, 91 seconds of wall time). ``make test`` runs
+the same cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size
+first.
 
 .. list-table::
    :header-rows: 1
@@ -2148,7 +2151,7 @@ the same cases.
        leaves after GO(Y) and SNP(X) only after the second GO(X). Z and W
        are delivered after the GOs ahead of them, and ``CNT_SNP_HELD`` rises
        by exactly 2
-     - 9.2
+     - 4.2
    * - ``go_snoop_interleaved_full_rate``
      - six bursts of ten GOs, ten snoops and ten SRSPs offered at once while
        A's flits run back to back under 256-byte writes, and 18 pairs of a
@@ -2156,12 +2159,12 @@ the same cases.
        SRSP leaves at 17 and every snoop at 18, each burst is taken one per
        flit, the GO of a pair first, every GO is delivered at 10 and
        ``CNT_SNP_HELD`` rises by one per pair
-     - 10.5
+     - 6.8
    * - ``coh_quiet_link_edges``
      - GOs and SRSPs on a quiet link are taken one cycle after they are
        presented. A snoop presented one to eight cycles after a GO to its
        line leaves at 18 and is not counted held once the GO is granted
-     - 7.5
+     - 5.4
    * - ``rx_held_each_channel``
      - B holds ``coh_snp_rx``, then ``coh_srsp_rx``, then ``coh_go_rx``. With
        the snoops held, A takes exactly 22 (16 SNP credits, the stage and the
@@ -2171,7 +2174,7 @@ the same cases.
        and A takes exactly 34 SRSPs. With a GO at the head, SRSPs, reads and
        snoops behind it wait and A takes exactly 44 GOs. Every message sent
        one at a time leaves at its figure, the last credit included
-     - 12.5
+     - 7.7
    * - ``link_reset_every_stage``
      - 18 snoops in B's SNP ingress and stage, 20 GOs and 14 SRSPs in its RSP
        ingress and GO stage, and at A a full tracker, a full pool (two
@@ -2179,67 +2182,75 @@ the same cases.
        reset counts exactly 24 (with a GO and an SRSP taken in its first
        cycle) and B's peer reset 50 to 52. A link reset at rest counts only
        the snoop taken in its first cycle, and new GOs and snoops flow after
-     - 11.1
+     - 7.7
    * - ``link_reset_at_grant``
      - a GO and then a snoop offered from 25 cycles before a written link
        reset to just after it, 13 times. Each one still in the tracker or
        pool is counted, each one granted and not yet on ``pcs_tx`` is lost
-       uncounted, and each whose flit had begun is delivered
-     - 46.8
+       uncounted, and each whose flit had begun is delivered.
+       ``CNT_GO_TX`` counts every GO granted, the lost ones included
+     - 36.7
    * - ``coh_fields_at_limits``
      - ``txn``, ``type``, ``line`` and destination at their extremes both
        ways, with destinations other than the peer's ID
-     - 5.7
+     - 3.9
+   * - ``snoops_taken_snp_held`` (both sizes)
+     - each ``GRANT`` carries the SNP ingress size. With B holding
+       ``coh_snp_rx`` A takes exactly 22 snoops at the layout size and 74 at
+       full size (SNP credits, stage and pool), and ``COH_STATUS`` and
+       ``COH_SNP_CREDIT`` show them
+     - 4.1 and 4.2
    * - ``snoop_counts_go_in_its_flit``
      - a snoop and then a GO to another line, zero to three cycles apart,
        with B holding ``coh_go_rx``. Where the two share a flit the snoop
        waits for the GO
-     - 6.3
+     - 4.3
    * - ``snoop_behind_waiting_go``
      - GO(X) waits on a full tracker, and SNP(X) presented after it is not
        taken before it and is delivered after it
-     - 7.0
+     - 3.9
    * - ``snoop_pool_order``
      - SNP and RSP credits out, the pool holding S1 to P, S2 to Q behind
        GO(Q), S3 to P and S4 to R. With one SNP credit at a time they leave
        as S1, S3, S4, and S2 only after GO(Q)
-     - 6.8
+     - 5.7
    * - ``rst_first_cycle_coh``
      - B's agent keeps a GO, a snoop and an SRSP valid as ``rst`` of B rises.
        Every ``coh_*_tx_ready`` is low in the first cycle of ``rst``, and the
        link comes back after A's peer reset. It uses
        ``GslCohModelOwnReset``, as the cases of ``test_coh_mixed.py`` do
-     - 7.5
+     - 5.3
    * - ``go_snoop_one_cycle_link_down``
      - a GO and a snoop presented in the same cycle on a ``DOWN`` link,
        before the link is enabled and after a written link reset, to another
        line and to the GO's own line. Both must be taken and dropped in
        different cycles, the GO first. Strict expected failure, below
-     - 8.0
+     - 5.1
    * - ``coh_drop_during_bringup``
      - messages offered on both sides from ``LINK_EN`` through ``INIT``,
        ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
        delivered
-     - 4.7
+     - 4.8
    * - ``coherent_window_edges``
      - four-row coherent reads and writes across the edge of a non-coherent
        window into a coherent one, plain bursts over the same rows, and
        coherent atomics to the non-coherent window. Refused pieces get
        SLVERR and the others OKAY, ``CNT_COH_REFUSED`` and ``CNT_REFUSED``
        count three pieces and the atomic, and ``COH_REFUSE_LOG`` logs the
-       first piece, and after a clear the atomic
-     - 5.9
+       first piece, after a clear the atomic, and after another a read
+       above address bit 40 with bits 39 to 8 in ``COH_REFUSE_ADDR``
+     - 5.2
    * - ``memory_peer_coherent_requests`` (``COHERENT_B=0``)
      - A's coherent reads, writes and atomics run at a memory-build B with
        ``AxUSER`` set on its ``m_axi``, those to its non-coherent window are
        refused and counted in ``CNT_REFUSED``, and B's own ``AxUSER``
        requests complete with SLVERR without a message
-     - 5.6
+     - 3.7
    * - ``coh_opcode_at_memory_build`` (``COHERENT_B=0``)
      - a ``GO``, an ``SRSP`` and a ``SNP`` written into A's flits to a
        memory-build B. Each gives a link reset with ``PROTOCOL`` at B and
        ``PEER_RESET`` at A
-     - 13.6
+     - 12.2
 
 Every new case passes except ``go_snoop_one_cycle_link_down``, which is a
 strict expected failure. On a link that is not ``ACTIVE`` port A takes the
@@ -2272,8 +2283,9 @@ Not checked:
 
 * the cycle in which ``CNT_COH_DROP`` rises (one after the link reset),
   since an APB read sees it four cycles later at the earliest;
-* the new cases at full size, where only ``go_tracker_full`` and
-  ``dr04_snoop_behind_70_gos`` run;
+* the new cases at full size, other than ``snoops_taken_snp_held``. Of the
+  older cases ``go_tracker_full`` and ``dr04_snoop_behind_70_gos`` run
+  there;
 * what a receiver does with a message whose destination is not its own
   agent ID. The specification gives no rule, and ``coh_fields_at_limits``
   requires such messages to be delivered like any other;

@@ -688,8 +688,20 @@ async def coherent_window_edges(dut):
     if log != 1 << 31 | AGENT["a"] << 16 or where != (atomic + 0x200) >> 8:
         env.error(f"b: after a coherent atomic to the non-coherent window COH_REFUSE_LOG {log:#x} ADDR "
                   f"{where:#x}, expected valid with {(atomic + 0x200) >> 8:#x}")
-    await env.set_window("b", 8, Window(0, 0, valid=False))
-    await env.set_window("b", 9, Window(0, 0, valid=False))
+
+    # the log keeps address bits 39 to 8 of a request above bit 39
+    high = (1 << 41) + 0x5A00
+    await env.set_window("b", 10, Window(1 << 41, (1 << 41) + 0xFFFF, noncoh=True))
+    await env.csr_write("b", R_COH_REFUSE_LOG, 0)
+    req.read(env.remote("a", high), length=1, arid=5, user=1)
+    await env.drain()
+    log = await env.csr_read("b", R_COH_REFUSE_LOG)
+    where = await env.csr_read("b", R_COH_REFUSE_ADDR)
+    if log != 1 << 31 | AGENT["a"] << 16 or where != high >> 8 & 0xFFFFFFFF:
+        env.error(f"b: for a refused read at {high:#x} COH_REFUSE_LOG {log:#x} ADDR {where:#x}, expected "
+                  f"{high >> 8 & 0xFFFFFFFF:#x}")
+    for index in (8, 9, 10):
+        await env.set_window("b", index, Window(0, 0, valid=False))
     await env.finish()
 
 
@@ -863,6 +875,7 @@ async def link_reset_at_grant(dut):
     for offset in [None] + list(range(-24, 2, 2)):
         await env.cycles(200)
         drop = await env.csr_read("a", R_COH_CNT["COH_DROP"])
+        go_tx = await env.csr_read("a", R_COH_CNT["GO_TX"])
         resets = {side: len(env.link_resets[side]) for side in ("a", "b")}
         messages = []
         # a message sent in a settled cycle is shown in the next one and taken in the one after
@@ -886,6 +899,7 @@ async def link_reset_at_grant(dut):
             env.log.info(f"a: link reset {lead} cycles after the write started")
         await env.cycles(4)
         counted = await env.csr_read("a", R_COH_CNT["COH_DROP"]) - drop
+        granted = await env.csr_read("a", R_COH_CNT["GO_TX"]) - go_tx
         await wait_for(env, lambda: len(env.link_resets["b"]) > resets["b"], 20000, "b's link reset")
         for side in ("a", "b"):
             await env.wait_active(side)
@@ -915,6 +929,9 @@ async def link_reset_at_grant(dut):
             else:
                 state = "on the wire"
             outcome.append((offset, channel, entry.cycle - reset, state, entry.packed, entry.delivered, counted))
+            # CNT_GO_TX counts a GO at its grant, so one lost with the calendar still counts
+            if channel == "go" and state != "grant cycle" and granted != int(state in ("granted", "on the wire")):
+                env.error(f"a: CNT_GO_TX rose by {granted} for a GO {state} at the link reset (offset {offset})")
             if state in ("after", "held", "granted") and entry.delivered is not None:
                 env.error(f"a: {channel.upper()} taken {entry.cycle - reset} cycles from the link reset "
                           f"({state}) was delivered at {entry.delivered}")
@@ -1230,4 +1247,43 @@ async def go_snoop_one_cycle_link_down(dut):
         a.send(("go", "snp", "srsp")[index % 3], fresh())
     await env.coh_drain()
     no_go_snoop_same_cycle(env)
+    await env.finish()
+
+
+# SNOOPS TAKEN WITH COH_SNP_RX HELD, BOTH SIZES
+
+@cocotb.test()
+async def snoops_taken_snp_held(dut):
+    """Each side grants its SNP ingress size. With B holding coh_snp_rx, A takes exactly its SNP credits,
+    the stage of two and the pool: 22 at the layout size and 74 at full size. COH_STATUS and
+    COH_SNP_CREDIT show them."""
+    env = await setup(dut)
+    track_deliveries(env)
+    await env.bring_up()
+    a, b = env.agent["a"], env.agent["b"]
+    fresh = Lines(0x5C000)
+    snp_ingress = SNP_INGRESS[env.layout]
+    pool = SNP_POOL[env.layout]
+    for side in ("a", "b"):
+        grants = [m for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT
+                  for m in r.messages if m.op == codec.OP_GRANT]
+        if len(grants) != 1 or grants[0]["snp"] != snp_ingress:
+            env.error(f"{side}: GRANT SNP credits {[m['snp'] for m in grants]}, expected one grant of "
+                      f"{snp_ingress}")
+    b.hold["snp"] = True
+    want = snp_ingress + STAGE + pool
+    for _ in range(want + 4):
+        a.send("snp", fresh())
+    await env.cycles(8 * want + 400)
+    taken = len(a.accepts["snp"])
+    env.log.info(f"a: {taken} snoops taken with b holding coh_snp_rx")
+    if taken != want:
+        env.error(f"a: {taken} snoops taken with b holding coh_snp_rx, expected {want}")
+    await expect_fields(env, "a", "with b holding coh_snp_rx", pool=pool, snp_credit=0)
+    await expect_fields(env, "b", "with coh_snp_rx held", snp_ingress=snp_ingress)
+    b.hold["snp"] = False
+    await env.coh_drain()
+    no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
     await env.finish()

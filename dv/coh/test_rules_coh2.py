@@ -61,6 +61,11 @@ def test_rx_held_each_channel():
     run("rx_held_each_channel", seed=407)
 
 
+@pytest.mark.parametrize("layout", [1, 0])
+def test_snoops_taken_snp_held(layout):
+    run("snoops_taken_snp_held", seed=433, layout=layout)
+
+
 def test_snoop_counts_go_in_its_flit():
     run("snoop_counts_go_in_its_flit", seed=417)
 
