@@ -2027,7 +2027,8 @@ the same cycle on either side.
        ``agent`` as destination, ``agent`` on receipt is the source, ``txn``,
        ``type`` and ``line`` carried unchanged, unused bits zero
      - every test, ``coh_fields_at_limits`` (every field at its extremes,
-       destinations other than the peer's own ID)
+       destinations other than the peer's own ID), ``coh_agent_id_regrant``
+       (a new agent ID granted at a link reset)
    * - tracker of 16 (64 at full size), ``coh_go_tx_ready`` low while it is
        full, GOs sent and delivered in acceptance order
      - every test, ``go_tracker_full`` (both sizes),
@@ -2134,9 +2135,9 @@ the same cycle on either side.
 
 The new cases, with the CPU seconds of one run of ``pytest -n 2
 dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
-place (131 seconds in all, 91 seconds of wall time). ``make test`` runs
-the same cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size
-first.
+place (131 seconds in all, 91 seconds of wall time), and of
+``coh_agent_id_regrant`` run alone after it. ``make test`` runs the same
+cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
 
 .. list-table::
    :header-rows: 1
@@ -2231,6 +2232,11 @@ first.
        ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
        delivered
      - 4.8
+   * - ``coh_agent_id_regrant``
+     - the root grants the endpoint a new agent ID (0x2C7) at a written link
+       reset. ``STATUS.AGENT_ID`` shows it, and every coherence message after
+       it carries it as source on the wire and on delivery
+     - 6.6
    * - ``coherent_window_edges``
      - four-row coherent reads and writes across the edge of a non-coherent
        window into a coherent one, plain bursts over the same rows, and

@@ -1287,3 +1287,51 @@ async def snoops_taken_snp_held(dut):
     await env.cycles(200)
     await check_registers(env)
     await env.finish()
+
+
+# AGENT ID OF A NEW GRANT
+
+@cocotb.test()
+async def coh_agent_id_regrant(dut):
+    """The root assigns the endpoint a new agent ID at a link reset. Coherence messages from then on
+    carry the new ID as source and are delivered with it, and the root's own ID is unchanged."""
+    from gsl_env import R_AGENT, R_STATUS
+
+    env = await setup(dut, watchdog=400000)
+    track_deliveries(env)
+    await env.bring_up()
+    fresh = Lines(0x5E000)
+    for side in ("a", "b"):
+        for index in range(6):
+            env.agent[side].send(("go", "snp", "srsp")[index % 3], fresh())
+    await env.coh_drain()
+    old = AGENT["b"]
+    new = 0x2C7
+    await env.csr_write("a", R_AGENT, AGENT["a"] | new << 16)
+    resets = {side: len(env.link_resets[side]) for side in ("a", "b")}
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
+    await wait_for(env, lambda: all(len(env.link_resets[s]) > resets[s] for s in ("a", "b")), 20000,
+                   "both link resets")
+    # the environment and the model read the agent IDs from this table
+    AGENT["b"] = new
+    env.coh.agents["b"] = new
+    try:
+        for side in ("a", "b"):
+            await env.wait_active(side)
+            env.link_state[side] = LINK_ACTIVE
+        agent_id = (await env.csr_read("b", R_STATUS)) >> 4 & 0x3FF
+        if agent_id != new:
+            env.error(f"b: STATUS.AGENT_ID {agent_id:#x} after the new grant, expected {new:#x}")
+        mark = env.now("b")
+        for side in ("a", "b"):
+            for index in range(12):
+                env.agent[side].send(("go", "snp", "srsp")[index % 3], fresh())
+        await env.coh_drain()
+        late = [m for m in env.coh.accepted["b"] if m.delivered is not None and m.cycle > mark]
+        if len(late) != 12:
+            env.error(f"a: {len(late)} of 12 messages from b delivered after the new grant")
+        no_go_snoop_same_cycle(env)
+        await env.finish(memory=False)
+    finally:
+        AGENT["b"] = old

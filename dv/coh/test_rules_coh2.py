@@ -106,3 +106,7 @@ def test_memory_peer_coherent_requests():
 
 def test_coh_opcode_at_memory_build():
     run("coh_opcode_at_memory_build", seed=427, coherent_b=0)
+
+
+def test_coh_agent_id_regrant():
+    run("coh_agent_id_regrant", seed=435)
