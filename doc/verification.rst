@@ -2071,7 +2071,8 @@ the same cycle on either side.
    * - a snoop counts the GOs unpacked before it, one earlier in its own flit
        included, and is delivered only after them
      - every test, ``dr04_snoop_behind_70_gos``,
-       ``snoop_counts_go_in_its_flit``
+       ``snoop_counts_go_in_its_flit``, ``go_counts_across_replay``
+       (duplicate flits from a replay)
    * - snoops delivered in arrival order, GOs and SRSPs in the order of RSP
        ingress, where one at the head holds back the completions behind it
      - every test (order), ``rx_held_each_channel``
@@ -2136,7 +2137,8 @@ the same cycle on either side.
 The new cases, with the CPU seconds of one run of ``pytest -n 2
 dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
 place (131 seconds in all, 91 seconds of wall time), and of
-``coh_agent_id_regrant`` run alone after it. ``make test`` runs the same
+``coh_agent_id_regrant`` and ``go_counts_across_replay`` run alone after
+it. ``make test`` runs the same
 cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
 
 .. list-table::
@@ -2232,6 +2234,13 @@ cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
        ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
        delivered
      - 4.8
+   * - ``go_counts_across_replay``
+     - 12 GOs and 12 snoops to other lines with B holding ``coh_go_rx`` and
+       every flit from B to A dropped for 700 cycles, so A's replay timer
+       (300 cycles) sends again flits that B has taken (``CNT_DUP`` rose by
+       24 in two replays). No snoop is delivered while the GOs are held, all
+       arrive once after, and ``CNT_GO_TX`` counts each GO once
+     - 5.4
    * - ``coh_agent_id_regrant``
      - the root grants the endpoint a new agent ID (0x2C7) at a written link
        reset. ``STATUS.AGENT_ID`` shows it, and every coherence message after

@@ -1335,3 +1335,52 @@ async def coh_agent_id_regrant(dut):
         await env.finish(memory=False)
     finally:
         AGENT["b"] = old
+
+
+# GOS IN REPLAYED AND DUPLICATE FLITS
+
+@cocotb.test()
+async def go_counts_across_replay(dut):
+    """GOs and snoops to other lines back to back while B holds coh_go_rx and every flit from B to A is
+    dropped for a while, so A's replay timer sends again flits that B has already taken. Every GO is
+    counted once at B: no snoop is delivered while the GOs ahead of it are held, and all are delivered
+    once B takes its GOs."""
+    from gsl_env import R_REPLAY_TIMER
+
+    env = await setup(dut)
+    track_deliveries(env)
+    await env.bring_up()
+    a = env.agent["a"]
+    fresh = Lines(0x5F000)
+    # above the round trip and ACK_CFG.T, so it stays within the rule of the register
+    await env.csr_write("a", R_REPLAY_TIMER, 300)
+    before = {name: await env.csr_read(side, R_CNT[name]) for side, name in (("b", "DUP"), ("a", "REPLAY"))}
+    go_tx = await env.csr_read("a", R_COH_CNT["GO_TX"])
+    env.agent["b"].hold["go"] = True
+    env.link.drop_when("b", lambda record: True)
+    count = 12
+    for _ in range(count):
+        a.send("go", fresh())
+        a.send("snp", fresh())
+    await wait_for(env, lambda: a.pending() == 0, 2000, "the GOs and snoops to be taken")
+    await env.cycles(700)
+    env.link.drop_when("b", None)
+    await env.cycles(300)
+    early = [m for m in env.coh.accepted["a"] if m.channel == "snp" and m.delivered is not None]
+    if early:
+        env.error(f"b: {len(early)} snoops delivered while every GO ahead of them was held")
+    env.agent["b"].hold["go"] = False
+    await env.coh_drain()
+    dup = await env.csr_read("b", R_CNT["DUP"]) - before["DUP"]
+    replays = await env.csr_read("a", R_CNT["REPLAY"]) - before["REPLAY"]
+    granted = await env.csr_read("a", R_COH_CNT["GO_TX"]) - go_tx
+    env.log.info(f"b CNT_DUP +{dup}, a CNT_REPLAY +{replays}, CNT_GO_TX +{granted}")
+    if not replays or not dup:
+        env.error(f"the case did not replay flits that b had taken: CNT_REPLAY +{replays}, CNT_DUP +{dup}")
+    if granted != count:
+        env.error(f"a: CNT_GO_TX rose by {granted} for {count} GOs, replays included")
+    await env.csr_write("a", R_REPLAY_TIMER, 2048)
+    no_go_snoop_same_cycle(env)
+    await env.cycles(200)
+    await check_registers(env)
+    await env.finish()

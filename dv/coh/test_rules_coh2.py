@@ -110,3 +110,7 @@ def test_coh_opcode_at_memory_build():
 
 def test_coh_agent_id_regrant():
     run("coh_agent_id_regrant", seed=435)
+
+
+def test_go_counts_across_replay():
+    run("go_counts_across_replay", seed=437)
