@@ -2136,10 +2136,9 @@ the same cycle on either side.
 
 The new cases, with the CPU seconds of one run of ``pytest -n 2
 dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
-place (131 seconds in all, 91 seconds of wall time), and of
-``coh_agent_id_regrant`` and ``go_counts_across_replay`` run alone after
-it. ``make test`` runs the same
-cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
+place (190 seconds in all, 163 seconds of wall time). ``make test`` runs
+the same cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size
+first.
 
 .. list-table::
    :header-rows: 1
@@ -2154,7 +2153,7 @@ cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
        leaves after GO(Y) and SNP(X) only after the second GO(X). Z and W
        are delivered after the GOs ahead of them, and ``CNT_SNP_HELD`` rises
        by exactly 2
-     - 4.2
+     - 7.2
    * - ``go_snoop_interleaved_full_rate``
      - six bursts of ten GOs, ten snoops and ten SRSPs offered at once while
        A's flits run back to back under 256-byte writes, and 18 pairs of a
@@ -2162,12 +2161,12 @@ cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
        SRSP leaves at 17 and every snoop at 18, each burst is taken one per
        flit, the GO of a pair first, every GO is delivered at 10 and
        ``CNT_SNP_HELD`` rises by one per pair
-     - 6.8
+     - 10.6
    * - ``coh_quiet_link_edges``
      - GOs and SRSPs on a quiet link are taken one cycle after they are
        presented. A snoop presented one to eight cycles after a GO to its
        line leaves at 18 and is not counted held once the GO is granted
-     - 5.4
+     - 8.4
    * - ``rx_held_each_channel``
      - B holds ``coh_snp_rx``, then ``coh_srsp_rx``, then ``coh_go_rx``. With
        the snoops held, A takes exactly 22 (16 SNP credits, the stage and the
@@ -2177,7 +2176,7 @@ cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
        and A takes exactly 34 SRSPs. With a GO at the head, SRSPs, reads and
        snoops behind it wait and A takes exactly 44 GOs. Every message sent
        one at a time leaves at its figure, the last credit included
-     - 7.7
+     - 12.4
    * - ``link_reset_every_stage``
      - 18 snoops in B's SNP ingress and stage, 20 GOs and 14 SRSPs in its RSP
        ingress and GO stage, and at A a full tracker, a full pool (two
@@ -2185,67 +2184,67 @@ cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
        reset counts exactly 24 (with a GO and an SRSP taken in its first
        cycle) and B's peer reset 50 to 52. A link reset at rest counts only
        the snoop taken in its first cycle, and new GOs and snoops flow after
-     - 7.7
+     - 11.8
    * - ``link_reset_at_grant``
      - a GO and then a snoop offered from 25 cycles before a written link
        reset to just after it, 13 times. Each one still in the tracker or
        pool is counted, each one granted and not yet on ``pcs_tx`` is lost
        uncounted, and each whose flit had begun is delivered.
        ``CNT_GO_TX`` counts every GO granted, the lost ones included
-     - 36.7
+     - 46.4
    * - ``coh_fields_at_limits``
      - ``txn``, ``type``, ``line`` and destination at their extremes both
        ways, with destinations other than the peer's ID
-     - 3.9
+     - 6.2
    * - ``snoops_taken_snp_held`` (both sizes)
      - each ``GRANT`` carries the SNP ingress size. With B holding
        ``coh_snp_rx`` A takes exactly 22 snoops at the layout size and 74 at
        full size (SNP credits, stage and pool), and ``COH_STATUS`` and
        ``COH_SNP_CREDIT`` show them
-     - 4.1 and 4.2
+     - 4.9 and 7.9
    * - ``snoop_counts_go_in_its_flit``
      - a snoop and then a GO to another line, zero to three cycles apart,
        with B holding ``coh_go_rx``. Where the two share a flit the snoop
        waits for the GO
-     - 4.3
+     - 5.3
    * - ``snoop_behind_waiting_go``
      - GO(X) waits on a full tracker, and SNP(X) presented after it is not
        taken before it and is delivered after it
-     - 3.9
+     - 5.5
    * - ``snoop_pool_order``
      - SNP and RSP credits out, the pool holding S1 to P, S2 to Q behind
        GO(Q), S3 to P and S4 to R. With one SNP credit at a time they leave
        as S1, S3, S4, and S2 only after GO(Q)
-     - 5.7
+     - 7.3
    * - ``rst_first_cycle_coh``
      - B's agent keeps a GO, a snoop and an SRSP valid as ``rst`` of B rises.
        Every ``coh_*_tx_ready`` is low in the first cycle of ``rst``, and the
        link comes back after A's peer reset. It uses
        ``GslCohModelOwnReset``, as the cases of ``test_coh_mixed.py`` do
-     - 5.3
+     - 7.2
    * - ``go_snoop_one_cycle_link_down``
      - a GO and a snoop presented in the same cycle on a ``DOWN`` link,
        before the link is enabled and after a written link reset, to another
        line and to the GO's own line. Both must be taken and dropped in
        different cycles, the GO first. Strict expected failure, below
-     - 5.1
+     - 7.1
    * - ``coh_drop_during_bringup``
      - messages offered on both sides from ``LINK_EN`` through ``INIT``,
        ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
        delivered
-     - 4.8
+     - 4.5
    * - ``go_counts_across_replay``
      - 12 GOs and 12 snoops to other lines with B holding ``coh_go_rx`` and
        every flit from B to A dropped for 700 cycles, so A's replay timer
        (300 cycles) sends again flits that B has taken (``CNT_DUP`` rose by
        24 in two replays). No snoop is delivered while the GOs are held, all
        arrive once after, and ``CNT_GO_TX`` counts each GO once
-     - 5.4
+     - 5.5
    * - ``coh_agent_id_regrant``
      - the root grants the endpoint a new agent ID (0x2C7) at a written link
        reset. ``STATUS.AGENT_ID`` shows it, and every coherence message after
        it carries it as source on the wire and on delivery
-     - 6.6
+     - 7.3
    * - ``coherent_window_edges``
      - four-row coherent reads and writes across the edge of a non-coherent
        window into a coherent one, plain bursts over the same rows, and
@@ -2254,18 +2253,18 @@ cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size first.
        count three pieces and the atomic, and ``COH_REFUSE_LOG`` logs the
        first piece, after a clear the atomic, and after another a read
        above address bit 40 with bits 39 to 8 in ``COH_REFUSE_ADDR``
-     - 5.2
+     - 5.5
    * - ``memory_peer_coherent_requests`` (``COHERENT_B=0``)
      - A's coherent reads, writes and atomics run at a memory-build B with
        ``AxUSER`` set on its ``m_axi``, those to its non-coherent window are
        refused and counted in ``CNT_REFUSED``, and B's own ``AxUSER``
        requests complete with SLVERR without a message
-     - 3.7
+     - 6.2
    * - ``coh_opcode_at_memory_build`` (``COHERENT_B=0``)
      - a ``GO``, an ``SRSP`` and a ``SNP`` written into A's flits to a
        memory-build B. Each gives a link reset with ``PROTOCOL`` at B and
        ``PEER_RESET`` at A
-     - 12.2
+     - 12.9
 
 Every new case passes except ``go_snoop_one_cycle_link_down``, which is a
 strict expected failure. On a link that is not ``ACTIVE`` port A takes the
