@@ -2171,11 +2171,12 @@ first.
      - B holds ``coh_snp_rx``, then ``coh_srsp_rx``, then ``coh_go_rx``. With
        the snoops held, A takes exactly 22 (16 SNP credits, the stage and the
        pool), ``COH_STATUS`` and ``COH_SNP_CREDIT`` show them, and 40 GOs and
-       40 SRSPs are delivered and B's reads complete meanwhile. With an SRSP at the head
-       of RSP ingress, B's reads behind it wait, snoops are still delivered,
-       and A takes exactly 34 SRSPs. With a GO at the head, SRSPs, reads and
-       snoops behind it wait and A takes exactly 44 GOs. Every message sent
-       one at a time leaves at its figure, the last credit included
+       40 SRSPs are delivered and B's reads complete meanwhile. With an SRSP
+       at the head of RSP ingress, B's reads behind it wait, snoops are still
+       delivered, and A takes exactly 34 SRSPs. With a GO at the head, SRSPs,
+       reads and snoops behind it wait and A takes exactly 44 GOs. Every
+       message sent one at a time leaves at its figure, the last credit
+       included
      - 12.4
    * - ``link_reset_every_stage``
      - 18 snoops in B's SNP ingress and stage, 20 GOs and 14 SRSPs in its RSP
@@ -2251,8 +2252,8 @@ first.
        coherent atomics to the non-coherent window. Refused pieces get
        SLVERR and the others OKAY, ``CNT_COH_REFUSED`` and ``CNT_REFUSED``
        count three pieces and the atomic, and ``COH_REFUSE_LOG`` logs the
-       first piece, after a clear the atomic, and after another a read
-       above address bit 40 with bits 39 to 8 in ``COH_REFUSE_ADDR``
+       first piece, after a clear the atomic, and after another a read with
+       address bit 41 set, with bits 39 to 8 in ``COH_REFUSE_ADDR``
      - 5.5
    * - ``memory_peer_coherent_requests`` (``COHERENT_B=0``)
      - A's coherent reads, writes and atomics run at a memory-build B with
