@@ -1139,9 +1139,11 @@ Some rules are checked only loosely or not at all:
   the outcome.
 * The specification does not say what a completer does with a request whose
   destination agent is not its own, nor how a requester treats an address
-  whose agent bits name itself, so no test sends one. A one-off run sent
-  reads to agents 0x3FF, 0x000 and the requester's own ID. All three went
-  to the peer, which executed them and answered OKAY.
+  whose agent bits name itself. A one-off run sent reads to agents 0x3FF,
+  0x000 and the requester's own ID. All three went to the peer, which
+  executed them and answered OKAY. ``request_foreign_destination`` (Peer
+  rules) puts such requests on the wire and checks only that the link keeps
+  working.
 * The ``s_axi`` rates of one AW and one W a cycle are reached by the rate
   tests but not asserted. The AR rate is checked as a bound only (no two
   AR handshakes in consecutive cycles).
@@ -1686,6 +1688,353 @@ given:
 * The specification does not say whether ``m_axi`` may present W before its
   AW, nor whether reads pass a write held at ``AWREADY``, so
   ``m_axi_held_low`` requires neither.
+
+Peer rules
+----------
+
+A faulty or hostile peer can send flits that pass CRC and still break a
+receive rule. ``dv/top/test_rules_peer.py`` plays such a peer. The link model
+rewrites chosen flits of one instance, seals them with a good CRC, and the
+other instance must give the outcome that the specification states and keep
+working. The file runs on the pair testbench at ``LAYOUT=1``, shares the
+build of the other top-level tests, and every case ends with the checks of
+every test after more traffic both ways. Where a case takes a link reset,
+both sides come back to ``ACTIVE`` before that traffic.
+
+Messages are written into the sender's new protocol flits after their last
+message, in flits that leave room and stay within the per-flit caps unless
+the case breaks a cap on purpose. The receiver frees an ingress entry for
+every written message that its sender never paid for, so the link model takes
+those frees out of the receiver's credit units and credits stay conserved. A
+message longer than the room left runs on into the head of the sender's next
+protocol flit, whose own units move up to make room. A written message that
+is answered carries a tag from 64 up, or one with nothing outstanding, so its
+answer cannot complete a request of the testbench.
+
+The receive rules that a flit with a good CRC can break, with the outcome the
+specification gives and the cases that check it. Cases without a file named
+are in ``test_rules_peer.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (interface specification)
+     - outcome
+     - checked by
+   * - reserved flit type, or header bits 31:28 set (Flit header)
+     - treated as a CRC error: dropped, ``BAD_FLIT``, ``CNT_CRC_ERR``, NAK
+     - ``reserved_header_fields`` (``test_rules_link.py``)
+   * - protocol flit numbered in the 2,048 below the expected one (Replay)
+     - dropped as a duplicate, ``CNT_DUP``, ack sent again
+     - ``dup_window_edges``, ``lost_acks_duplicates``, ``spurious_nak``
+   * - protocol flit with any other number, up to 2,047 ahead (Replay)
+     - discard and one NAK, repeated every ``NAK_TIMER``
+     - ``dup_window_edges``, ``nak_timer_repeat``
+   * - protocol flit received in ``DOWN`` or ``INIT`` (Link state)
+     - dropped, its number and ack not taken
+     - ``framing_and_rx_err`` (``DOWN``), ``flits_in_init``
+   * - ack, NAK or credit unit of an idle flit received in ``INIT`` (Replay,
+       Channels and credits)
+     - not used
+     - ``flits_in_init``
+   * - NAK or ack in an init flit (Replay)
+     - never used
+     - ``init_flit_link_fields``
+   * - init flit with ``seen`` set after the peer's first idle or protocol
+       flit (Link state)
+     - ignored, not answered
+     - ``init_seen_in_active``, ``init_flit_link_fields``
+   * - init flit with ``seen`` clear after ``INIT`` was left (Link state)
+     - link reset with ``PEER_RESET``
+     - ``init_seen_in_active``
+   * - idle flit with messages in units 1 to 30, or with a sequence number
+       (Init and idle flits, Messages)
+     - not part of the unit stream, nothing taken
+     - ``units_outside_messages``
+   * - replayed bit on a flit with the expected number (Replay)
+     - accepted and passed on
+     - ``replayed_bit_on_new_flits``
+   * - NAK with nothing unacknowledged after its own ack (Replay)
+     - ignored, no replay and no ``REPLAY``
+     - ``ignored_nak_records_nothing`` (``test_rules_regs.py``)
+   * - NAK from a peer that is not discarding (Replay)
+     - replay from the oldest unacknowledged flit. The peer drops the flits it
+       already has as duplicates
+     - ``spurious_nak``
+   * - ack of a flit never sent, or behind the last ack (Replay)
+     - not given
+     - ``ack_beyond_sent``
+   * - credit unit returning more credits than were taken, on any channel, and
+       SNP credits in the memory build (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_overreturn`` (``test_top.py``), ``credit_overreturn_channels``
+   * - a count below the last one seen, whose modular difference returns
+       4,095 credits (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_count_back``
+   * - credits returned in the flit of the endpoint's ``GRANT``, before any
+       message was sent (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_return_in_grant_flit``
+   * - bits 63:60 of the credit unit set (Credit unit)
+     - ignored
+     - ``credit_overreturn_channels``
+   * - a request that finds REQ ingress full, or a write or atomic that finds
+       DAT ingress full (Per-flit caps)
+     - ``PROTOCOL`` link reset, none of the flit's requests taken
+     - ``req_ingress_overflow``, ``atomic_without_dat_credit``
+   * - NOP unit with bits 63:4 set (Messages)
+     - carries nothing
+     - ``units_outside_messages``
+   * - reserved opcode 14 or 15 (Messages)
+     - ``PROTOCOL`` link reset
+     - ``protocol_errors`` (14), ``coherence_opcodes`` (15)
+   * - ``SNP``, ``SRSP`` or ``GO`` in the memory build (Messages)
+     - ``PROTOCOL`` link reset
+     - ``coherence_opcodes``
+   * - ``GRANT`` outside the credit bootstrap (Messages)
+     - ``PROTOCOL`` link reset
+     - ``protocol_errors`` (``ACTIVE``), ``grant_in_cap``
+   * - unused fields set: long request headers, atomic fields of the kinds
+       that do not use them, the high half of a 32-bit operand, completion
+       headers, ``MGT`` headers, both ``GRANT`` messages and the agent ID of
+       the endpoint's (Messages)
+     - ignored
+     - ``unused_fields_ignored``, ``grant_fields_ignored``
+   * - address bits 7:0 of ``RD_L`` or ``WR_L`` set (Request headers,
+       Completer)
+     - the row of the address with bits 7:0 cleared
+     - ``row_address_low_bits``
+   * - two ``MGT`` or ``GRANT`` in one flit, or two reads, two writes or
+       atomics, or two ``CPL_D`` or ``CPL_A`` ending in one flit (Per-flit
+       caps)
+     - ``PROTOCOL`` link reset, none of the flit's requests taken
+     - ``protocol_errors`` (``MGT``, reads), ``two_ends_per_flit``
+   * - the payload count of an ``MGT`` header (Management messages)
+     - sets the message length, whatever the type
+     - ``mgt_payload_count``
+   * - a message without row data that continues into the next flit
+       (Messages)
+     - not given for the receiver (see below)
+     - ``mgt_continues``
+   * - poisoned ``MGT``, unknown ``MGT`` type (Errors)
+     - dropped and counted, ``MGT_POISON`` for a poisoned one
+     - ``mgt_poison_every_type`` (``test_errors.py``)
+   * - ``TSYNC_REQ`` at the endpoint, ``TSYNC_RSP`` at the root, with no
+       exchange open, or with another number than the open one (Lost and
+       stale messages)
+     - ignored, ``CNT_TSYNC_STALE``
+     - ``tsync_stale`` (``test_errors.py``), ``tsync_wrong_number``
+   * - known ``MGT`` type with another payload count than its own, and
+       ``RSTPREP_RSP`` with no request sent
+     - not given
+     - ``mgt_payload_count``
+   * - completion for a tag neither outstanding nor quarantined: ``CPL``,
+       ``CPL_A``, ``CPL_D``, a second completion, a tag above the build's
+       tags (Requester)
+     - dropped, ``UNEXP_CPL``
+     - ``unexpected_completion`` (``test_errors.py``),
+       ``unexpected_completion_kinds``
+   * - completion for a quarantined tag (Requester)
+     - dropped as late, ``LATE_RSP``, tag released
+     - ``write_timeout_late``, ``timeout_pulses``
+   * - completion of the wrong kind for an outstanding tag
+     - not given
+     - ``completion_wrong_kind``
+   * - ``ATOM`` whose address is not aligned to its size (Completer)
+     - SLVERR as a ``CPL``, no access on ``m_axi``
+     - ``misaligned_atomic``
+   * - request whose destination agent is not the receiver's
+     - not given
+     - ``request_foreign_destination``
+
+The cases, with the CPU seconds of each in one run of the file with two
+pytest workers on the shared 8-core machine while three layouts ran beside
+it (142 CPU seconds in all, 137 seconds of simulation and 117 seconds of wall
+time, the build already made):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``units_outside_messages``
+     - three idle flits of A carrying a read, an atomic, a completion and a
+       ``CAP_REQ`` in units 1 to 30 and the sequence number B expects. B issues
+       nothing, answers nothing and counts nothing. Then NOP units with bits
+       63:4 set fill every free unit after the last message of A's protocol
+       flits under traffic both ways
+     - 7.3
+   * - ``init_flit_link_fields``
+     - three idle flits of A rewritten in ``ACTIVE`` as init flits with
+       ``seen`` and NAK set and an ack three flits back, while B has flits
+       unacknowledged under writes. B replays nothing, sends no init flit and
+       records nothing
+     - 6.3
+   * - ``flits_in_init``
+     - B's first init flit rewritten as protocol flit 0 with a read and a
+       credit unit, and its second as an idle flit with NAK, an ack and credit
+       counts, both reaching A in ``INIT``. The bring-up ends with no link
+       reset, no replay, no error and no read on A's ``m_axi``
+     - 5.3
+   * - ``spurious_nak``
+     - NAK set in three flits of B while A writes and at least four of A's
+       flits are unacknowledged. Each NAK that leaves flits to replay is
+       followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
+       counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
+       exactly the replayed flits it already had, and B sends no NAK
+     - 8.9
+   * - ``replayed_bit_on_new_flits``
+     - every new protocol flit of A sent with the replayed bit set under
+       traffic both ways. B accepts each once, with no duplicate, NAK or error
+     - 6.4
+   * - ``ack_beyond_sent``
+     - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
+       one 100 flits behind, then traffic with two corrupted flits of A
+     - 7.7
+   * - ``grant_fields_ignored``
+     - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
+       set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
+       with their own agent IDs and carry 120 writes and 60 random requests
+       within the granted credits
+     - 5.5
+   * - ``credit_return_in_grant_flit``
+     - one REQ credit returned in the credit unit of the flit that carries B's
+       ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
+       the next bring-up works
+     - 5.5
+   * - ``credit_count_back``
+     - an idle flit of B at rest with the REQ count, then the RSP count, one
+       below the last one sent. One ``PROTOCOL`` link reset at A each
+     - 7.7
+   * - ``grant_in_cap``
+     - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
+       ``CAP``. One ``PROTOCOL`` link reset at A
+     - 5.4
+   * - ``coherence_opcodes``
+     - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
+       ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
+     - 9.6
+   * - ``two_ends_per_flit``
+     - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
+       link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
+       written into a flit of B: one ``PROTOCOL`` link reset at A, with
+       ``UNEXP_CPL`` beside it accepted
+     - 6.6
+   * - ``unused_fields_ignored``
+     - ones in the unused fields of every long request header of A (223 in the
+       last run) and every completion header of B (406), 80 random requests
+       above and below address bit 39 with sparse strobes, seven atomics of
+       every kind and both sizes, and a ``CAP_REQ``. Every request completes as
+       the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
+     - 7.5
+   * - ``row_address_low_bits``
+     - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
+       requests above address bit 39. Every request completes as the model
+       gives and B's ``m_axi`` sees only row-aligned addresses
+     - 5.7
+   * - ``req_ingress_overflow``
+     - every read slot of B held by 64 reads of A at B's memory, then 33 reads
+       written one per flit into A's completion flits. B takes one ``PROTOCOL``
+       link reset within 50 cycles after the 33rd arrives (10 seen) and none
+       before it, and issues none of them
+     - 7.5
+   * - ``mgt_continues``
+     - an ``MGT`` of unknown type with three payload units written at unit 29,
+       so its last two payload units, which look like ``CPL`` headers, run on
+       into the next protocol flit. B counts one unknown message and records no
+       ``UNEXP_CPL``
+     - 4.0
+   * - ``mgt_payload_count``
+     - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
+       then one ``CPL`` in the same flit for a tag B never issued: exactly one
+       ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
+     - 5.7
+   * - ``unexpected_completion_kinds``
+     - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
+       for a write just completed, and a ``CPL`` for a held read's tag plus 64,
+       written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
+       ``UNEXP_CPL``, no link reset, and the held read then completes with its
+       data
+     - 6.1
+   * - ``completion_wrong_kind``
+     - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
+       and a ``CPL_D`` for a held write. Then the reads and the write are
+       released
+     - 5.8
+   * - ``misaligned_atomic``
+     - three ``ATOM`` of A's agent whose addresses are not aligned to their
+       size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
+       with an SLVERR ``CPL`` and touches neither ``m_axi`` nor the row, and A
+       records ``UNEXP_CPL`` for the three tags it never issued
+     - 5.1
+   * - ``request_foreign_destination``
+     - two ``ATOM`` with destination agents 0x3FF and 0x000 written into A's
+       flits
+     - 5.0
+   * - ``tsync_wrong_number``
+     - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
+       of A at 100 cycles of wire delay before A's real answer, twice. B counts
+       each stale, and every exchange completes, none lost
+     - 7.7
+
+In the last run every case passed, and no case of this file is an expected
+failure. Three cases first failed on faults of the testbench, not of the
+design. In ``misaligned_atomic`` the written tags were in use by A's own
+reads, so B's SLVERR answers completed those reads. In
+``request_foreign_destination`` every flit of A already ended a read, so the
+written read never found a flit. In ``spurious_nak`` a NAK near the end of
+the writes found every flit acknowledged before the replay set was fixed,
+which the specification allows. The written tags now start at 64, the case
+writes atomics, and the NAK case counts the replays on the wire.
+
+Where the specification gives no outcome, the case checks only that the
+victim does not hang and that later traffic both ways completes as the model
+gives, through a link reset if one is taken. What we saw in the last run:
+
+* ``ack_beyond_sent``: A took no link reset and recorded nothing beyond the
+  two replays of the corrupted flits.
+* ``completion_wrong_kind``: A recorded no error and took no link reset, and
+  each of the three requests completed once with OKAY. The real completions
+  that followed were not unexpected, so A did not apply the wrong ones, and
+  it recorded nothing for them. Which data the reads returned is not checked.
+* ``request_foreign_destination``: B executed both atomics on ``m_axi`` and
+  answered them with OKAY completions, which A, having issued neither tag,
+  records as ``UNEXP_CPL``.
+* ``mgt_payload_count``: B answered the ``CAP_REQ`` with three payload units
+  with vector 0, and after the ``RSTPREP_RSP`` it stayed in ``ACTIVE`` with no
+  error.
+* ``mgt_continues``: the specification lets a message continue into the next
+  protocol flit (Messages), while its slot calendar keeps a message without
+  row data in one flit. It names no outcome for a receiver that gets one, so
+  the case requires the message rule alone, and B kept to it.
+
+These receive rules are not checked, for the reasons given:
+
+* More than four REQ or RSP headers, or two ``SNP`` headers, in one flit. The
+  specification states these caps for the sender, and at the receiver makes
+  only the caps on messages ending in a flit and a second ``MGT`` or
+  ``GRANT`` protocol errors, so no outcome is given.
+* RSP and MGT ingress full. Both drain without waiting on a port of the
+  victim, so written messages cannot be shown to find them full. SNP ingress
+  and an ``SNP`` that continues into the next flit belong to the coherent
+  build, which this file does not run.
+* A continuation without a start, a row message whose length disagrees with
+  its units, and a completion with too many or too few data units. The length
+  of a message follows from its header alone and the format has no
+  continuation marker, so such a flit is read as other messages. What those
+  turn into (reserved opcodes, broken caps, unexpected completions) is
+  covered above.
+* A ``GRANT`` in ``RSTPREP``, a protocol error like any ``GRANT`` outside the
+  bootstrap, which ``grant_in_cap`` and ``protocol_errors`` check in ``CAP``
+  and ``ACTIVE``.
+* A completion with status 1, a ``CPL_D`` or ``CPL_A`` with a status other
+  than OKAY, a 32-bit ``CPL_A`` whose halves differ and a completion whose
+  source agent is not the completer. The specification gives no outcome for
+  any of them.
+* A NAK in every flit of the peer. The retry count then depends on how the
+  acks progress, which the specification leaves to timing.
 
 Random soak
 -----------
