@@ -1712,8 +1712,9 @@ is answered carries a tag from 64 up, or one with nothing outstanding, so its
 answer cannot complete a request of the testbench.
 
 The receive rules that a flit with a good CRC can break, with the outcome the
-specification gives and the cases that check it. Cases without a file named
-are in ``test_rules_peer.py``.
+specification gives and the cases that check it. The cases of
+``test_rules_peer.py`` are described in the table after it, and the others in
+the sections above.
 
 .. list-table::
    :header-rows: 1
@@ -1794,7 +1795,8 @@ are in ``test_rules_peer.py``.
      - ``coherence_opcodes``
    * - ``GRANT`` outside the credit bootstrap (Messages)
      - ``PROTOCOL`` link reset
-     - ``protocol_errors`` (``ACTIVE``), ``grant_in_cap``
+     - ``protocol_errors`` (``ACTIVE``), ``grant_in_cap``,
+       ``grant_in_rstprep``
    * - unused fields set: long request headers, atomic fields of the kinds
        that do not use them, the high half of a 32-bit operand, completion
        headers, ``MGT`` headers, both ``GRANT`` messages and the agent ID of
@@ -1850,7 +1852,7 @@ are in ``test_rules_peer.py``.
 
 The cases, with the CPU seconds of each in one run of the file with two
 pytest workers on the shared 8-core machine while three layouts ran beside
-it (142 CPU seconds in all, 137 seconds of simulation and 117 seconds of wall
+it (139 CPU seconds in all, 124 seconds of simulation and 108 seconds of wall
 time, the build already made):
 
 .. list-table::
@@ -1865,104 +1867,109 @@ time, the build already made):
        nothing, answers nothing and counts nothing. Then NOP units with bits
        63:4 set fill every free unit after the last message of A's protocol
        flits under traffic both ways
-     - 7.3
+     - 7.1
    * - ``init_flit_link_fields``
      - three idle flits of A rewritten in ``ACTIVE`` as init flits with
        ``seen`` and NAK set and an ack three flits back, while B has flits
        unacknowledged under writes. B replays nothing, sends no init flit and
        records nothing
-     - 6.3
+     - 5.6
    * - ``flits_in_init``
      - B's first init flit rewritten as protocol flit 0 with a read and a
        credit unit, and its second as an idle flit with NAK, an ack and credit
        counts, both reaching A in ``INIT``. The bring-up ends with no link
        reset, no replay, no error and no read on A's ``m_axi``
-     - 5.3
+     - 4.8
    * - ``spurious_nak``
      - NAK set in three flits of B while A writes and at least four of A's
        flits are unacknowledged. Each NAK that leaves flits to replay is
        followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
        counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
        exactly the replayed flits it already had, and B sends no NAK
-     - 8.9
+     - 8.5
    * - ``replayed_bit_on_new_flits``
      - every new protocol flit of A sent with the replayed bit set under
        traffic both ways. B accepts each once, with no duplicate, NAK or error
-     - 6.4
+     - 5.7
    * - ``ack_beyond_sent``
      - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
        one 100 flits behind, then traffic with two corrupted flits of A
-     - 7.7
+     - 6.7
    * - ``grant_fields_ignored``
      - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
        set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
        with their own agent IDs and carry 120 writes and 60 random requests
        within the granted credits
-     - 5.5
+     - 5.2
    * - ``credit_return_in_grant_flit``
      - one REQ credit returned in the credit unit of the flit that carries B's
        ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
        the next bring-up works
-     - 5.5
+     - 4.8
    * - ``credit_count_back``
      - an idle flit of B at rest with the REQ count, then the RSP count, one
        below the last one sent. One ``PROTOCOL`` link reset at A each
-     - 7.7
+     - 7.5
    * - ``grant_in_cap``
      - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
        ``CAP``. One ``PROTOCOL`` link reset at A
-     - 5.4
+     - 4.6
+   * - ``grant_in_rstprep``
+     - both sides held in ``RSTPREP`` by a read at B's memory, and an idle
+       flit of A rewritten as the protocol flit B expects next, holding a
+       ``GRANT``. One ``PROTOCOL`` link reset at B
+     - 5.6
    * - ``coherence_opcodes``
      - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
        ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
-     - 9.6
+     - 9.1
    * - ``two_ends_per_flit``
      - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
        link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
        written into a flit of B: one ``PROTOCOL`` link reset at A, with
        ``UNEXP_CPL`` beside it accepted
-     - 6.6
+     - 6.0
    * - ``unused_fields_ignored``
      - ones in the unused fields of every long request header of A (223 in the
        last run) and every completion header of B (406), 80 random requests
        above and below address bit 39 with sparse strobes, seven atomics of
        every kind and both sizes, and a ``CAP_REQ``. Every request completes as
        the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
-     - 7.5
+     - 6.2
    * - ``row_address_low_bits``
      - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
        requests above address bit 39. Every request completes as the model
        gives and B's ``m_axi`` sees only row-aligned addresses
-     - 5.7
+     - 5.5
    * - ``req_ingress_overflow``
      - every read slot of B held by 64 reads of A at B's memory, then 33 reads
        written one per flit into A's completion flits. B takes one ``PROTOCOL``
        link reset within 50 cycles after the 33rd arrives (10 seen) and none
        before it, and issues none of them
-     - 7.5
+     - 8.0
    * - ``mgt_continues``
      - an ``MGT`` of unknown type with three payload units written at unit 29,
        so its last two payload units, which look like ``CPL`` headers, run on
        into the next protocol flit. B counts one unknown message and records no
        ``UNEXP_CPL``
-     - 4.0
+     - 4.7
    * - ``mgt_payload_count``
      - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
        then one ``CPL`` in the same flit for a tag B never issued: exactly one
        ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
-     - 5.7
+     - 4.7
    * - ``unexpected_completion_kinds``
      - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
        for a write just completed, and a ``CPL`` for a held read's tag plus 64,
        written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
        ``UNEXP_CPL``, no link reset, and the held read then completes with its
        data
-     - 6.1
+     - 5.5
    * - ``completion_wrong_kind``
      - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
        and a ``CPL_D`` for a held write. Then the reads and the write are
        released
-     - 5.8
+     - 5.2
    * - ``misaligned_atomic``
      - three ``ATOM`` of A's agent whose addresses are not aligned to their
        size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
@@ -1977,11 +1984,12 @@ time, the build already made):
      - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
        of A at 100 cycles of wire delay before A's real answer, twice. B counts
        each stale, and every exchange completes, none lost
-     - 7.7
+     - 7.9
 
 In the last run every case passed, and no case of this file is an expected
-failure. Three cases first failed on faults of the testbench, not of the
-design. In ``misaligned_atomic`` the written tags were in use by A's own
+failure. Outside ``make test`` we also ran every case at seeds 11 and 12,
+and all of them passed. Three cases first failed on faults of the
+testbench, not of the design. In ``misaligned_atomic`` the written tags were in use by A's own
 reads, so B's SLVERR answers completed those reads. In
 ``request_foreign_destination`` every flit of A already ended a read, so the
 written read never found a flit. In ``spurious_nak`` a NAK near the end of
@@ -2026,9 +2034,6 @@ These receive rules are not checked, for the reasons given:
   continuation marker, so such a flit is read as other messages. What those
   turn into (reserved opcodes, broken caps, unexpected completions) is
   covered above.
-* A ``GRANT`` in ``RSTPREP``, a protocol error like any ``GRANT`` outside the
-  bootstrap, which ``grant_in_cap`` and ``protocol_errors`` check in ``CAP``
-  and ``ACTIVE``.
 * A completion with status 1, a ``CPL_D`` or ``CPL_A`` with a status other
   than OKAY, a 32-bit ``CPL_A`` whose halves differ and a completion whose
   source agent is not the completer. The specification gives no outcome for

@@ -5,9 +5,12 @@ from dataclasses import dataclass, field
 import cocotb
 
 import gsl_codec as codec
-from gsl_env import AGENT, ERRC_PEER_RESET, ERRC_REPLAY, R_FIRST_ERR, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT
+from gsl_env import (
+    AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, ERRC_PEER_RESET, ERRC_REPLAY, R_CTRL, R_FIRST_ERR, R_RESET_QUAR,
+    R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
+)
 from gsl_linkmodel import PEER
-from gsl_model import LINK_ACTIVE
+from gsl_model import LINK_ACTIVE, LINK_RSTPREP
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_traffic import Traffic
 from cocotb_errors import (
@@ -572,6 +575,67 @@ async def grant_in_cap(dut):
 
 
 # PROTOCOL ERRORS
+
+@cocotb.test()
+async def grant_in_rstprep(dut):
+    """Both sides in RSTPREP, held there by a read at b's memory, and an idle flit of a rewritten
+    as the protocol flit b expects next, holding a GRANT. b takes one PROTOCOL link reset."""
+    env = await setup(dut, link_hold=LINK_HOLD, scripted=("b",))
+    await env.bring_up()
+    await quick_reset_recovery(env)
+    held = 0xA100
+    env.slave["b"].read_if.hold_rows.add(held >> 8)
+    env.req["a"].read(env.remote("a", held), length=1, arid=1)
+    await env.cycles(200)
+    for side in SIDES:
+        await clear_status(env, side)
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+    for side in SIDES:
+        env.link_state[side] = LINK_RSTPREP
+    for _ in range(100):
+        if await env.link_state_of("b") == LINK_RSTPREP:
+            break
+    else:
+        env.error("b: never in RSTPREP")
+    latest = {"cycle": env.now("a")}
+
+    def watch(record):
+        if record.side == "a" and record.flit.ftype == codec.FT_PROT:
+            latest["cycle"] = record.cycle
+    env.link.tx_listeners.append(watch)
+    grant = codec.encode_grant(0x3FF, 1, {"req": env.ingress, "rsp": env.ingress, "dat": env.ingress, "mgt": 4})
+    state = {"sent": None}
+
+    def forge(record):
+        flit = record.flit
+        if state["sent"] is not None or flit.ftype != codec.FT_IDLE:
+            return None
+        if record.cycle - latest["cycle"] < 3 * env.link.dirs["a"].delay + 16:
+            # a protocol flit may still be on its way, so the expected number is not known yet
+            return None
+        seq = env.link.expected["b"]
+        units = [0] * codec.UNITS
+        first = 0
+        if seq % codec.CU_CADENCE == 0:
+            units[0] = flit.units[0]
+            first = 1
+        units[first:first + 2] = grant
+        state["sent"] = (record.cycle, seq)
+        return codec.Flit(ftype=codec.FT_PROT, seq=seq, ack=flit.ack, units=units)
+    env.link.mutate_when("a", forge)
+    await wait_for(env, lambda: state["sent"] is not None, 3000, "an idle flit of a in RSTPREP")
+    env.link.mutate_when("a", None)
+    env.log.info(f"a: GRANT in protocol flit {state['sent'][1]} at cycle {state['sent'][0]}")
+    await env.cycles(200)
+    env.link.errors = [text for text in env.link.errors if "GRANT" not in text]
+    await expect_protocol_reset(env, "b", marks, "a GRANT in RSTPREP")
+    env.slave["b"].read_if.release(held >> 8)
+    await env.drain()
+    await traffic_both(env, 20)
+    await env.finish()
+
+
 
 @cocotb.test()
 async def coherence_opcodes(dut):

@@ -72,6 +72,10 @@ def test_credit_count_back():
 
 # MESSAGES
 
+def test_grant_in_rstprep():
+    run("grant_in_rstprep", seed=645)
+
+
 def test_coherence_opcodes():
     run("coherence_opcodes", seed=619)
 
