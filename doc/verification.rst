@@ -1731,6 +1731,14 @@ the sections above.
    * - protocol flit with any other number, up to 2,047 ahead (Replay)
      - discard and one NAK, repeated every ``NAK_TIMER``
      - ``dup_window_edges``, ``nak_timer_repeat``
+   * - gap or duplicate during discard (Replay)
+     - no further NAK, a duplicate still counted, discard ends with the
+       expected number
+     - ``discard_and_duplicates``
+   * - ack, NAK and credit unit of a good flit that is not accepted (Replay)
+     - used
+     - ``nak_in_discarded_flit`` (discarded), ``discard_and_duplicates``
+       (duplicate)
    * - protocol flit received in ``DOWN`` or ``INIT`` (Link state)
      - dropped, its number and ack not taken
      - ``framing_and_rx_err`` (``DOWN``), ``flits_in_init``
@@ -1851,8 +1859,8 @@ the sections above.
      - ``request_foreign_destination``
 
 The cases, with the CPU seconds of each in one run of the file with two
-pytest workers on the shared 8-core machine while three layouts ran beside
-it (139 CPU seconds in all, 124 seconds of simulation and 108 seconds of wall
+pytest workers on the shared 8-core machine at a load average of about 17
+(122 CPU seconds in all, 122 seconds of simulation and 103 seconds of wall
 time, the build already made):
 
 .. list-table::
@@ -1867,26 +1875,32 @@ time, the build already made):
        nothing, answers nothing and counts nothing. Then NOP units with bits
        63:4 set fill every free unit after the last message of A's protocol
        flits under traffic both ways
-     - 7.1
+     - 6.5
    * - ``init_flit_link_fields``
      - three idle flits of A rewritten in ``ACTIVE`` as init flits with
        ``seen`` and NAK set and an ack three flits back, while B has flits
        unacknowledged under writes. B replays nothing, sends no init flit and
        records nothing
-     - 5.6
+     - 5.3
    * - ``flits_in_init``
      - B's first init flit rewritten as protocol flit 0 with a read and a
        credit unit, and its second as an idle flit with NAK, an ack and credit
        counts, both reaching A in ``INIT``. The bring-up ends with no link
        reset, no replay, no error and no read on A's ``m_axi``
-     - 4.8
+     - 3.9
    * - ``spurious_nak``
      - NAK set in three flits of B while A writes and at least four of A's
        flits are unacknowledged. Each NAK that leaves flits to replay is
        followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
        counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
        exactly the replayed flits it already had, and B sends no NAK
-     - 8.5
+     - 9.5
+   * - ``discard_and_duplicates``
+     - idle flits of A at rest rewritten as empty protocol flits 5 and 9 ahead
+       of the number B expects and one behind it. B sends one NAK, counts one
+       duplicate and accepts A's next real flit. Then a duplicate flit of B
+       with NAK set under A's writes: A counts it and replays once
+     - 5.5
    * - ``replayed_bit_on_new_flits``
      - every new protocol flit of A sent with the replayed bit set under
        traffic both ways. B accepts each once, with no duplicate, NAK or error
@@ -1894,108 +1908,109 @@ time, the build already made):
    * - ``ack_beyond_sent``
      - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
        one 100 flits behind, then traffic with two corrupted flits of A
-     - 6.7
+     - 7.3
    * - ``grant_fields_ignored``
      - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
        set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
        with their own agent IDs and carry 120 writes and 60 random requests
        within the granted credits
-     - 5.2
+     - 4.4
    * - ``credit_return_in_grant_flit``
      - one REQ credit returned in the credit unit of the flit that carries B's
        ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
        the next bring-up works
-     - 4.8
+     - 5.4
    * - ``credit_count_back``
      - an idle flit of B at rest with the REQ count, then the RSP count, one
        below the last one sent. One ``PROTOCOL`` link reset at A each
-     - 7.5
+     - 5.4
    * - ``grant_in_cap``
      - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
        ``CAP``. One ``PROTOCOL`` link reset at A
-     - 4.6
+     - 4.3
    * - ``grant_in_rstprep``
      - both sides held in ``RSTPREP`` by a read at B's memory, and an idle
        flit of A rewritten as the protocol flit B expects next, holding a
        ``GRANT``. One ``PROTOCOL`` link reset at B
-     - 5.6
+     - 5.1
    * - ``coherence_opcodes``
      - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
        ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
-     - 9.1
+     - 7.5
    * - ``two_ends_per_flit``
      - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
        link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
        written into a flit of B: one ``PROTOCOL`` link reset at A, with
        ``UNEXP_CPL`` beside it accepted
-     - 6.0
+     - 4.2
    * - ``unused_fields_ignored``
      - ones in the unused fields of every long request header of A (223 in the
        last run) and every completion header of B (406), 80 random requests
        above and below address bit 39 with sparse strobes, seven atomics of
        every kind and both sizes, and a ``CAP_REQ``. Every request completes as
        the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
-     - 6.2
+     - 4.9
    * - ``row_address_low_bits``
      - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
        requests above address bit 39. Every request completes as the model
        gives and B's ``m_axi`` sees only row-aligned addresses
-     - 5.5
+     - 3.5
    * - ``req_ingress_overflow``
      - every read slot of B held by 64 reads of A at B's memory, then 33 reads
        written one per flit into A's completion flits. B takes one ``PROTOCOL``
        link reset within 50 cycles after the 33rd arrives (10 seen) and none
        before it, and issues none of them
-     - 8.0
+     - 5.6
    * - ``mgt_continues``
      - an ``MGT`` of unknown type with three payload units written at unit 29,
        so its last two payload units, which look like ``CPL`` headers, run on
        into the next protocol flit. B counts one unknown message and records no
        ``UNEXP_CPL``
-     - 4.7
+     - 4.4
    * - ``mgt_payload_count``
      - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
        then one ``CPL`` in the same flit for a tag B never issued: exactly one
        ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
-     - 4.7
+     - 3.6
    * - ``unexpected_completion_kinds``
      - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
        for a write just completed, and a ``CPL`` for a held read's tag plus 64,
        written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
        ``UNEXP_CPL``, no link reset, and the held read then completes with its
        data
-     - 5.5
+     - 4.1
    * - ``completion_wrong_kind``
      - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
        and a ``CPL_D`` for a held write. Then the reads and the write are
        released
-     - 5.2
+     - 4.1
    * - ``misaligned_atomic``
      - three ``ATOM`` of A's agent whose addresses are not aligned to their
        size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
        with an SLVERR ``CPL`` and touches neither ``m_axi`` nor the row, and A
        records ``UNEXP_CPL`` for the three tags it never issued
-     - 5.1
+     - 3.3
    * - ``request_foreign_destination``
      - two ``ATOM`` with destination agents 0x3FF and 0x000 written into A's
        flits
-     - 5.0
+     - 3.3
    * - ``tsync_wrong_number``
      - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
        of A at 100 cycles of wire delay before A's real answer, twice. B counts
        each stale, and every exchange completes, none lost
-     - 7.9
+     - 5.5
 
 In the last run every case passed, and no case of this file is an expected
-failure. Outside ``make test`` we also ran every case at seeds 11 and 12,
-and all of them passed. Three cases first failed on faults of the
-testbench, not of the design. In ``misaligned_atomic`` the written tags were in use by A's own
+failure. Outside ``make test`` we also ran every case at seeds 11 and 12, and
+all of them passed. Three cases first failed on faults of the testbench, not of
+the design. In ``misaligned_atomic`` the written tags were in use by A's own
 reads, so B's SLVERR answers completed those reads. In
 ``request_foreign_destination`` every flit of A already ended a read, so the
-written read never found a flit. In ``spurious_nak`` a NAK near the end of
-the writes found every flit acknowledged before the replay set was fixed,
-which the specification allows. The written tags now start at 64, the case
-writes atomics, and the NAK case counts the replays on the wire.
+written read never found a flit. In ``spurious_nak`` a NAK near the end of the
+writes found every flit acknowledged before the replay set was fixed, which the
+specification allows. The written tags now start at 64,
+``request_foreign_destination`` writes atomics, and ``spurious_nak`` counts the
+replays on the wire.
 
 Where the specification gives no outcome, the case checks only that the
 victim does not hang and that later traffic both ways completes as the model
@@ -2013,10 +2028,12 @@ gives, through a link reset if one is taken. What we saw in the last run:
 * ``mgt_payload_count``: B answered the ``CAP_REQ`` with three payload units
   with vector 0, and after the ``RSTPREP_RSP`` it stayed in ``ACTIVE`` with no
   error.
-* ``mgt_continues``: the specification lets a message continue into the next
-  protocol flit (Messages), while its slot calendar keeps a message without
-  row data in one flit. It names no outcome for a receiver that gets one, so
-  the case requires the message rule alone, and B kept to it.
+
+``mgt_continues`` is the one case that requires an outcome the specification
+does not spell out for the receiver. The Messages section lets a message
+continue into the next protocol flit, while the slot calendar keeps a message
+without row data in one flit. The case follows the message rule, and B kept
+to it.
 
 These receive rules are not checked, for the reasons given:
 
@@ -2024,10 +2041,10 @@ These receive rules are not checked, for the reasons given:
   specification states these caps for the sender, and at the receiver makes
   only the caps on messages ending in a flit and a second ``MGT`` or
   ``GRANT`` protocol errors, so no outcome is given.
-* RSP and MGT ingress full. Both drain without waiting on a port of the
-  victim, so written messages cannot be shown to find them full. SNP ingress
-  and an ``SNP`` that continues into the next flit belong to the coherent
-  build, which this file does not run.
+* RSP and MGT ingress full. The specification gives no condition under which
+  the victim holds their entries, so written messages cannot be made to find
+  them full. SNP ingress and an ``SNP`` that continues into the next flit
+  belong to the coherent build, which this file does not run.
 * A continuation without a start, a row message whose length disagrees with
   its units, and a completion with too many or too few data units. The length
   of a message follows from its header alone and the format has no

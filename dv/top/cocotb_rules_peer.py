@@ -6,8 +6,8 @@ import cocotb
 
 import gsl_codec as codec
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, ERRC_PEER_RESET, ERRC_REPLAY, R_CTRL, R_FIRST_ERR, R_RESET_QUAR,
-    R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
+    AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, ERRC_PEER_RESET, ERRC_REPLAY, R_CTRL, R_FIRST_ERR, R_NAK_TIMER,
+    R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
 )
 from gsl_linkmodel import PEER
 from gsl_model import LINK_ACTIVE, LINK_RSTPREP
@@ -1150,6 +1150,95 @@ async def spurious_nak(dut):
     expect_zero(env, "a", changes["a"], ("NAK_TX", "CRC_ERR", "LINK_RESET"), "spurious NAKs")
     await expect_status(env, "a", cor=1 << ERRC_REPLAY, uncor=0)
     await expect_status(env, "b", cor=0, uncor=0)
+    await env.finish()
+
+
+@cocotb.test()
+async def discard_and_duplicates(dut):
+    """Idle flits of a rewritten at rest as empty protocol flits: one 5 ahead of the number b
+    expects starts discard with one NAK, one 9 ahead and a duplicate during that discard send no
+    further NAK, the duplicate is counted, and a's next real flit ends the discard. Then a
+    duplicate flit of b with NAK set, under a's writes, is dropped and counted at a and still
+    starts a replay."""
+    env = await setup(dut, link_hold=LINK_HOLD)
+    await env.bring_up()
+    await env.csr_write("b", R_NAK_TIMER, 8000)
+    for side in SIDES:
+        await clear_status(env, side)
+    rng = random.Random(env.rng.getrandbits(32))
+    latest = {"a": -1000, "b": -1000}
+
+    def watch(record):
+        if record.flit.ftype == codec.FT_PROT:
+            latest[record.side] = record.cycle
+    env.link.tx_listeners.append(watch)
+    state = {"offset": None, "nak": 0, "sent": []}
+
+    def forge(sender):
+        receiver = PEER[sender]
+
+        def run(record):
+            flit = record.flit
+            if state["offset"] is None or flit.ftype != codec.FT_IDLE:
+                return None
+            if sender == "a" and record.cycle - latest["a"] < 3 * env.link.dirs["a"].delay + 16:
+                return None
+            if sender == "b":
+                newest = env.last_new_seq["a"]
+                if newest is None or (newest - env.link.expected["a"] + 1) % codec.SEQ_MOD < 4:
+                    return None
+            seq = (env.link.expected[receiver] + state["offset"]) % codec.SEQ_MOD
+            units = [0] * codec.UNITS
+            if seq % codec.CU_CADENCE == 0:
+                units[0] = flit.units[0]
+            state["sent"].append((sender, record.cycle, seq, env.link.expected[receiver]))
+            state["offset"] = None
+            return codec.Flit(ftype=codec.FT_PROT, seq=seq, ack=flit.ack, nak=state["nak"], units=units)
+        return run
+
+    # gaps and a duplicate during discard, a to b
+    before = await counters(env, "b", LINK_COUNTERS)
+    env.link.mutate_when("a", forge("a"))
+    for offset in (5, 9, -1):
+        state["offset"] = offset
+        await wait_for(env, lambda: state["offset"] is None, 3000, "an idle flit of a")
+    env.link.mutate_when("a", None)
+    await env.cycles(100)
+    mid = await deltas(env, "b", before)
+    env.req["a"].write(env.remote("a", 0x9600), full_row(rng), awid=2)
+    await env.drain()
+    await env.cycles(200)
+    changes = await deltas(env, "b", before)
+    env.log.info(f"a: forged flits {state['sent']}; b counters rose by {mid} in discard, {changes} in all")
+    if changes["NAK_TX"] != 1 or changes["DUP"] != 1 or mid["FLIT_RX"]:
+        env.error(f"b: two gaps and a duplicate in one discard gave CNT_NAK_TX +{changes['NAK_TX']} and "
+                  f"CNT_DUP +{changes['DUP']}, expected one NAK and one duplicate")
+    expect_zero(env, "b", changes, ("CRC_ERR", "LINK_RESET", "REPLAY"), "gaps and a duplicate")
+    if not changes["FLIT_RX"]:
+        env.error("b: accepted no flit of a after the discard")
+
+    # a duplicate with NAK set, b to a
+    before = await counters(env, "a", LINK_COUNTERS)
+    replays = len(env.lat["replay"])
+    writes = Traffic(env, "a", random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                     regions=[("rw", 1)])
+    task = cocotb.start_soon(writes.run(200, outstanding=24, write=True))
+    await env.cycles(200)
+    state["nak"] = 1
+    state["offset"] = -1
+    env.link.mutate_when("b", forge("b"))
+    await wait_for(env, lambda: state["offset"] is None, 3000, "an idle flit of b")
+    env.link.mutate_when("b", None)
+    await task
+    await env.drain()
+    changes = await deltas(env, "a", before)
+    replays = len(env.lat["replay"]) - replays
+    env.log.info(f"b: forged flit {state['sent'][-1]}; a counters rose by {changes}, {replays} replays")
+    if changes["DUP"] != 1 or changes["REPLAY"] != 1 or replays != 1:
+        env.error(f"a: a duplicate with NAK set gave CNT_DUP +{changes['DUP']}, CNT_REPLAY +{changes['REPLAY']} "
+                  f"and {replays} replays, expected one each")
+    await expect_status(env, "a", cor=1 << ERRC_REPLAY, uncor=0)
+    await expect_status(env, "b", uncor=0)
     await env.finish()
 
 

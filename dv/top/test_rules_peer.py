@@ -48,6 +48,10 @@ def test_spurious_nak():
     run("spurious_nak", seed=607)
 
 
+def test_discard_and_duplicates():
+    run("discard_and_duplicates", seed=647)
+
+
 def test_replayed_bit_on_new_flits():
     run("replayed_bit_on_new_flits", seed=609)
 
