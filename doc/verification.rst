@@ -1851,6 +1851,17 @@ the sections above.
    * - completion of the wrong kind for an outstanding tag
      - not given
      - ``completion_wrong_kind``
+   * - completion with status 1, which is not used (Completion headers)
+     - not given for the message. ``s_axi`` is an AXI4 slave that answers
+       OKAY and never EXOKAY (Requester), so the request must not end with
+       EXOKAY
+     - ``completion_unused_status`` (strict expected failure)
+   * - completion whose source agent is not the completer
+     - not given
+     - ``completion_wrong_source``
+   * - more than four RSP headers in one flit (Per-flit caps)
+     - not given at the receiver
+     - ``five_completions_in_flit``
    * - ``ATOM`` whose address is not aligned to its size (Completer)
      - SLVERR as a ``CPL``, no access on ``m_axi``
      - ``misaligned_atomic``
@@ -1860,7 +1871,7 @@ the sections above.
 
 The cases, with the CPU seconds of each in one run of the file with two
 pytest workers on the shared 8-core machine at a load average of about 17
-(122 CPU seconds in all, 122 seconds of simulation and 103 seconds of wall
+(169 CPU seconds in all, 167 seconds of simulation and 151 seconds of wall
 time, the build already made):
 
 .. list-table::
@@ -1875,142 +1886,162 @@ time, the build already made):
        nothing, answers nothing and counts nothing. Then NOP units with bits
        63:4 set fill every free unit after the last message of A's protocol
        flits under traffic both ways
-     - 6.5
+     - 7.2
    * - ``init_flit_link_fields``
      - three idle flits of A rewritten in ``ACTIVE`` as init flits with
        ``seen`` and NAK set and an ack three flits back, while B has flits
        unacknowledged under writes. B replays nothing, sends no init flit and
        records nothing
-     - 5.3
+     - 4.5
    * - ``flits_in_init``
      - B's first init flit rewritten as protocol flit 0 with a read and a
        credit unit, and its second as an idle flit with NAK, an ack and credit
        counts, both reaching A in ``INIT``. The bring-up ends with no link
        reset, no replay, no error and no read on A's ``m_axi``
-     - 3.9
+     - 4.3
    * - ``spurious_nak``
      - NAK set in three flits of B while A writes and at least four of A's
        flits are unacknowledged. Each NAK that leaves flits to replay is
        followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
        counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
        exactly the replayed flits it already had, and B sends no NAK
-     - 9.5
+     - 6.2
    * - ``discard_and_duplicates``
      - idle flits of A at rest rewritten as empty protocol flits 5 and 9 ahead
        of the number B expects and one behind it. B sends one NAK, counts one
        duplicate and accepts A's next real flit. Then a duplicate flit of B
        with NAK set under A's writes: A counts it and replays once
-     - 5.5
+     - 6.8
    * - ``replayed_bit_on_new_flits``
      - every new protocol flit of A sent with the replayed bit set under
        traffic both ways. B accepts each once, with no duplicate, NAK or error
-     - 5.7
+     - 4.8
    * - ``ack_beyond_sent``
      - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
        one 100 flits behind, then traffic with two corrupted flits of A
-     - 7.3
+     - 7.7
    * - ``grant_fields_ignored``
      - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
        set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
        with their own agent IDs and carry 120 writes and 60 random requests
        within the granted credits
-     - 4.4
+     - 5.7
    * - ``credit_return_in_grant_flit``
      - one REQ credit returned in the credit unit of the flit that carries B's
        ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
        the next bring-up works
-     - 5.4
+     - 5.6
    * - ``credit_count_back``
      - an idle flit of B at rest with the REQ count, then the RSP count, one
        below the last one sent. One ``PROTOCOL`` link reset at A each
-     - 5.4
+     - 7.4
    * - ``grant_in_cap``
      - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
        ``CAP``. One ``PROTOCOL`` link reset at A
-     - 4.3
+     - 6.0
    * - ``grant_in_rstprep``
      - both sides held in ``RSTPREP`` by a read at B's memory, and an idle
        flit of A rewritten as the protocol flit B expects next, holding a
        ``GRANT``. One ``PROTOCOL`` link reset at B
-     - 5.1
+     - 5.6
    * - ``coherence_opcodes``
      - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
        ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
-     - 7.5
+     - 9.9
    * - ``two_ends_per_flit``
      - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
        link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
        written into a flit of B: one ``PROTOCOL`` link reset at A, with
        ``UNEXP_CPL`` beside it accepted
-     - 4.2
+     - 6.0
    * - ``unused_fields_ignored``
      - ones in the unused fields of every long request header of A (223 in the
        last run) and every completion header of B (406), 80 random requests
        above and below address bit 39 with sparse strobes, seven atomics of
        every kind and both sizes, and a ``CAP_REQ``. Every request completes as
        the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
-     - 4.9
+     - 7.5
    * - ``row_address_low_bits``
      - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
        requests above address bit 39. Every request completes as the model
        gives and B's ``m_axi`` sees only row-aligned addresses
-     - 3.5
+     - 6.1
    * - ``req_ingress_overflow``
      - every read slot of B held by 64 reads of A at B's memory, then 33 reads
        written one per flit into A's completion flits. B takes one ``PROTOCOL``
        link reset within 50 cycles after the 33rd arrives (10 seen) and none
        before it, and issues none of them
-     - 5.6
+     - 8.4
    * - ``mgt_continues``
      - an ``MGT`` of unknown type with three payload units written at unit 29,
        so its last two payload units, which look like ``CPL`` headers, run on
        into the next protocol flit. B counts one unknown message and records no
        ``UNEXP_CPL``
-     - 4.4
+     - 5.0
    * - ``mgt_payload_count``
      - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
        then one ``CPL`` in the same flit for a tag B never issued: exactly one
        ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
-     - 3.6
+     - 6.2
    * - ``unexpected_completion_kinds``
      - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
        for a write just completed, and a ``CPL`` for a held read's tag plus 64,
        written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
        ``UNEXP_CPL``, no link reset, and the held read then completes with its
        data
-     - 4.1
+     - 6.7
    * - ``completion_wrong_kind``
      - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
        and a ``CPL_D`` for a held write. Then the reads and the write are
        released
-     - 4.1
+     - 5.7
+   * - ``completion_unused_status``
+     - a ``CPL`` with status 1 for a read of A held at B's memory. The read
+       must complete once with OKAY, SLVERR or DECERR, with any data
+     - 6.1
+   * - ``completion_wrong_source``
+     - a ``CPL_D`` from source agent 0x3FF for a read of A held at B's memory
+     - 5.6
+   * - ``five_completions_in_flit``
+     - five ``CPL`` headers in one flit of B for tags A never issued
+     - 4.9
    * - ``misaligned_atomic``
      - three ``ATOM`` of A's agent whose addresses are not aligned to their
        size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
        with an SLVERR ``CPL`` and touches neither ``m_axi`` nor the row, and A
        records ``UNEXP_CPL`` for the three tags it never issued
-     - 3.3
+     - 4.8
    * - ``request_foreign_destination``
      - two ``ATOM`` with destination agents 0x3FF and 0x000 written into A's
        flits
-     - 3.3
+     - 5.5
    * - ``tsync_wrong_number``
      - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
        of A at 100 cycles of wire delay before A's real answer, twice. B counts
        each stale, and every exchange completes, none lost
-     - 5.5
+     - 9.2
 
-In the last run every case passed, and no case of this file is an expected
-failure. Outside ``make test`` we also ran every case at seeds 11 and 12, and
-all of them passed. Three cases first failed on faults of the testbench, not of
-the design. In ``misaligned_atomic`` the written tags were in use by A's own
-reads, so B's SLVERR answers completed those reads. In
-``request_foreign_destination`` every flit of A already ended a read, so the
-written read never found a flit. In ``spurious_nak`` a NAK near the end of the
-writes found every flit acknowledged before the replay set was fixed, which the
-specification allows. The written tags now start at 64,
-``request_foreign_destination`` writes atomics, and ``spurious_nak`` counts the
-replays on the wire.
+In the last run every case passed but ``completion_unused_status``, which is
+kept as a strict expected failure and is a known issue. Outside ``make test``
+we also ran every case at seeds 11 and 12, with the same results. Three cases
+first failed on faults of the testbench, not of the design. In
+``misaligned_atomic`` the written tags were in use by A's own reads, so B's
+SLVERR answers completed those reads. In ``request_foreign_destination`` every
+flit of A already ended a read, so the written read never found a flit. In
+``spurious_nak`` a NAK near the end of the writes found every flit acknowledged
+before the replay set was fixed, which the specification allows. The written
+tags now start at 64, ``request_foreign_destination`` writes atomics, and
+``spurious_nak`` counts the replays on the wire.
+
+The failing case:
+
+* ``completion_unused_status``. Stimulus: a ``CPL`` whose status field is 1,
+  written into a flit of B for the tag of a plain two-beat read that A holds
+  outstanding at B's memory. Expected: the read completes once
+  on ``s_axi`` with OKAY, SLVERR or DECERR, since ``s_axi`` never answers
+  EXOKAY. Seen: both R beats of the read carry ``RRESP`` 1 (EXOKAY), and the
+  real ``CPL_D`` that follows is recorded as ``UNEXP_CPL``. We suspect
+  ``gsl_cpl``, which seems to pass the status field to ``s_axi`` unchanged.
 
 Where the specification gives no outcome, the case checks only that the
 victim does not hang and that later traffic both ways completes as the model
@@ -2018,10 +2049,16 @@ gives, through a link reset if one is taken. What we saw in the last run:
 
 * ``ack_beyond_sent``: A took no link reset and recorded nothing beyond the
   two replays of the corrupted flits.
-* ``completion_wrong_kind``: A recorded no error and took no link reset, and
-  each of the three requests completed once with OKAY. The real completions
-  that followed were not unexpected, so A did not apply the wrong ones, and
-  it recorded nothing for them. Which data the reads returned is not checked.
+* ``completion_wrong_kind``: A applied each written completion to its
+  request, which completed once with OKAY, and recorded ``UNEXP_CPL`` for
+  each real completion that followed (three pulses), with no link reset.
+  Which data the reads returned is not checked.
+* ``completion_wrong_source``: the same. The read completed with OKAY from
+  the ``CPL_D`` of agent 0x3FF, and the real completion was unexpected.
+* ``five_completions_in_flit``: A took a ``PROTOCOL`` link reset, with
+  ``UNEXP_CPL`` beside it and ``FIRST_ERR`` ``PROTOCOL``, although the
+  specification names no protocol error at the receiver for a fifth RSP
+  header.
 * ``request_foreign_destination``: B executed both atomics on ``m_axi`` and
   answered them with OKAY completions, which A, having issued neither tag,
   records as ``UNEXP_CPL``.
@@ -2037,10 +2074,9 @@ to it.
 
 These receive rules are not checked, for the reasons given:
 
-* More than four REQ or RSP headers, or two ``SNP`` headers, in one flit. The
-  specification states these caps for the sender, and at the receiver makes
-  only the caps on messages ending in a flit and a second ``MGT`` or
-  ``GRANT`` protocol errors, so no outcome is given.
+* More than four REQ headers in one flit, which cannot happen without
+  breaking a cap on messages ending in the flit, and two ``SNP`` headers,
+  which belong to the coherent build.
 * RSP and MGT ingress full. The specification gives no condition under which
   the victim holds their entries, so written messages cannot be made to find
   them full. SNP ingress and an ``SNP`` that continues into the next flit
@@ -2051,10 +2087,9 @@ These receive rules are not checked, for the reasons given:
   continuation marker, so such a flit is read as other messages. What those
   turn into (reserved opcodes, broken caps, unexpected completions) is
   covered above.
-* A completion with status 1, a ``CPL_D`` or ``CPL_A`` with a status other
-  than OKAY, a 32-bit ``CPL_A`` whose halves differ and a completion whose
-  source agent is not the completer. The specification gives no outcome for
-  any of them.
+* A ``CPL_D`` or ``CPL_A`` with a status other than OKAY and a 32-bit
+  ``CPL_A`` whose halves differ. The specification gives no outcome for
+  either.
 * A NAK in every flit of the peer. The retry count then depends on how the
   acks progress, which the specification leaves to timing.
 

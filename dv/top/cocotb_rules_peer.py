@@ -7,7 +7,7 @@ import cocotb
 import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, ERRC_PEER_RESET, ERRC_REPLAY, R_CTRL, R_FIRST_ERR, R_NAK_TIMER,
-    R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
+    R_CNT, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
 )
 from gsl_linkmodel import PEER
 from gsl_model import LINK_ACTIVE, LINK_RSTPREP
@@ -1043,7 +1043,6 @@ async def completion_wrong_kind(dut):
     so the case checks that a does not hang and that later traffic is correct."""
     env = await setup(dut, link_hold=LINK_HOLD, scripted=("b",))
     await env.bring_up()
-    await quick_reset_recovery(env)
     await env.csr_write("a", R_TAG_TIMEOUT, 6000)
     rng = random.Random(env.rng.getrandbits(32))
     rows = {"read_a": 0x9100, "read_b": 0x9200, "write": 0x9300}
@@ -1056,12 +1055,16 @@ async def completion_wrong_kind(dut):
     tags = {name: last_tag(env, "a", row >> 8) for name, row in rows.items()}
     env.log.info(f"a: held tags {tags}")
     marks = before_fault(env)
-    for queue in list(env.r_expect["a"].values()):
-        for txn in queue:
-            txn.expect.beats = [(None, lanes, status) for _, lanes, status in txn.expect.beats]
+    for queues in (env.r_expect["a"], env.b_expect["a"]):
+        for queue in list(queues.values()):
+            for txn in queue:
+                txn.alt_status = (codec.ST_OKAY, codec.ST_SLVERR, codec.ST_DECERR)
+                if txn.kind == "read":
+                    txn.expect.beats = [(None, lanes, status) for _, lanes, status in txn.expect.beats]
     env.unknown_rows["b"].add(rows["write"] >> 8)
     for side in SIDES:
         await clear_status(env, side)
+    pulses = env.pulses["a"]["err_uncor"]
     injector = Injector(env, "b")
     stop = {"done": False}
     sender = cocotb.start_soon(keep_reading(env, "b", stop))
@@ -1084,8 +1087,10 @@ async def completion_wrong_kind(dut):
     first = await env.csr_read("a", R_FIRST_ERR)
     resets = len(env.link_resets["a"]) - marks["a"]
     statuses = {txn.addr & 0xFFFF: txn.status for txn in env.completed["a"][-3:]}
+    dropped = await env.csr_read("b", R_CNT["RSP_DROP"])
     env.log.info(f"a: after wrong-kind completions, status {cor:#x}/{uncor:#x}, FIRST_ERR {first:#x}, "
-                 f"{resets} link resets, last statuses {statuses}")
+                 f"{env.pulses['a']['err_uncor'] - pulses} err_uncor pulses, {resets} link resets, last statuses "
+                 f"{statuses}, CNT_RSP_DROP at b {dropped}")
     if resets:
         await back_up(env, marks)
     else:
@@ -1094,6 +1099,112 @@ async def completion_wrong_kind(dut):
         env.resync_unknown()
     await traffic_both(env, 30)
     await env.finish()
+
+
+async def held_reads(env, rows):
+    """Reads of a held at b's memory, with any status but EXOKAY and any data allowed. Returns
+    their tags."""
+    env.slave["b"].read_if.hold_rows.update(row >> 8 for row in rows)
+    for index, row in enumerate(rows):
+        env.req["a"].read(env.remote("a", row), length=1, arid=1 + index)
+    await env.cycles(200)
+    tags = [last_tag(env, "a", row >> 8) for row in rows]
+    for queue in list(env.r_expect["a"].values()):
+        for txn in queue:
+            txn.fuzzy = True
+            txn.alt_status = (codec.ST_OKAY, codec.ST_SLVERR, codec.ST_DECERR)
+            txn.expect.beats = [(None, lanes, status) for _, lanes, status in txn.expect.beats]
+    return tags
+
+
+async def written_completions(env, plan):
+    """Completions written into b's flits while b reads from a, each freeing its RSP entries."""
+    injector = Injector(env, "b")
+    stop = {"done": False}
+    sender = cocotb.start_soon(keep_reading(env, "b", stop))
+    for units, count in plan:
+        injector.send(units, frees={"rsp": count}, select=without(("dcpl", "write")), span=len(units) > 20)
+    await injector.wait()
+    await env.cycles(300)
+    stop["done"] = True
+    await sender
+
+
+async def after_odd_completions(env, marks, what, pulses):
+    cor, uncor = await expect_status(env, "a")
+    first = await env.csr_read("a", R_FIRST_ERR)
+    resets = len(env.link_resets["a"]) - marks["a"]
+    statuses = [txn.status for txn in env.completed["a"][-2:]]
+    dropped = await env.csr_read("b", R_CNT["RSP_DROP"])
+    env.log.info(f"a: after {what}, status {cor:#x}/{uncor:#x}, FIRST_ERR {first:#x}, "
+                 f"{env.pulses['a']['err_uncor'] - pulses} err_uncor pulses, {resets} link resets, last statuses "
+                 f"{statuses}, CNT_RSP_DROP at b {dropped}")
+    if resets:
+        await back_up(env, marks)
+    else:
+        env.fuzzy["a"] = False
+        env.fuzzy["b"] = False
+    await traffic_both(env, 30)
+    await env.finish()
+
+
+@cocotb.test()
+async def completion_unused_status(dut):
+    """A CPL with status 1, which is not used, for a read of a held at b's memory. The specification
+    gives the message no outcome, but s_axi is an AXI4 slave that answers OKAY and never EXOKAY, so
+    the read must complete once with OKAY, SLVERR or DECERR."""
+    env = await setup(dut, link_hold=LINK_HOLD, scripted=("b",))
+    await env.bring_up()
+    await env.csr_write("a", R_TAG_TIMEOUT, 6000)
+    rows = [0x9400]
+    tags = await held_reads(env, rows)
+    marks = before_fault(env)
+    for side in SIDES:
+        await clear_status(env, side)
+    pulses = env.pulses["a"]["err_uncor"]
+    status_one = codec.encode_cpl(tags[0], AGENT["b"], AGENT["a"])
+    status_one[0] |= 1 << 33
+    await written_completions(env, [(status_one, 1)])
+    env.slave["b"].read_if.release(rows[0] >> 8)
+    await env.drain(limit=20000)
+    await after_odd_completions(env, marks, "a CPL with status 1", pulses)
+
+
+@cocotb.test()
+async def completion_wrong_source(dut):
+    """A CPL_D from source agent 0x3FF for a read of a held at b's memory. The specification gives
+    no outcome, so the case checks that a does not hang and that later traffic is correct."""
+    env = await setup(dut, link_hold=LINK_HOLD, scripted=("b",))
+    await env.bring_up()
+    await env.csr_write("a", R_TAG_TIMEOUT, 6000)
+    rng = random.Random(env.rng.getrandbits(32))
+    rows = [0x9500]
+    tags = await held_reads(env, rows)
+    marks = before_fault(env)
+    for side in SIDES:
+        await clear_status(env, side)
+    pulses = env.pulses["a"]["err_uncor"]
+    await written_completions(env, [(codec.encode_cpl_d(tags[0], 0x3FF, AGENT["a"], rng.randbytes(256)), 1)])
+    env.slave["b"].read_if.release(rows[0] >> 8)
+    await env.drain(limit=20000)
+    await after_odd_completions(env, marks, "a CPL_D from another source", pulses)
+
+
+@cocotb.test()
+async def five_completions_in_flit(dut):
+    """Five CPL headers in one flit of b, one more than a flit may carry, for tags a never issued.
+    The specification caps RSP headers for the sender but names no outcome at the receiver, so the
+    case checks only that a does not hang and that later traffic is correct."""
+    env = await setup(dut, link_hold=LINK_HOLD)
+    await env.bring_up()
+    await quick_reset_recovery(env)
+    marks = before_fault(env)
+    for side in SIDES:
+        await clear_status(env, side)
+    pulses = env.pulses["a"]["err_uncor"]
+    five = [unit for k in range(5) for unit in codec.encode_cpl(0x70 + k, AGENT["b"], AGENT["a"])]
+    await written_completions(env, [(five, 5)])
+    await after_odd_completions(env, marks, "five CPL headers in one flit", pulses)
 
 
 # ACK AND NAK

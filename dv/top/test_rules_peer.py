@@ -110,6 +110,19 @@ def test_completion_wrong_kind():
     run("completion_wrong_kind", seed=629)
 
 
+@pytest.mark.xfail(strict=True, reason="a CPL with the unused status 1 reaches s_axi as EXOKAY on a plain read")
+def test_completion_unused_status():
+    run("completion_unused_status", seed=649)
+
+
+def test_completion_wrong_source():
+    run("completion_wrong_source", seed=651)
+
+
+def test_five_completions_in_flit():
+    run("five_completions_in_flit", seed=653)
+
+
 def test_misaligned_atomic():
     run("misaligned_atomic", seed=631)
 
