@@ -1856,6 +1856,10 @@ the sections above.
        OKAY and never EXOKAY (Requester), so the request must not end with
        EXOKAY
      - ``completion_unused_status`` (strict expected failure)
+   * - ``CPL_D`` or ``CPL_A`` with a status other than OKAY (Completion
+       headers, Requester)
+     - the piece ends with that status and zero data
+     - ``data_completion_error_status``
    * - completion whose source agent is not the completer
      - not given
      - ``completion_wrong_source``
@@ -1871,7 +1875,7 @@ the sections above.
 
 The cases, with the CPU seconds of each in one run of the file with two
 pytest workers on the shared 8-core machine at a load average of about 17
-(169 CPU seconds in all, 167 seconds of simulation and 151 seconds of wall
+(180 CPU seconds in all, 148 seconds of simulation and 137 seconds of wall
 time, the build already made):
 
 .. list-table::
@@ -1886,51 +1890,51 @@ time, the build already made):
        nothing, answers nothing and counts nothing. Then NOP units with bits
        63:4 set fill every free unit after the last message of A's protocol
        flits under traffic both ways
-     - 7.2
+     - 7.4
    * - ``init_flit_link_fields``
      - three idle flits of A rewritten in ``ACTIVE`` as init flits with
        ``seen`` and NAK set and an ack three flits back, while B has flits
        unacknowledged under writes. B replays nothing, sends no init flit and
        records nothing
-     - 4.5
+     - 6.0
    * - ``flits_in_init``
      - B's first init flit rewritten as protocol flit 0 with a read and a
        credit unit, and its second as an idle flit with NAK, an ack and credit
        counts, both reaching A in ``INIT``. The bring-up ends with no link
        reset, no replay, no error and no read on A's ``m_axi``
-     - 4.3
+     - 5.4
    * - ``spurious_nak``
      - NAK set in three flits of B while A writes and at least four of A's
        flits are unacknowledged. Each NAK that leaves flits to replay is
        followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
        counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
        exactly the replayed flits it already had, and B sends no NAK
-     - 6.2
+     - 8.8
    * - ``discard_and_duplicates``
      - idle flits of A at rest rewritten as empty protocol flits 5 and 9 ahead
        of the number B expects and one behind it. B sends one NAK, counts one
        duplicate and accepts A's next real flit. Then a duplicate flit of B
        with NAK set under A's writes: A counts it and replays once
-     - 6.8
+     - 6.6
    * - ``replayed_bit_on_new_flits``
      - every new protocol flit of A sent with the replayed bit set under
        traffic both ways. B accepts each once, with no duplicate, NAK or error
-     - 4.8
+     - 6.3
    * - ``ack_beyond_sent``
      - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
        one 100 flits behind, then traffic with two corrupted flits of A
-     - 7.7
+     - 7.4
    * - ``grant_fields_ignored``
      - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
        set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
        with their own agent IDs and carry 120 writes and 60 random requests
        within the granted credits
-     - 5.7
+     - 5.4
    * - ``credit_return_in_grant_flit``
      - one REQ credit returned in the credit unit of the flit that carries B's
        ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
        the next bring-up works
-     - 5.6
+     - 5.3
    * - ``credit_count_back``
      - an idle flit of B at rest with the REQ count, then the RSP count, one
        below the last one sent. One ``PROTOCOL`` link reset at A each
@@ -1938,88 +1942,94 @@ time, the build already made):
    * - ``grant_in_cap``
      - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
        ``CAP``. One ``PROTOCOL`` link reset at A
-     - 6.0
+     - 5.6
    * - ``grant_in_rstprep``
      - both sides held in ``RSTPREP`` by a read at B's memory, and an idle
        flit of A rewritten as the protocol flit B expects next, holding a
        ``GRANT``. One ``PROTOCOL`` link reset at B
-     - 5.6
+     - 6.1
    * - ``coherence_opcodes``
      - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
        ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
-     - 9.9
+     - 9.5
    * - ``two_ends_per_flit``
      - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
        link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
        written into a flit of B: one ``PROTOCOL`` link reset at A, with
        ``UNEXP_CPL`` beside it accepted
-     - 6.0
+     - 6.3
    * - ``unused_fields_ignored``
      - ones in the unused fields of every long request header of A (223 in the
        last run) and every completion header of B (406), 80 random requests
        above and below address bit 39 with sparse strobes, seven atomics of
        every kind and both sizes, and a ``CAP_REQ``. Every request completes as
        the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
-     - 7.5
+     - 7.2
    * - ``row_address_low_bits``
      - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
        requests above address bit 39. Every request completes as the model
        gives and B's ``m_axi`` sees only row-aligned addresses
-     - 6.1
+     - 5.5
    * - ``req_ingress_overflow``
      - every read slot of B held by 64 reads of A at B's memory, then 33 reads
        written one per flit into A's completion flits. B takes one ``PROTOCOL``
        link reset within 50 cycles after the 33rd arrives (10 seen) and none
        before it, and issues none of them
-     - 8.4
+     - 8.5
    * - ``mgt_continues``
      - an ``MGT`` of unknown type with three payload units written at unit 29,
        so its last two payload units, which look like ``CPL`` headers, run on
        into the next protocol flit. B counts one unknown message and records no
        ``UNEXP_CPL``
-     - 5.0
+     - 4.8
    * - ``mgt_payload_count``
      - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
        then one ``CPL`` in the same flit for a tag B never issued: exactly one
        ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
-     - 6.2
+     - 5.5
    * - ``unexpected_completion_kinds``
      - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
        for a write just completed, and a ``CPL`` for a held read's tag plus 64,
        written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
        ``UNEXP_CPL``, no link reset, and the held read then completes with its
        data
-     - 6.7
+     - 6.4
    * - ``completion_wrong_kind``
      - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
        and a ``CPL_D`` for a held write. Then the reads and the write are
        released
-     - 5.7
+     - 6.1
    * - ``completion_unused_status``
      - a ``CPL`` with status 1 for a read of A held at B's memory. The read
        must complete once with OKAY, SLVERR or DECERR, with any data
-     - 6.1
+     - 5.7
    * - ``completion_wrong_source``
      - a ``CPL_D`` from source agent 0x3FF for a read of A held at B's memory
      - 5.6
+   * - ``data_completion_error_status``
+     - a ``CPL_D`` with SLVERR and random data for a read of A held at B's
+       memory, and a ``CPL_A`` with DECERR and a nonzero value for a held
+       AtomicLoad. The read ends with SLVERR and the atomic's R beat and B
+       with DECERR, all with zero data
+     - 5.5
    * - ``five_completions_in_flit``
      - five ``CPL`` headers in one flit of B for tags A never issued
-     - 4.9
+     - 6.0
    * - ``misaligned_atomic``
      - three ``ATOM`` of A's agent whose addresses are not aligned to their
        size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
        with an SLVERR ``CPL`` and touches neither ``m_axi`` nor the row, and A
        records ``UNEXP_CPL`` for the three tags it never issued
-     - 4.8
+     - 5.5
    * - ``request_foreign_destination``
      - two ``ATOM`` with destination agents 0x3FF and 0x000 written into A's
        flits
-     - 5.5
+     - 5.4
    * - ``tsync_wrong_number``
      - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
        of A at 100 cycles of wire delay before A's real answer, twice. B counts
        each stale, and every exchange completes, none lost
-     - 9.2
+     - 8.4
 
 In the last run every case passed but ``completion_unused_status``, which is
 kept as a strict expected failure and is a known issue. Outside ``make test``
@@ -2087,9 +2097,8 @@ These receive rules are not checked, for the reasons given:
   continuation marker, so such a flit is read as other messages. What those
   turn into (reserved opcodes, broken caps, unexpected completions) is
   covered above.
-* A ``CPL_D`` or ``CPL_A`` with a status other than OKAY and a 32-bit
-  ``CPL_A`` whose halves differ. The specification gives no outcome for
-  either.
+* A 32-bit ``CPL_A`` whose two halves differ, for which the specification
+  gives no outcome.
 * A NAK in every flit of the peer. The retry count then depends on how the
   acks progress, which the specification leaves to timing.
 

@@ -1191,6 +1191,48 @@ async def completion_wrong_source(dut):
 
 
 @cocotb.test()
+async def data_completion_error_status(dut):
+    """A CPL_D with SLVERR and nonzero data for a read of a held at b's memory, and a CPL_A with
+    DECERR and a nonzero value for a held AtomicLoad. A piece whose status is not OKAY returns zero
+    data, so the read ends with SLVERR and the atomic with DECERR, both with zero data."""
+    env = await setup(dut, link_hold=LINK_HOLD, scripted=("b",))
+    await env.bring_up()
+    await env.csr_write("a", R_TAG_TIMEOUT, 6000)
+    rng = random.Random(env.rng.getrandbits(32))
+    read_row, atom_addr = 0x9800, 0x9908
+    env.slave["b"].read_if.hold_rows.update({read_row >> 8, atom_addr >> 8})
+    env.req["a"].read(env.remote("a", read_row), length=1, arid=1)
+    env.req["a"].write(env.remote("a", atom_addr), [atomic_beat(rng, atom_addr, ATOP_LOAD, 3, rng.getrandbits(64))],
+                       awid=0x20, size=3, atop=ATOP_LOAD)
+    await env.cycles(200)
+    tags = {"read": last_tag(env, "a", read_row >> 8), "atomic": last_tag(env, "a", atom_addr >> 8)}
+    for queue in list(env.r_expect["a"].values()) + list(env.b_expect["a"].values()):
+        for txn in queue:
+            if txn.kind == "read":
+                txn.expect.beats = [(None, lanes, codec.ST_SLVERR) for _, lanes, _ in txn.expect.beats]
+            else:
+                txn.expect.status = codec.ST_DECERR
+    env.unknown_rows["b"].add(atom_addr >> 8)
+    for side in SIDES:
+        await clear_status(env, side)
+    pulses = env.pulses["a"]["err_uncor"]
+    plan = [
+        (codec.encode_cpl_d(tags["read"], AGENT["b"], AGENT["a"], rng.randbytes(256)), 1),
+        (codec.encode_cpl_a(tags["atomic"], AGENT["b"], AGENT["a"], rng.getrandbits(64) | 1, True), 1),
+    ]
+    plan[0][0][0] |= codec.ST_SLVERR << 33
+    plan[1][0][0] |= codec.ST_DECERR << 33
+    await written_completions(env, plan)
+    for row in (read_row, atom_addr):
+        env.slave["b"].read_if.release(row >> 8)
+    await env.drain(limit=20000)
+    await expect_counter(env, "a", "LINK_RESET", 0)
+    env.resync_unknown()
+    marks = before_fault(env)
+    await after_odd_completions(env, marks, "completions with data and an error status", pulses)
+
+
+@cocotb.test()
 async def five_completions_in_flit(dut):
     """Five CPL headers in one flit of b, one more than a flit may carry, for tags a never issued.
     The specification caps RSP headers for the sender but names no outcome at the receiver, so the

@@ -119,6 +119,10 @@ def test_completion_wrong_source():
     run("completion_wrong_source", seed=651)
 
 
+def test_data_completion_error_status():
+    run("data_completion_error_status", seed=655)
+
+
 def test_five_completions_in_flit():
     run("five_completions_in_flit", seed=653)
 
