@@ -320,7 +320,7 @@ async def units_outside_messages(dut):
     await env.finish()
 
 
-# LINK FIELDS
+# INIT FLITS AND GRANTS
 
 @cocotb.test()
 async def init_flit_link_fields(dut):
@@ -539,6 +539,8 @@ async def credit_count_back(dut):
     await env.finish()
 
 
+# PROTOCOL ERRORS
+
 @cocotb.test()
 async def grant_in_cap(dut):
     """b's first CAP_REQ replaced by a GRANT, so a receives a GRANT in CAP after the bootstrap has
@@ -573,8 +575,6 @@ async def grant_in_cap(dut):
     await traffic_both(env, 30)
     await env.finish()
 
-
-# PROTOCOL ERRORS
 
 @cocotb.test()
 async def grant_in_rstprep(dut):
