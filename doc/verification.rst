@@ -1711,8 +1711,8 @@ protocol flit, whose own units move up to make room. A written message that
 is answered carries a tag from 64 up, or one with nothing outstanding, so its
 answer cannot complete a request of the testbench.
 
-The receive rules that a flit with a good CRC can break, with the outcome the
-specification gives and the cases that check it. The cases of
+The table lists the receive rules that a flit with a good CRC can break, the
+outcome the specification gives and the cases that check it. The cases of
 ``test_rules_peer.py`` are described in the table after it, and the others in
 the sections above.
 
