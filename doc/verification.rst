@@ -816,8 +816,10 @@ check them. Where a rule is checked in every test, the scoreboard or the link
 model does it (Checks in every test). The cases written for rules that no
 other test checked are in ``dv/top/test_rules_xact.py`` (pair testbench,
 memory build, ``LAYOUT=1`` unless marked) and ``dv/coh/test_rules_coh.py``
-(coherent-attach build). Both reuse the builds of the other tests in their
-folder.
+(coherent-attach build). The cases for the ``s_axi`` and ``m_axi`` rules that
+were untested, or tested at one easy point only, are in
+``dv/top/test_rules_axi.py`` (AXI port cases below). All of them reuse the
+builds of the other tests in their folder.
 
 .. list-table::
    :header-rows: 1
@@ -830,14 +832,29 @@ folder.
    * - a burst is split at 256-byte boundaries in beat order, a WRAP read
        with its wrap point inside a row is split there
      - ``directed``, ``narrow_forms`` (pieces and row strobes on the wire)
+   * - INCR bursts of every ``AxSIZE``, from one beat to the longest that
+       fits in a 4 KB page, unaligned starts, bursts ending on the last byte
+       of a page, of a row, at address bit 39 and at the top of the 54-bit
+       space
+     - ``incr_edges``
+   * - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, pieces in
+       wrap order
+     - ``wrap_edges``
    * - local SLVERR for FIXED, reserved and WRAP bursts of a length other
        than 2, 4, 8 or 16, for bad atomics, for ``AxUSER`` in the memory
        build and with the link down, zero read data with the full beat count
      - ``local_errors``, ``atomics``, ``local_atomics``,
-       ``local_completions_held``
+       ``local_completions_held``, ``wrap_edges``, ``local_edges`` (256
+       beats)
    * - R beats of a locally completed atomic: ``AWLEN+1``, or
        ``(AWLEN+2)/2`` for AtomicCompare
-     - ``local_errors``, ``local_atomics``
+     - ``local_errors``, ``local_atomics``, ``local_edges`` (``AWLEN`` up to
+       255, reserved codes of the ``0b11xxxx`` group)
+   * - an R beat with an error status carries zero data on every byte lane
+     - every case of ``test_rules_axi.py``; other tests check only the
+       lanes of the beat's address
+   * - ``AxCACHE`` and ``AxPROT`` accepted and ignored
+     - ``attributes_ignored``
    * - the beat count of a write comes from ``AWLEN``, not ``WLAST``
      - ``wlast_from_awlen``
    * - W beats are taken only for an AW already taken
@@ -853,9 +870,18 @@ folder.
        ``m_axi``
      - ``directed`` (status), ``narrow_forms`` (``m_axi``)
    * - exclusive accesses answered OKAY
-     - ``directed``
+     - ``directed``, ``attributes_ignored`` (narrow, unaligned, wrapping,
+       multi-row, atomics)
    * - write latency of exactly 14 cycles, issue latency of exactly 16
      - every test
+   * - no AR taken in the cycle ``ARVALID`` rises, and none in two
+       consecutive cycles
+     - ``handshakes_held``, ``m_axi_held_low``, ``ar_first_cycle`` (first
+       cycle after a reset)
+   * - a valid on ``s_axi`` B and R and on ``m_axi`` AW, W and AR stays high
+       with its payload until the handshake
+     - ``handshakes_held`` (B and R not ready for 400 cycles at a time),
+       ``m_axi_held_low``, ``reordered_mix``
    * - a piece stalls at the handshake while no tag is free
      - ``tag_exhaustion``, ``tags_out_at_link_loss``
    * - per-ID order, no interleaved R bursts, B with the worst status of its
@@ -892,9 +918,26 @@ folder.
    * - ``m_axi`` bursts, ``AxADDR = {10'b0, A}``, ``AWID`` the source
        agent, ``ARID`` a read slot
      - every test, ``address_edges`` (top of the 54-bit space)
+   * - a plain ``m_axi`` write has two W beats with ``WLAST`` on the second,
+       and no plain access is locked
+     - ``attributes_ignored``, ``writes_reordered``
+   * - at the layout size every request reaches ``m_axi`` without waiting
+       for a completer slot, reads on distinct slots below 64, atomics on
+       hazard entries below 8
+     - ``slots_fill``, ``writes_reordered``
+   * - at full size at most 128 reads and 128 writes on ``m_axi``, and a
+       request behind one that waits for a slot waits too
+     - ``slots_full_size``
+   * - ``m_axi`` held not ready on AW, W or AR, or without B or R, for long
+       stretches
+     - ``m_axi_held_low`` (1,500 cycles each, then all five at once)
+   * - R bursts from memory out of AR order across IDs, interleaved beat by
+       beat, B out of AW order across IDs
+     - ``completion_order``, ``read_interleaved_memory``,
+       ``reads_reordered``, ``writes_reordered``
    * - a completion carries the ``m_axi`` response, a read takes the worse
        of its two R beats with EXOKAY as OKAY
-     - ``memory_status_mix``
+     - ``memory_status_mix``, ``reads_reordered``, ``writes_reordered``
    * - the completion message of each request kind, an error always as
        ``CPL``, a 32-bit ``CPL_A`` value in both halves
      - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``,
@@ -935,7 +978,8 @@ folder.
        atomic's hazard entry is released when it ends
      - ``quarantine_threshold``, ``two_link_resets_slow_read``,
        ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``,
-       ``atomics_across_link_reset``, ``full_table_at_link_reset``
+       ``atomics_across_link_reset``, ``full_table_at_link_reset``,
+       ``dead_responses_reordered`` (dead responses behind new ones)
    * - an atomic starts its read only after every earlier write has its B
      - ``atomic_waits_for_writes``, ``race_one_word``,
        ``plain_beside_locked``
@@ -1095,11 +1139,14 @@ Some rules are checked only loosely or not at all:
   the outcome.
 * The specification does not say what a completer does with a request whose
   destination agent is not its own, nor how a requester treats an address
-  whose agent bits name itself, so no test sends one. A one-off run sent
-  reads to agents 0x3FF, 0x000 and the requester's own ID. All three went
-  to the peer, which executed them and answered OKAY.
-* The ``s_axi`` rates (one AR every two cycles, one AW and one W a cycle)
-  are reached by the rate tests but not asserted.
+  whose agent bits name itself. A one-off run sent reads to agents 0x3FF,
+  0x000 and the requester's own ID. All three went to the peer, which
+  executed them and answered OKAY. ``request_foreign_destination`` (Peer
+  rules) puts such requests on the wire and checks only that the link keeps
+  working.
+* The ``s_axi`` rates of one AW and one W a cycle are reached by the rate
+  tests but not asserted. The AR rate is checked as a bound only (no two
+  AR handshakes in consecutive cycles).
 * The specification gives a lower bound for the reset quarantine of tags but
   no upper bound. ``reset_quarantine_tags`` only requires every tag back in
   use within 2,400 cycles after it ends.
@@ -1488,6 +1535,572 @@ the following:
 * A write to another row issued in the same cycle as the locked read of an
   earlier atomic counts as in arrival order, since the two handshakes are
   on different channels.
+
+AXI port cases
+--------------
+
+We went through every rule that the specification gives for ``s_axi`` and
+``m_axi`` (Ports, Requester, Completer, Ordering) and matched each against
+the tests. The rules are in the transaction rules table above.
+``dv/top/test_rules_axi.py`` holds the cases for the rules that had no test
+and for those tested at one easy point only, such as one burst size, one
+memory response order or short stalls. It runs on the pair testbench at
+``LAYOUT=1`` unless marked full size, shares the builds of the other
+top-level tests, and every case ends with the checks of every test. In
+these cases an R beat with an error status must also be zero on all 128
+byte lanes.
+
+The memory behind ``m_axi`` in the reordering cases is the exclusive memory
+of the atomic tests with chosen rows answered SLVERR, DECERR or EXOKAY. Its
+read and write queues can hold their entries until a batch has gathered (or
+the oldest has waited a set time) and then serve the newest ID first, or
+send R beats of different IDs in turn. Entries of one ID keep their order.
+A watcher on both sides flags any ``s_axi`` B or R valid, or ``m_axi`` AW,
+W or AR valid, that falls or changes its payload before its handshake, and
+any AR that ``s_axi`` takes in the cycle ``ARVALID`` rises or in the cycle
+after another AR.
+
+The table gives the seconds of each case in one run of the file with two
+pytest workers on the shared 8-core machine, with its builds already made
+(161 seconds in all, 130 CPU seconds and 88 seconds of wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - s
+   * - ``incr_edges``
+     - INCR bursts of every ``AxSIZE`` in their own 4 KB page: the longest
+       that fits (256 beats up to 16 bytes a beat, 4 KB above), an
+       unaligned start, and one beat, each ending on the last byte of the
+       page, and two beats across a row boundary. A 4 KB burst ends at
+       address bit 39 and one at the top of the 54-bit space, and one starts
+       at bit 39. Each piece goes once in its form with its row strobes, no
+       request names a row outside the burst, and the data reads back by
+       shape and by page
+     - 16.4
+   * - ``wrap_edges``
+     - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, each from two
+       first beats half a block apart, and six blocks of several rows whose
+       wrap returns to the first row. Pieces go in wrap order, a read splits
+       at a wrap point inside a row, and the data reads back. WRAP lengths of
+       1, 3, 5, 6, 7, 9, 15, 17, 31, 32 and 256 beats complete with SLVERR
+       and their full beat count, send nothing and leave ``CNT_REFUSED`` at 0
+     - 10.0
+   * - ``local_edges``
+     - FIXED and reserved bursts of 1 and 256 beats, atomics with ``AWLEN``
+       up to 255, with an ``AWSIZE`` their kind refuses (0, 1, 4, 5 and 7),
+       with a FIXED burst and with reserved ``0b11xxxx`` codes. All end with
+       SLVERR and zero data, AtomicCompare with ``(AWLEN+2)/2`` R beats and
+       the others of its group with ``AWLEN+1``, every W beat is taken,
+       nothing is sent, and later bursts on the same IDs get their own data
+     - 11.0
+   * - ``attributes_ignored``
+     - every ``AxCACHE`` and ``AxPROT`` value on AW and on AR, and
+       ``AxLOCK`` on full rows and on narrow, unaligned, wrapping, multi-row
+       and atomic requests. Full rows go as ``WR_S`` and ``RD_S``, every
+       burst ends OKAY (never EXOKAY), and ``m_axi`` plain writes have two W
+       beats with ``WLAST`` on the second and no lock
+     - 7.4
+   * - ``handshakes_held``
+     - B and R not ready on both ``s_axi`` ports for 400 cycles at a time,
+       ``m_axi`` ready and responses in 70% of cycles, with 26 reads queued
+       at once on each side, random traffic and atomics. Valids hold with
+       their payload, and the AR rules above hold
+     - 10.2
+   * - ``m_axi_held_low``
+     - B's ``m_axi`` with ``AWREADY`` low, ``WREADY`` low, ``ARREADY`` low,
+       no B and no R, 1,500 cycles each, then all five at once and released
+       one at a time 300 cycles apart, under writes, reads and atomics from A
+       and traffic from B. The held valid waits at least 1,300 cycles of each
+       stretch with its payload, every burst completes with its data, and
+       ``CNT_TIMEOUT`` stays 0. The issue figure is not checked at B here
+     - 20.8
+   * - ``reads_reordered``
+     - B's memory returns R bursts newest ID first in batches of eight, then
+       beat by beat in turn across IDs, with two-beat statuses mixing OKAY,
+       SLVERR, DECERR and EXOKAY, 4 KB and WRAP reads of many pieces and
+       atomics among them. At least 20 bursts come out of AR order and 20
+       beats interleave. Then random traffic both ways with both memories
+       reordering
+     - 11.7
+   * - ``writes_reordered``
+     - B's memory returns B newest ID first in batches of six, so the writes
+       of atomics (hazard entry IDs) and plain writes (source agent ID)
+       complete out of AW order, with rows answered SLVERR and DECERR and
+       atomics whose write fails. At least 8 B come out of AW order, atomic
+       IDs stay below 8, and a 4 KB write over an SLVERR and a DECERR row
+       ends with DECERR
+     - 12.4
+   * - ``reordered_mix``
+     - random traffic of up to 4 KB a burst and 24 atomics from each side,
+       with both memories interleaving R and returning R and B newest ID
+       first, 20% of exclusive writes failed and backpressure on ``s_axi``
+       and ``m_axi``. Valids hold with their payload
+     - 12.9
+   * - ``dead_responses_reordered``
+     - eight reads and two writes from A held in B's memory across a link
+       reset of A complete at A with SLVERR. Sixteen new reads from A reach
+       B's ``m_axi`` (on read slots other than the eight held), and the
+       memory then lets everything go newest ID first, beat by beat in
+       turn. B counts exactly ten dropped responses, A records no
+       ``UNEXP_CPL``, and the new reads get their own data
+     - 8.2
+   * - ``slots_fill``
+     - with B's memory holding every response, 64 reads from A, then 64
+       writes, then 32 of each, all reach B's ``m_axi`` (reads on 64
+       distinct slots below 64, 128 W beats), and complete once released
+     - 9.3
+   * - ``slots_full_size`` (full size)
+     - with B's memory holding every response, 160 reads from A put exactly
+       128 on B's ``m_axi``, and a write arriving behind them does not issue
+       in the next 400 cycles. The same with 160 writes and a read behind
+       them. Everything completes once released
+     - 13.3
+   * - ``w_beats_slow``
+     - W beats of four two-row writes taken one every 100 cycles, while
+       reads flow on A and traffic runs from B. Every piece leaves exactly
+       14 cycles after its last W beat
+     - 7.3
+   * - ``peer_runs_while_held``
+     - A holds all 64 tags with B and R not ready for 6,000 cycles, and 120
+       random requests from B to A complete meanwhile (within 1,178
+       cycles). Then A's bursts complete
+     - 10.6
+
+In the last run every case passed, and no case of this file is an expected
+failure. Outside ``make test`` we also ran ``reordered_mix``,
+``handshakes_held`` and ``m_axi_held_low`` at seeds 11 to 15, and all of
+them passed.
+
+These ``s_axi`` and ``m_axi`` rules are still not checked, for the reasons
+given:
+
+* Bursts that cross a 4 KB boundary, WRAP bursts with an unaligned start, and
+  an atomic on an ID in use by another transaction are not legal AXI, and
+  the specification gives no outcome for them, so no case sends one.
+  ``AxSIZE`` has no value wider than the 128-byte bus, and ``s_axi`` has no
+  ``AxQOS`` or ``AxREGION`` ports.
+* Plain writes from one source share one ``AWID`` on ``m_axi``, so the
+  memory returns their B in order. B is reordered only across the IDs of
+  atomics and the source agent.
+* The specification does not say whether ``m_axi`` may present W before its
+  AW, nor whether reads pass a write held at ``AWREADY``, so
+  ``m_axi_held_low`` requires neither.
+
+Peer rules
+----------
+
+A faulty or hostile peer can send flits that pass CRC and still break a
+receive rule. ``dv/top/test_rules_peer.py`` plays such a peer. The link model
+rewrites chosen flits of one instance, seals them with a good CRC, and the
+other instance must give the outcome that the specification states and keep
+working. The file runs on the pair testbench at ``LAYOUT=1``, shares the
+build of the other top-level tests, and every case ends with the checks of
+every test after more traffic both ways. Where a case takes a link reset,
+both sides come back to ``ACTIVE`` before that traffic.
+
+Messages are written into the sender's new protocol flits after their last
+message, in flits that leave room and stay within the per-flit caps unless
+the case breaks a cap on purpose. The receiver frees an ingress entry for
+every written message that its sender never paid for, so the link model takes
+those frees out of the receiver's credit units and credits stay conserved. A
+message longer than the room left runs on into the head of the sender's next
+protocol flit, whose own units move up to make room. A written message that
+is answered carries a tag from 64 up, or one with nothing outstanding, so its
+answer cannot complete a request of the testbench.
+
+The table lists the receive rules that a flit with a good CRC can break, the
+outcome the specification gives and the cases that check it. The cases of
+``test_rules_peer.py`` are described in the table after it, and the others in
+the sections above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (interface specification)
+     - outcome
+     - checked by
+   * - reserved flit type, or header bits 31:28 set (Flit header)
+     - treated as a CRC error: dropped, ``BAD_FLIT``, ``CNT_CRC_ERR``, NAK
+     - ``reserved_header_fields`` (``test_rules_link.py``)
+   * - protocol flit numbered in the 2,048 below the expected one (Replay)
+     - dropped as a duplicate, ``CNT_DUP``, ack sent again
+     - ``dup_window_edges``, ``lost_acks_duplicates``, ``spurious_nak``
+   * - protocol flit with any other number, up to 2,047 ahead (Replay)
+     - discard and one NAK, repeated every ``NAK_TIMER``
+     - ``dup_window_edges``, ``nak_timer_repeat``
+   * - gap or duplicate during discard (Replay)
+     - no further NAK, a duplicate still counted, discard ends with the
+       expected number
+     - ``discard_and_duplicates``
+   * - ack, NAK and credit unit of a good flit that is not accepted (Replay)
+     - used
+     - ``nak_in_discarded_flit`` (discarded), ``discard_and_duplicates``
+       (duplicate)
+   * - protocol flit received in ``DOWN`` or ``INIT`` (Link state)
+     - dropped, its number and ack not taken
+     - ``framing_and_rx_err`` (``DOWN``), ``flits_in_init``
+   * - ack, NAK or credit unit of an idle flit received in ``INIT`` (Replay,
+       Channels and credits)
+     - not used
+     - ``flits_in_init``
+   * - NAK or ack in an init flit (Replay)
+     - never used
+     - ``init_flit_link_fields``
+   * - init flit with ``seen`` set after the peer's first idle or protocol
+       flit (Link state)
+     - ignored, not answered
+     - ``init_seen_in_active``, ``init_flit_link_fields``
+   * - init flit with ``seen`` clear after ``INIT`` was left (Link state)
+     - link reset with ``PEER_RESET``
+     - ``init_seen_in_active``
+   * - idle flit with messages in units 1 to 30, or with a sequence number
+       (Init and idle flits, Messages)
+     - not part of the unit stream, nothing taken
+     - ``units_outside_messages``
+   * - replayed bit on a flit with the expected number (Replay)
+     - accepted and passed on
+     - ``replayed_bit_on_new_flits``
+   * - NAK with nothing unacknowledged after its own ack (Replay)
+     - ignored, no replay and no ``REPLAY``
+     - ``ignored_nak_records_nothing`` (``test_rules_regs.py``)
+   * - NAK from a peer that is not discarding (Replay)
+     - replay from the oldest unacknowledged flit. The peer drops the flits it
+       already has as duplicates
+     - ``spurious_nak``
+   * - ack of a flit never sent, or behind the last ack (Replay)
+     - not given
+     - ``ack_beyond_sent``
+   * - credit unit returning more credits than were taken, on any channel, and
+       SNP credits in the memory build (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_overreturn`` (``test_top.py``), ``credit_overreturn_channels``
+   * - a count below the last one seen, whose modular difference returns
+       4,095 credits (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_count_back``
+   * - credits returned in the flit of the endpoint's ``GRANT``, before any
+       message was sent (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_return_in_grant_flit``
+   * - bits 63:60 of the credit unit set (Credit unit)
+     - ignored
+     - ``credit_overreturn_channels``
+   * - a request that finds REQ ingress full, or a write or atomic that finds
+       DAT ingress full (Per-flit caps)
+     - ``PROTOCOL`` link reset, none of the flit's requests taken
+     - ``req_ingress_overflow``, ``atomic_without_dat_credit``
+   * - NOP unit with bits 63:4 set (Messages)
+     - carries nothing
+     - ``units_outside_messages``
+   * - reserved opcode 14 or 15 (Messages)
+     - ``PROTOCOL`` link reset
+     - ``protocol_errors`` (14), ``coherence_opcodes`` (15)
+   * - ``SNP``, ``SRSP`` or ``GO`` in the memory build (Messages)
+     - ``PROTOCOL`` link reset
+     - ``coherence_opcodes``
+   * - ``GRANT`` outside the credit bootstrap (Messages)
+     - ``PROTOCOL`` link reset
+     - ``protocol_errors`` (``ACTIVE``), ``grant_in_cap``,
+       ``grant_in_rstprep``
+   * - unused fields set: long request headers, atomic fields of the kinds
+       that do not use them, the high half of a 32-bit operand, completion
+       headers, ``MGT`` headers, both ``GRANT`` messages and the agent ID of
+       the endpoint's (Messages)
+     - ignored
+     - ``unused_fields_ignored``, ``grant_fields_ignored``
+   * - address bits 7:0 of ``RD_L`` or ``WR_L`` set (Request headers,
+       Completer)
+     - the row of the address with bits 7:0 cleared
+     - ``row_address_low_bits``
+   * - two ``MGT`` or ``GRANT`` in one flit, or two reads, two writes or
+       atomics, or two ``CPL_D`` or ``CPL_A`` ending in one flit (Per-flit
+       caps)
+     - ``PROTOCOL`` link reset, none of the flit's requests taken
+     - ``protocol_errors`` (``MGT``, reads), ``two_ends_per_flit``
+   * - the payload count of an ``MGT`` header (Management messages)
+     - sets the message length, whatever the type
+     - ``mgt_payload_count``
+   * - a message without row data that continues into the next flit
+       (Messages)
+     - not given for the receiver (see below)
+     - ``mgt_continues``
+   * - poisoned ``MGT``, unknown ``MGT`` type (Errors)
+     - dropped and counted, ``MGT_POISON`` for a poisoned one
+     - ``mgt_poison_every_type`` (``test_errors.py``)
+   * - ``TSYNC_REQ`` at the endpoint, ``TSYNC_RSP`` at the root, with no
+       exchange open, or with another number than the open one (Lost and
+       stale messages)
+     - ignored, ``CNT_TSYNC_STALE``
+     - ``tsync_stale`` (``test_errors.py``), ``tsync_wrong_number``
+   * - known ``MGT`` type with another payload count than its own, and
+       ``RSTPREP_RSP`` with no request sent
+     - not given
+     - ``mgt_payload_count``
+   * - completion for a tag neither outstanding nor quarantined: ``CPL``,
+       ``CPL_A``, ``CPL_D``, a second completion, a tag above the build's
+       tags (Requester)
+     - dropped, ``UNEXP_CPL``
+     - ``unexpected_completion`` (``test_errors.py``),
+       ``unexpected_completion_kinds``
+   * - completion for a quarantined tag (Requester)
+     - dropped as late, ``LATE_RSP``, tag released
+     - ``write_timeout_late``, ``timeout_pulses``
+   * - completion of the wrong kind for an outstanding tag
+     - not given
+     - ``completion_wrong_kind``
+   * - completion with status 1, which is not used (Completion headers)
+     - not given for the message. ``s_axi`` is an AXI4 slave that answers
+       OKAY and never EXOKAY (Requester), so the request must not end with
+       EXOKAY
+     - ``completion_unused_status`` (strict expected failure)
+   * - ``CPL_D`` or ``CPL_A`` with a status other than OKAY (Completion
+       headers, Requester)
+     - the piece ends with that status and zero data
+     - ``data_completion_error_status``
+   * - completion whose source agent is not the completer
+     - not given
+     - ``completion_wrong_source``
+   * - more than four RSP headers in one flit (Per-flit caps)
+     - not given at the receiver
+     - ``five_completions_in_flit``
+   * - ``ATOM`` whose address is not aligned to its size (Completer)
+     - SLVERR as a ``CPL``, no access on ``m_axi``
+     - ``misaligned_atomic``
+   * - request whose destination agent is not the receiver's
+     - not given
+     - ``request_foreign_destination``
+
+The cases, with the CPU seconds of each in one run of the file with two
+pytest workers on the shared 8-core machine at a load average of about 17
+(180 CPU seconds in all, 148 seconds of simulation and 137 seconds of wall
+time, the build already made):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``units_outside_messages``
+     - three idle flits of A carrying a read, an atomic, a completion and a
+       ``CAP_REQ`` in units 1 to 30 and the sequence number B expects. B issues
+       nothing, answers nothing and counts nothing. Then NOP units with bits
+       63:4 set fill every free unit after the last message of A's protocol
+       flits under traffic both ways
+     - 7.4
+   * - ``init_flit_link_fields``
+     - three idle flits of A rewritten in ``ACTIVE`` as init flits with
+       ``seen`` and NAK set and an ack three flits back, while B has flits
+       unacknowledged under writes. B replays nothing, sends no init flit and
+       records nothing
+     - 6.0
+   * - ``flits_in_init``
+     - B's first init flit rewritten as protocol flit 0 with a read and a
+       credit unit, and its second as an idle flit with NAK, an ack and credit
+       counts, both reaching A in ``INIT``. The bring-up ends with no link
+       reset, no replay, no error and no read on A's ``m_axi``
+     - 5.4
+   * - ``spurious_nak``
+     - NAK set in three flits of B while A writes and at least four of A's
+       flits are unacknowledged. Each NAK that leaves flits to replay is
+       followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
+       counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
+       exactly the replayed flits it already had, and B sends no NAK
+     - 8.8
+   * - ``discard_and_duplicates``
+     - idle flits of A at rest rewritten as empty protocol flits 5 and 9 ahead
+       of the number B expects and one behind it. B sends one NAK, counts one
+       duplicate and accepts A's next real flit. Then a duplicate flit of B
+       with NAK set under A's writes: A counts it and replays once
+     - 6.6
+   * - ``replayed_bit_on_new_flits``
+     - every new protocol flit of A sent with the replayed bit set under
+       traffic both ways. B accepts each once, with no duplicate, NAK or error
+     - 6.3
+   * - ``ack_beyond_sent``
+     - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
+       one 100 flits behind, then traffic with two corrupted flits of A
+     - 7.4
+   * - ``grant_fields_ignored``
+     - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
+       set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
+       with their own agent IDs and carry 120 writes and 60 random requests
+       within the granted credits
+     - 5.4
+   * - ``credit_return_in_grant_flit``
+     - one REQ credit returned in the credit unit of the flit that carries B's
+       ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
+       the next bring-up works
+     - 5.3
+   * - ``credit_count_back``
+     - an idle flit of B at rest with the REQ count, then the RSP count, one
+       below the last one sent. One ``PROTOCOL`` link reset at A each
+     - 7.4
+   * - ``grant_in_cap``
+     - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
+       ``CAP``. One ``PROTOCOL`` link reset at A
+     - 5.6
+   * - ``grant_in_rstprep``
+     - both sides held in ``RSTPREP`` by a read at B's memory, and an idle
+       flit of A rewritten as the protocol flit B expects next, holding a
+       ``GRANT``. One ``PROTOCOL`` link reset at B
+     - 6.1
+   * - ``coherence_opcodes``
+     - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
+       ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
+     - 9.5
+   * - ``two_ends_per_flit``
+     - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
+       link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
+       written into a flit of B: one ``PROTOCOL`` link reset at A, with
+       ``UNEXP_CPL`` beside it accepted
+     - 6.3
+   * - ``unused_fields_ignored``
+     - ones in the unused fields of every long request header of A (223 in the
+       last run) and every completion header of B (406), 80 random requests
+       above and below address bit 39 with sparse strobes, seven atomics of
+       every kind and both sizes, and a ``CAP_REQ``. Every request completes as
+       the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
+     - 7.2
+   * - ``row_address_low_bits``
+     - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
+       requests above address bit 39. Every request completes as the model
+       gives and B's ``m_axi`` sees only row-aligned addresses
+     - 5.5
+   * - ``req_ingress_overflow``
+     - every read slot of B held by 64 reads of A at B's memory, then 33 reads
+       written one per flit into A's completion flits. B takes one ``PROTOCOL``
+       link reset within 50 cycles after the 33rd arrives (10 seen) and none
+       before it, and issues none of them
+     - 8.5
+   * - ``mgt_continues``
+     - an ``MGT`` of unknown type with three payload units written at unit 29,
+       so its last two payload units, which look like ``CPL`` headers, run on
+       into the next protocol flit. B counts one unknown message and records no
+       ``UNEXP_CPL``
+     - 4.8
+   * - ``mgt_payload_count``
+     - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
+       then one ``CPL`` in the same flit for a tag B never issued: exactly one
+       ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
+     - 5.5
+   * - ``unexpected_completion_kinds``
+     - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
+       for a write just completed, and a ``CPL`` for a held read's tag plus 64,
+       written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
+       ``UNEXP_CPL``, no link reset, and the held read then completes with its
+       data
+     - 6.4
+   * - ``completion_wrong_kind``
+     - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
+       and a ``CPL_D`` for a held write. Then the reads and the write are
+       released
+     - 6.1
+   * - ``completion_unused_status``
+     - a ``CPL`` with status 1 for a read of A held at B's memory. The read
+       must complete once with OKAY, SLVERR or DECERR, with any data
+     - 5.7
+   * - ``completion_wrong_source``
+     - a ``CPL_D`` from source agent 0x3FF for a read of A held at B's memory
+     - 5.6
+   * - ``data_completion_error_status``
+     - a ``CPL_D`` with SLVERR and random data for a read of A held at B's
+       memory, and a ``CPL_A`` with DECERR and a nonzero value for a held
+       AtomicLoad. The read ends with SLVERR and the atomic's R beat and B
+       with DECERR, all with zero data
+     - 5.5
+   * - ``five_completions_in_flit``
+     - five ``CPL`` headers in one flit of B for tags A never issued
+     - 6.0
+   * - ``misaligned_atomic``
+     - three ``ATOM`` of A's agent whose addresses are not aligned to their
+       size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
+       with an SLVERR ``CPL`` and touches neither ``m_axi`` nor the row, and A
+       records ``UNEXP_CPL`` for the three tags it never issued
+     - 5.5
+   * - ``request_foreign_destination``
+     - two ``ATOM`` with destination agents 0x3FF and 0x000 written into A's
+       flits
+     - 5.4
+   * - ``tsync_wrong_number``
+     - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
+       of A at 100 cycles of wire delay before A's real answer, twice. B counts
+       each stale, and every exchange completes, none lost
+     - 8.4
+
+In the last run every case passed but ``completion_unused_status``, which is
+kept as a strict expected failure and is a known issue. Outside ``make test``
+we also ran every case at seeds 11 and 12, with the same results. Three cases
+first failed on faults of the testbench, not of the design. In
+``misaligned_atomic`` the written tags were in use by A's own reads, so B's
+SLVERR answers completed those reads. In ``request_foreign_destination`` every
+flit of A already ended a read, so the written read never found a flit. In
+``spurious_nak`` a NAK near the end of the writes found every flit acknowledged
+before the replay set was fixed, which the specification allows. The written
+tags now start at 64, ``request_foreign_destination`` writes atomics, and
+``spurious_nak`` counts the replays on the wire.
+
+The failing case:
+
+* ``completion_unused_status``. Stimulus: a ``CPL`` whose status field is 1,
+  written into a flit of B for the tag of a plain two-beat read that A holds
+  outstanding at B's memory. Expected: the read completes once
+  on ``s_axi`` with OKAY, SLVERR or DECERR, since ``s_axi`` never answers
+  EXOKAY. Seen: both R beats of the read carry ``RRESP`` 1 (EXOKAY), and the
+  real ``CPL_D`` that follows is recorded as ``UNEXP_CPL``. We suspect
+  ``gsl_cpl``, which seems to pass the status field to ``s_axi`` unchanged.
+
+Where the specification gives no outcome, the case checks only that the
+victim does not hang and that later traffic both ways completes as the model
+gives, through a link reset if one is taken. What we saw in the last run:
+
+* ``ack_beyond_sent``: A took no link reset and recorded nothing beyond the
+  two replays of the corrupted flits.
+* ``completion_wrong_kind``: A applied each written completion to its
+  request, which completed once with OKAY, and recorded ``UNEXP_CPL`` for
+  each real completion that followed (three pulses), with no link reset.
+  Which data the reads returned is not checked.
+* ``completion_wrong_source``: the same. The read completed with OKAY from
+  the ``CPL_D`` of agent 0x3FF, and the real completion was unexpected.
+* ``five_completions_in_flit``: A took a ``PROTOCOL`` link reset, with
+  ``UNEXP_CPL`` beside it and ``FIRST_ERR`` ``PROTOCOL``, although the
+  specification names no protocol error at the receiver for a fifth RSP
+  header.
+* ``request_foreign_destination``: B executed both atomics on ``m_axi`` and
+  answered them with OKAY completions, which A, having issued neither tag,
+  records as ``UNEXP_CPL``.
+* ``mgt_payload_count``: B answered the ``CAP_REQ`` with three payload units
+  with vector 0, and after the ``RSTPREP_RSP`` it stayed in ``ACTIVE`` with no
+  error.
+
+``mgt_continues`` is the one case that requires an outcome the specification
+does not spell out for the receiver. The Messages section lets a message
+continue into the next protocol flit, while the slot calendar keeps a message
+without row data in one flit. The case follows the message rule, and B kept
+to it.
+
+These receive rules are not checked, for the reasons given:
+
+* More than four REQ headers in one flit, which cannot happen without
+  breaking a cap on messages ending in the flit, and two ``SNP`` headers,
+  which belong to the coherent build.
+* RSP and MGT ingress full. The specification gives no condition under which
+  the victim holds their entries, so written messages cannot be made to find
+  them full. SNP ingress and an ``SNP`` that continues into the next flit
+  belong to the coherent build, which this file does not run.
+* A continuation without a start, a row message whose length disagrees with
+  its units, and a completion with too many or too few data units. The length
+  of a message follows from its header alone and the format has no
+  continuation marker, so such a flit is read as other messages. What those
+  turn into (reserved opcodes, broken caps, unexpected completions) is
+  covered above.
+* A 32-bit ``CPL_A`` whose two halves differ, for which the specification
+  gives no outcome.
+* A NAK in every flit of the peer. The retry count then depends on how the
+  acks progress, which the specification leaves to timing.
 
 Random soak
 -----------
@@ -1899,6 +2512,336 @@ Measured with ``pytest dv/coh``:
      - RSP credits, tracker entries and the output stage of two: 50 at
        ``LAYOUT=1``, 322 at full size
      - 50 and 322, the credits and tracker plus the output stage of two
+   * - GO and SRSP send latency, bursts of ten under writes
+     - exactly 17
+     - 17 in all 60 and 60 messages of ``go_snoop_interleaved_full_rate``
+   * - SNP send latency, the same run
+     - exactly 18
+     - 18 in all 60 messages, one of each kind taken per flit
+   * - send latency one message at a time up to the last credit
+     - exactly 17 and 18
+     - 17 for all 28 GOs and 36 SRSPs, 18 for all 22 snoops of
+       ``rx_held_each_channel``
+   * - GO delivery latency, the same run
+     - exactly 10
+     - 10 in all 78 GOs. An SRSP behind the GO of its flit took 11, a snoop
+       in the flit of a GO 13, where the figure does not apply
+   * - snoops taken with ``coh_snp_rx`` held
+     - SNP credits, stage and pool: 22
+     - 22
+   * - SRSPs taken with ``coh_srsp_rx`` held and two read completions in RSP
+       ingress
+     - stage, 30 credits and the queue: 34
+     - 34
+   * - GOs taken with ``coh_go_rx`` held and seven other entries in RSP
+       ingress
+     - stage, 26 credits and the tracker: 44
+     - 44
+
+Coherent-attach rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The table lists every rule that the interface specification gives for the
+coherent-attach build, with the tests that check it. Where it says every
+test, the coherence model and the wire monitor do the check in every test of
+``dv/coh``. The cases in ``dv/coh/test_rules_coh2.py`` were written for the
+rules that no test checked, or checked at one easy point only. They run at
+``LAYOUT=1`` on the builds of ``test_coh.py``, with ``COHERENT_B=0`` for the
+two cases with a memory-build peer, and every case ends with the checks of
+every test. Each new case also fails if a GO and a snoop are ever taken in
+the same cycle on either side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - memory build: coherence outputs held at zero, inputs ignored, zero
+       SNP credits granted, coherence registers absent
+     - ``memory_build_port``
+   * - every header carries this side's agent ID as source and the port's
+       ``agent`` as destination, ``agent`` on receipt is the source, ``txn``,
+       ``type`` and ``line`` carried unchanged, unused bits zero
+     - every test, ``coh_fields_at_limits`` (every field at its extremes,
+       destinations other than the peer's own ID), ``coh_agent_id_regrant``
+       (a new agent ID granted at a link reset)
+   * - tracker of 16 (64 at full size), ``coh_go_tx_ready`` low while it is
+       full, GOs sent and delivered in acceptance order
+     - every test, ``go_tracker_full`` (both sizes),
+       ``rx_held_each_channel``, ``link_reset_every_stage``
+   * - a snoop is not offered while the tracker holds an earlier GO to its
+       line, or one of the same cycle
+     - ``snoop_behind_go_no_credit``, ``ce8_snoop_overtakes_go``,
+       ``dr04_snoop_behind_70_gos``, ``snoop_behind_gos_many_lines`` (two
+       GOs to the line among GOs to others, sent one credit at a time)
+   * - pool of 4 (8 at full size), ``coh_snp_tx_ready`` low while it is full
+     - ``go_tracker_full`` (pool full of held snoops, both sizes),
+       ``snoops_taken_snp_held`` (pool full for want of SNP credits, both
+       sizes), ``rx_held_each_channel``, ``snoop_pool_order``
+   * - the oldest snoop that no GO holds back goes first, snoops to one line
+       keep their order
+     - every test (order per line), ``snoop_pool_order``,
+       ``snoop_behind_gos_many_lines``
+   * - SRSP queue of two, SRSPs in acceptance order
+     - every test (order), ``rx_held_each_channel``,
+       ``link_reset_every_stage``
+   * - GO and SRSP taken only where a flit can start at ``t+17``, a snoop at
+       ``t+18``, so under back-to-back flits one of each per flit on
+       alternate cycles
+     - ``coh_latency_under_writes``, ``go_snoop_interleaved_full_rate``
+   * - a GO or SRSP waiting on a quiet link is taken in the next cycle
+     - ``coh_quiet_link_edges``
+   * - a GO and a snoop are never taken in one cycle, and a GO presented no
+       later than a snoop to its line is taken first
+     - every new case, ``go_snoop_interleaved_full_rate`` (pairs presented
+       together), ``snoop_behind_waiting_go`` (the GO waits on a full
+       tracker), ``go_snoop_one_cycle_link_down`` (link not ``ACTIVE``,
+       expected failure)
+   * - at most one ``GO``, ``SNP`` and ``SRSP`` of the port per flit, in that
+       order
+     - every test
+   * - each coherence message leaves as its own credits allow
+     - ``snoop_behind_go_no_credit``, ``rx_held_each_channel``
+   * - full rate of one of each kind per flit
+     - ``coh_full_rate``, ``go_snoop_interleaved_full_rate`` (under writes)
+   * - a snoop counts the GOs unpacked before it, one earlier in its own flit
+       included, and is delivered only after them
+     - every test, ``dr04_snoop_behind_70_gos``,
+       ``snoop_counts_go_in_its_flit``, ``go_counts_across_replay``
+       (duplicate flits from a replay)
+   * - snoops delivered in arrival order, GOs and SRSPs in the order of RSP
+       ingress, where one at the head holds back the completions behind it
+     - every test (order), ``rx_held_each_channel``
+   * - an output stage of two per ``coh_*_rx`` channel, its credit freed on
+       entry, ``COH_SNP_CREDIT`` counting GOs in the stage
+     - ``go_tracker_full``, ``rstprep_coh_held``, ``rx_held_each_channel``
+       (exact counts on each channel), ``link_reset_every_stage``
+   * - ``COH_STATUS`` and ``COH_SNP_CREDIT`` fields
+     - ``go_tracker_full``, ``coh_mixed_backpressure`` (bounds),
+       ``rx_held_each_channel``, ``link_reset_every_stage``,
+       ``snoop_pool_order``, and at rest in every case that calls the
+       register check
+   * - ``CNT_GO_TX`` and ``CNT_SNP_HELD``
+     - the register check of ``coh_random`` and others,
+       ``go_tracker_full``, ``snoop_behind_gos_many_lines``,
+       ``go_snoop_interleaved_full_rate`` (exact counts),
+       ``link_reset_at_grant`` (a GO granted and lost at a link reset is
+       counted)
+   * - send latencies of 17 and 18 and the delivery latency of 10
+     - ``coh_latency``, ``coh_latency_under_writes``,
+       ``go_snoop_interleaved_full_rate``, ``rx_held_each_channel`` (up to
+       the last credit), ``coh_quiet_link_edges`` (a snoop right after the
+       grant of a GO to its line)
+   * - ready low in ``rst`` and in the link reset cycle, valid low from the
+       second cycle of ``rst`` and in the link reset cycle
+     - ``rst_root_held``, ``rstprep_coh_held``, ``rst_endpoint_inflight``,
+       ``rst_first_cycle_coh`` (ready in the first cycle of ``rst``)
+   * - a message presented in the first cycle after a reset is taken,
+       dropped and counted
+     - ``link_reset_coh``, ``rst_one_side_coh`` (GO),
+       ``link_reset_every_stage`` (GO, SRSP and snoop),
+       ``link_reset_at_grant``
+   * - messages sent only in ``ACTIVE`` and ``RSTPREP`` to a peer with a snoop
+       channel, others taken, dropped and counted
+     - ``coh_drop_down`` (``DOWN``), ``coh_drop_during_bringup`` (``INIT``,
+       ``BOOT`` and ``CAP``), ``memory_build_peer``, ``rstprep_coh_held``
+   * - a link reset drops and counts every message this side holds, and
+       loses uncounted those granted or on the wire
+     - ``link_reset_every_stage`` (exact counts with every place full),
+       ``link_reset_at_grant`` (a GO and a snoop in each place at the
+       calendar), ``link_reset_coh``, ``rst_root_held``,
+       ``rst_endpoint_inflight`` (bounds)
+   * - nothing is delivered across a link reset, GO counts start again at
+       zero
+     - every test, ``link_reset_every_stage``, ``link_reset_coh``
+   * - ``rst`` clears all of it, counters included
+     - ``rst_root_held``
+   * - ``AxUSER`` requests complete with SLVERR in the memory build, without
+       a message
+     - ``memory_build_port``, ``memory_peer_coherent_requests``
+   * - a coherent request to a non-coherent window gets SLVERR in both
+       builds, and the coherent build logs and counts it
+     - ``coh_refuse_log``, ``coherent_to_noncoh_window``,
+       ``coherent_window_edges`` (pieces on both sides of a window edge,
+       atomics), ``memory_peer_coherent_requests`` (memory-build completer)
+   * - a coherence opcode at a memory build, and a ``SNP`` continuing into the
+       next flit, are protocol errors
+     - ``coh_opcode_at_memory_build``, ``coh_snoop_split``
+   * - SNP credits conserved, the ``GRANT`` carrying the SNP ingress size
+     - every test, ``snoops_taken_snp_held`` (both sizes)
+
+The new cases, with the CPU seconds of one run of ``pytest -n 2
+dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
+place (190 seconds in all, 163 seconds of wall time). ``make test`` runs
+the same cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size
+first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``snoop_behind_gos_many_lines``
+     - GO(X), GO(Y), GO(X) and GO(V) in the tracker without RSP credits,
+       then snoops to X, Z, Y and W. Z and W leave at once and X and Y stay
+       (tracker 4, pool 2). With credits released one at a time, SNP(Y)
+       leaves after GO(Y) and SNP(X) only after the second GO(X). Z and W
+       are delivered after the GOs ahead of them, and ``CNT_SNP_HELD`` rises
+       by exactly 2
+     - 7.2
+   * - ``go_snoop_interleaved_full_rate``
+     - six bursts of ten GOs, ten snoops and ten SRSPs offered at once while
+       A's flits run back to back under 256-byte writes, and 18 pairs of a
+       GO and a snoop to one line presented in the same cycle. Every GO and
+       SRSP leaves at 17 and every snoop at 18, each burst is taken one per
+       flit, the GO of a pair first, every GO is delivered at 10 and
+       ``CNT_SNP_HELD`` rises by one per pair
+     - 10.6
+   * - ``coh_quiet_link_edges``
+     - GOs and SRSPs on a quiet link are taken one cycle after they are
+       presented. A snoop presented one to eight cycles after a GO to its
+       line leaves at 18 and is not counted held once the GO is granted
+     - 8.4
+   * - ``rx_held_each_channel``
+     - B holds ``coh_snp_rx``, then ``coh_srsp_rx``, then ``coh_go_rx``. With
+       the snoops held, A takes exactly 22 (16 SNP credits, the stage and the
+       pool), ``COH_STATUS`` and ``COH_SNP_CREDIT`` show them, and 40 GOs and
+       40 SRSPs are delivered and B's reads complete meanwhile. With an SRSP
+       at the head of RSP ingress, B's reads behind it wait, snoops are still
+       delivered, and A takes exactly 34 SRSPs. With a GO at the head, SRSPs,
+       reads and snoops behind it wait and A takes exactly 44 GOs. Every
+       message sent one at a time leaves at its figure, the last credit
+       included
+     - 12.4
+   * - ``link_reset_every_stage``
+     - 18 snoops in B's SNP ingress and stage, 20 GOs and 14 SRSPs in its RSP
+       ingress and GO stage, and at A a full tracker, a full pool (two
+       snoops held by GOs, two by credits) and a full SRSP queue. A's link
+       reset counts exactly 24 (with a GO and an SRSP taken in its first
+       cycle) and B's peer reset 50 to 52. A link reset at rest counts only
+       the snoop taken in its first cycle, and new GOs and snoops flow after
+     - 11.8
+   * - ``link_reset_at_grant``
+     - a GO and then a snoop offered from 25 cycles before a written link
+       reset to just after it, 13 times. Each one still in the tracker or
+       pool is counted, each one granted and not yet on ``pcs_tx`` is lost
+       uncounted, and each whose flit had begun is delivered.
+       ``CNT_GO_TX`` counts every GO granted, the lost ones included
+     - 46.4
+   * - ``coh_fields_at_limits``
+     - ``txn``, ``type``, ``line`` and destination at their extremes both
+       ways, with destinations other than the peer's ID
+     - 6.2
+   * - ``snoops_taken_snp_held`` (both sizes)
+     - each ``GRANT`` carries the SNP ingress size. With B holding
+       ``coh_snp_rx`` A takes exactly 22 snoops at the layout size and 74 at
+       full size (SNP credits, stage and pool), and ``COH_STATUS`` and
+       ``COH_SNP_CREDIT`` show them
+     - 4.9 and 7.9
+   * - ``snoop_counts_go_in_its_flit``
+     - a snoop and then a GO to another line, zero to three cycles apart,
+       with B holding ``coh_go_rx``. Where the two share a flit the snoop
+       waits for the GO
+     - 5.3
+   * - ``snoop_behind_waiting_go``
+     - GO(X) waits on a full tracker, and SNP(X) presented after it is not
+       taken before it and is delivered after it
+     - 5.5
+   * - ``snoop_pool_order``
+     - SNP and RSP credits out, the pool holding S1 to P, S2 to Q behind
+       GO(Q), S3 to P and S4 to R. With one SNP credit at a time they leave
+       as S1, S3, S4, and S2 only after GO(Q)
+     - 7.3
+   * - ``rst_first_cycle_coh``
+     - B's agent keeps a GO, a snoop and an SRSP valid as ``rst`` of B rises.
+       Every ``coh_*_tx_ready`` is low in the first cycle of ``rst``, and the
+       link comes back after A's peer reset. It uses
+       ``GslCohModelOwnReset``, as the cases of ``test_coh_mixed.py`` do
+     - 7.2
+   * - ``go_snoop_one_cycle_link_down``
+     - a GO and a snoop presented in the same cycle on a ``DOWN`` link,
+       before the link is enabled and after a written link reset, to another
+       line and to the GO's own line. Both must be taken and dropped in
+       different cycles, the GO first. Strict expected failure, below
+     - 7.1
+   * - ``coh_drop_during_bringup``
+     - messages offered on both sides from ``LINK_EN`` through ``INIT``,
+       ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
+       delivered
+     - 4.5
+   * - ``go_counts_across_replay``
+     - 12 GOs and 12 snoops to other lines with B holding ``coh_go_rx`` and
+       every flit from B to A dropped for 700 cycles, so A's replay timer
+       (300 cycles) sends again flits that B has taken (``CNT_DUP`` rose by
+       24 in two replays). No snoop is delivered while the GOs are held, all
+       arrive once after, and ``CNT_GO_TX`` counts each GO once
+     - 5.5
+   * - ``coh_agent_id_regrant``
+     - the root grants the endpoint a new agent ID (0x2C7) at a written link
+       reset. ``STATUS.AGENT_ID`` shows it, and every coherence message after
+       it carries it as source on the wire and on delivery
+     - 7.3
+   * - ``coherent_window_edges``
+     - four-row coherent reads and writes across the edge of a non-coherent
+       window into a coherent one, plain bursts over the same rows, and
+       coherent atomics to the non-coherent window. Refused pieces get
+       SLVERR and the others OKAY, ``CNT_COH_REFUSED`` and ``CNT_REFUSED``
+       count three pieces and the atomic, and ``COH_REFUSE_LOG`` logs the
+       first piece, after a clear the atomic, and after another a read with
+       address bit 41 set, with bits 39 to 8 in ``COH_REFUSE_ADDR``
+     - 5.5
+   * - ``memory_peer_coherent_requests`` (``COHERENT_B=0``)
+     - A's coherent reads, writes and atomics run at a memory-build B with
+       ``AxUSER`` set on its ``m_axi``, those to its non-coherent window are
+       refused and counted in ``CNT_REFUSED``, and B's own ``AxUSER``
+       requests complete with SLVERR without a message
+     - 6.2
+   * - ``coh_opcode_at_memory_build`` (``COHERENT_B=0``)
+     - a ``GO``, an ``SRSP`` and a ``SNP`` written into A's flits to a
+       memory-build B. Each gives a link reset with ``PROTOCOL`` at B and
+       ``PEER_RESET`` at A
+     - 12.9
+
+Every new case passes except ``go_snoop_one_cycle_link_down``, which is a
+strict expected failure. On a link that is not ``ACTIVE`` port A takes the
+GO and the snoop of each pair in the same cycle (cycles 31, 72, 1,740 and
+1,781 of A), where the specification says a GO and a snoop are never taken
+in one cycle and keeps ``coh_snp_tx_ready`` low while ``coh_go_tx_valid`` is
+high with the snoop's line. Both messages are dropped and counted, so
+nothing reaches the peer out of order. We suspect the drop path of the
+coherence transmit port (``gsl_coh``). Note that the ordering table still
+gives an outcome for a GO and a snoop to one line accepted in the same
+cycle.
+
+Where the specification gives no figure, the cases saw the following:
+
+* On a quiet link a snoop presented in the first cycles after a GO to its
+  line was taken three cycles after the GO, in the cycle of the GO's grant,
+  and was not counted in ``CNT_SNP_HELD``. The next-cycle handshake is
+  stated for GOs and SRSPs only. With A's flits back to back every snoop
+  presented together with a GO to its line was counted.
+* B's peer reset counted the two snoops of its ``coh_snp_rx`` stage (52),
+  which the specification leaves open.
+* An SRSP behind a GO of the same flit was delivered 11 cycles after the
+  flit, and a snoop sharing a flit with a GO 13 cycles after it. The
+  figure of 10 covers neither.
+* A snoop taken four cycles before a link reset, whose grant would fall in
+  the link reset cycle, was dropped and counted. ``link_reset_at_grant``
+  accepts either at that cycle.
+
+Not checked:
+
+* the cycle in which ``CNT_COH_DROP`` rises (one after the link reset),
+  since an APB read sees it four cycles later at the earliest;
+* the new cases at full size, other than ``snoops_taken_snp_held``. Of the
+  older cases ``go_tracker_full`` and ``dr04_snoop_behind_70_gos`` run
+  there;
+* what a receiver does with a message whose destination is not its own
+  agent ID. The specification gives no rule, and ``coh_fields_at_limits``
+  requires such messages to be delivered like any other;
+* the duty of the local agent to take ``coh_go_rx`` and ``coh_srsp_rx``
+  without waiting, which the held cases break on purpose.
 
 Unit testbench for gsl_xfr
 --------------------------
@@ -2573,6 +3516,14 @@ The proofs assume these rules on the inputs:
    * - the packer schedules only as above (built into the model)
      - scheduling against ``lt_stop`` and ``REPLAY_DEPTH``, and the 14-cycle
        calendar (Replay, Slot calendar and latencies)
+   * - in ``credit_cadence``, the link state takes its states in order, and
+       only a link reset returns it to ``DOWN``
+     - the states and their changes (Link state and link reset)
+   * - in ``credit_cadence``, nothing is scheduled before ``BOOT``, and a
+       protocol flit is marked for a credit unit (``xt_flit_cu``) exactly
+       when its number is a multiple of 8
+     - ``INIT`` sends init flits only (Link state and link reset), and the
+       flits that carry a credit unit (Credit unit)
 
 The replay start is proved from ``lr_peer_nak`` to the first replayed beat on
 ``pcs_tx`` (21 cycles) and the link fields from the last beat on ``pcs_rx`` to
@@ -2648,6 +3599,66 @@ a time under a load of about 15, in which the other five passed as well
 (``delivery`` 28 s, ``replay_time`` 20 s, ``buffer`` 12 s, ``retry_limit``
 10 s, ``restart`` 10 s).
 
+The credit unit cadence is proved on ``gsl_link_tx`` alone, with its own
+harness ``link_tx_cadence.sv`` (``credit_cadence``). A credit unit header is
+a flit in stage A of the transmitter that takes ``cr_cu`` into its credit
+unit, which is an idle flit or a protocol flit numbered a multiple of 8. We
+call the link quiet while it is past ``INIT``, no replay is under way and no
+init flit is owed to the peer. A replay is under way from the NAK or timer
+trigger until its last flit is launched (``replay_busy``), and an init flit
+is owed from ``mg_init_echo`` until it is launched. The proof asserts two
+properties:
+
+* While the link is quiet, a count on ``cr_cu`` that differs from the count
+  in the last credit unit header gets a credit unit header within 29 cycles.
+  The count of cycles starts again whenever the link is not quiet.
+* Every credit unit header puts its first beat on ``pcs_tx`` three cycles
+  later with the count it took, unless a link reset comes first, and no
+  other flit on ``pcs_tx`` carries a credit unit.
+
+These are the assumption and the transmitter model of the ``credit_return``
+proof, with its ``cu_fix`` taken as a credit unit header in stage A, so the
+two proofs compose (Credits and completion tracker).
+
+The harness differs from ``link_pair.sv`` in these ways:
+
+* The link state moves from ``DOWN`` through ``INIT``, ``BOOT``, ``CAP`` and
+  ``ACTIVE`` to ``RSTPREP`` at a pace set by a free input, and a link reset
+  from a free input returns it to ``DOWN``. The transmitter treats every
+  state from ``BOOT`` on alike, so the cadence is asserted in all of them.
+* The packer model schedules only from ``BOOT`` on and ignores
+  ``lt_gap_req``, so the empty slot in 4,096 may never come.
+* ``mg_init_echo``, ``lr_ack_due``, ``lr_nak_pend`` and the credit counts are
+  free in every cycle. Two bits of count stand for the credit unit, because
+  the transmitter only compares ``cr_cu`` with the count it last sent and
+  copies it.
+* The replay timer's expiry is a cut point (``timer_expired``), so a timer
+  replay may start in any cycle.
+* Inputs that only fill flit fields no property reads (the units, the ack
+  number and the init unit's bits) are held constant.
+
+These inputs allow more than the specification does, so the proof covers
+every run its rules allow. It is unbounded (``abc pdr``) and asserts one
+invariant with the properties: the count the transmitter last sent
+(``cu_sent_reg``) is that of the last credit unit header. Its harness
+carries a cover of a count that has waited 24 quiet cycles without a header,
+which was reached at step 40 with the cover turned into an assertion (``-D
+REACH``). There the count changes in the cycle after an echoed init flit,
+and the next eight protocol flits leave three cycles apart, which leaves no
+free slot for an idle flit, so the eighth carries the header. Its time in
+the table is from ``make formal`` with ``FORMAL_SBY`` set to this proof
+alone (one job, 18 s of processor time) under a load of about 20.
+
+The longest wait lies deeper. In a copy of the RTL with the empty slot due
+after 24 cycles without one in place of 7,168, ``abc bmc3`` reaches a count
+that has waited 25 cycles at step 40. There the empty slot stretches one gap
+between protocol flits to five cycles, which is the 26 cycles of the
+specification's rules. With the shipped period the same state lies more than
+7,000 cycles from reset. We did not prove a bound below 29. With 26, ``abc
+pdr`` was stopped undecided after about six minutes, also with invariants on
+the gap counter added, and a k-induction at depth 30 fails on replay buffer
+contents that no run reaches.
+
 The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
 ``mgmt_reset.sv``), at full size and with every input free. The only
 assumption is ``rst`` high in the first cycle. The harness computes the
@@ -2699,6 +3710,10 @@ Each proof was also run once by hand against a planted fault, outside
 * ``rx_fields`` expecting the link fields one cycle early fails;
 * ``link_reset`` with the retry limit taken only in ``ACTIVE`` fails at step
   3, where ``lt_retry_limit`` rises in ``INIT`` and no link reset follows.
+* ``credit_cadence`` with idle flits no longer asked for by a changed credit
+  count fails at step 36 on the cadence, and with the credit unit taking the
+  count last sent in place of ``cr_cu`` it fails at step 10 on the count on
+  ``pcs_tx``.
 
 .. list-table::
    :header-rows: 1
@@ -2762,6 +3777,17 @@ Each proof was also run once by hand against a planted fault, outside
      - smtbmc yices, k-induction
      - unbounded (induction depth 10)
      - pass, 26 s
+   * - ``gsl_link_tx``
+     - ``REPLAY_DEPTH=8``, ``SEQ_W=4``, any link states, link resets,
+       replays and init echoes
+     - while the link is quiet, a credit count that differs from the one in
+       the last credit unit header gets a header within 29 cycles, and every
+       such header starts on ``pcs_tx`` three cycles later with its count,
+       the only flits there with a credit unit (``credit_cadence``, with
+       ``credit_unit_cadence``)
+     - abc pdr
+     - unbounded
+     - pass, 21 s
    * - ``gsl_link_rx``
      - ``SEQ_W=4``
      - ack and NAK of a good idle or protocol flit come exactly three cycles
@@ -2844,28 +3870,41 @@ counts differ, and every protocol flit numbered a multiple of 8 carries a
 credit unit (Credit unit, Replay), so at most seven protocol flits, each
 within three cycles of the last, and one gap stretched by two cycles by the
 empty slot in 4,096 (Slot calendar and latencies) come before the next
-header. A counterexample to an induction on the ``link_pair.sv`` harness,
-not checked for reachability, waits 24 cycles right after a replay, with the
-empty slot among them. An init flit
-echoed to a peer still closing ``INIT`` takes a free slot without a credit
-unit, so the cadence is not claimed while one is owed. The proof assumes
-29, the most for which the return bound holds. With 30 ``smtbmc`` finds a
-return of 33 cycles at step 33 of a bounded run.
+header. On ``gsl_link_tx`` the ``credit_cadence`` proof reaches a wait of 24
+cycles (Link layer). An init flit echoed to a peer still closing ``INIT``
+takes a free slot without a credit unit, so the cadence is not claimed while
+one is owed. The proof assumes 29, the most for which the return bound
+holds. With 30 ``smtbmc`` finds a return of 33 cycles at step 33 of a
+bounded run.
 
 The bound is not claimed while the link is down or a replay is under way.
 After a link reset the counts start again from zero (Channels and credits),
 so credits freed before it are not returned. Against a ``gsl_credit`` that
 counts only one of two ``REQ`` frees in a cycle, the proof fails at step 2.
 
-The cadence itself is not proved on ``gsl_link_tx``. An ``abc pdr`` run of
-it on the ``link_pair.sv`` harness, with the packer free, was stopped
-undecided after 7 minutes, and a k-induction at depth 28 does not close
-without invariants we have not written. ``gsl_link_tx_sva`` checks the
-cadence of 29 cycles (``credit_unit_cadence``) and the return from ``cr_cu``
-to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``) on the real
-transmitter in every test, outside replays, owed init flits and the 31
-cycles after them, and ``credit_unit_forward`` in every cycle. The top-level
-tests measure the return at every freed credit, replays included (Results).
+The ``credit_cadence`` proof (Link layer) proves this cadence on
+``gsl_link_tx``, and that a header fixed in stage A starts on ``pcs_tx`` three
+cycles later with its count, as modelled here. Its count of cycles also
+starts again whenever the link is not quiet, so the two counts agree
+whenever the link has been quiet in every cycle of the wait. On every run in
+which no replay is under way and no init flit is owed while a count waits for
+its header, ``gsl_link_tx`` therefore meets the assumption of
+``credit_return`` and puts on ``pcs_tx`` exactly the credit units of its
+transmitter model. For ``gsl_credit`` in ``ACTIVE`` and ``gsl_link_tx``
+together, such runs have the 32-cycle return and every freed credit counted
+once. A count that waits across a replay or an owed init flit is covered by
+neither proof.
+
+In simulation ``gsl_link_tx_sva`` checks the cadence of 29 cycles
+(``credit_unit_cadence``) and the return from ``cr_cu`` to ``pcs_tx`` within
+31 cycles (``credit_unit_in_time``) on the real transmitter in every test,
+outside replays, owed init flits and the 31 cycles after them, and
+``credit_unit_forward`` in every cycle. The step from stage A to ``pcs_tx``
+is checked as in the proof by ``credit_unit_header_out`` (a header fixed in
+stage A starts on ``pcs_tx`` three cycles later with the count it took) and
+``credit_unit_header_only`` (no other flit carries a credit unit), both
+outside link resets. The top-level tests measure the return at every freed credit,
+replays included (Results).
 
 The times in the ``gsl_credit`` rows come from ``dv/formal/run.py`` run on
 the three credit proofs alone, two at a time, on the shared 8-core build
@@ -2905,7 +3944,7 @@ of it alone.
        ``pcs_tx`` within 32 cycles of its ``rx_free_*`` pulse, and the counts
        on ``pcs_tx`` only move forward, by no more than was freed, so each
        credit is returned once. Assumes the credit unit cadence of 29
-       cycles above.
+       cycles above, which ``credit_cadence`` proves on ``gsl_link_tx``.
      - smtbmc yices, k-induction
      - unbounded (k = 6)
      - PASS, 81 s
@@ -3190,7 +4229,8 @@ register add up to the slot's beat index.
 Input rules assumed, each from the specification:
 
 * ``gsl_credit``: in ``credit_return`` only the credit unit cadence above, with
-  the link up and not replaying. In ``memory`` and ``coherent``: a message is
+  the link up and not replaying, which ``credit_cadence`` proves on
+  ``gsl_link_tx``. In ``memory`` and ``coherent``: a message is
   scheduled only on credits held (Channels and
   credits); a receiver frees only entries it holds; a credit unit carries a
   count the receiver has reached, never older than one already delivered,
