@@ -365,7 +365,7 @@ from A and 110 from B, with all 28 pairs. The packer never started
 more than two REQ or two RSP headers in one flit, below the caps of four, so
 no flit held more than five classes besides the credit unit. The unpacker
 sees fuller flits only from the switch model in ``unpack_switch_mix``, whose
-endpoints received 101 of the sets (seed 173). That bench has no
+endpoints received 102 of the sets (seed 173). That bench has no
 management traffic in ``ACTIVE``, so the pairs with ``MGT`` come from the
 pair tests alone.
 
