@@ -474,15 +474,19 @@ Weaknesses:
   synthesized or timed, and `u_coh` was laid out before it existed.
 - The time bench's step check is not modular, so a forced negative offset
   that takes the timebase below zero is reported as a 2^64 ns step.
-- The switch model frees its ingress credits at once, has unbounded queues,
-  does not answer time-sync requests and does not check the endpoint's init
-  echo count.
+- The switch model does not answer time-sync requests and does not check
+  the endpoint's init echo count. At a link reset of a port it drops that
+  port's messages still queued toward other ports rather than forwarding
+  them. Its credits are per link and channel, so a source whose credits are
+  held by requests for a blocked destination reaches no other destination
+  until they drain. The specification does not promise more, and no test
+  requires it.
 - The pair environment ignores the credit unit of a flit that ends on
   `pcs_tx` in the cycle after a link reset or earlier, since such a flit was
   begun before the reset and carries the old counts.
 - The packer never starts more than two REQ or two RSP headers in one flit,
   so the unpacker sees fuller flits only from the switch model
-  (`test_packing.py::test_unpack_switch_mix`), and about 140 of the 254
+  (`test_packing.py::test_unpack_switch_mix`), and about 150 of the 254
   class combinations in one flit are never received.
 - The receive DAT row stays in registers until written, which relies on
   `gsl_rx_exec` keeping `ex_dat_req` pulses at least two cycles apart; this
