@@ -1379,6 +1379,153 @@ These rules are still not checked:
   given either. Both cases require it within four cycles after the write
   completes.
 
+Register map rules
+------------------
+
+``dv/top/test_rules_csr.py`` checks the register map access by access. Its
+simulated cases run on the pair testbench at ``LAYOUT=1`` in the memory build
+and share the build of the other top-level tests. Every access is driven pin
+by pin, must take exactly one wait state, and is compared with the register
+model (``dv/model/gsl_regmodel.py``) for read data and ``pslverr``. The cases
+that bring the link up end with the checks of every test. The table gives the
+CPU seconds of one run of the file with two pytest workers on the shared
+8-core machine (55 seconds in all, 43 seconds of wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``header_matches_map``
+     - ``include/gsl_regs.h`` compiles alone as C99 with ``-pedantic
+       -Werror``. Every register of the Registers table has its offset in the
+       header, every field macro keeps or places exactly the bits that its
+       row gives, the error bits match the Errors table, the link states
+       the link state table, the capability macros the capability vector
+       table, and ``GSL_WIN_LO`` and ``GSL_WIN_HI`` split an address as the
+       window rows say. A macro that the case does not know fails it. No
+       simulator
+     - 0.3
+   * - ``rw_walking_bits``
+     - every RW register with the link down written with all ones, all
+       zeros, a walking one and a walking zero (W1P bits left out), each read
+       back in the next access with unlisted bits zero. Writes to two
+       registers back to back, then both reads. Window entries 0 and 15
+       walked the same way through the staging registers, and ``pprot`` 0
+       to 7 on reads and writes of a register and of an unmapped word
+     - 11.7
+   * - ``every_strobe``
+     - all 16 ``pstrb`` patterns on every register and on the first and last
+       word of every run of unmapped words (16 words), at rest with the link
+       down. RO, W1C and WC registers keep their reset values, RW registers
+       take the written lanes only, unmapped words answer ``pslverr`` and
+       read zero with a read of ``ID`` right after each access answering
+       without it. Staging registers merge lanes, ``WIN_CTRL`` stores only
+       with lane 0 set, and with ``WIN_INDEX`` 16 and 63 answers
+       ``pslverr`` for every pattern and stores nothing
+     - 9.8
+   * - ``read_only_active``
+     - with the link up and at rest, every RO register (``STATUS``, the
+       ``PEER_CAP`` words, ``TB_NS_*`` after a ``TB_FRAC`` read and the
+       others) written with its complement, all ones with a random strobe
+       and zero on both sides. Each reads back unchanged with no
+       ``pslverr``, and there is no link reset and no error
+     - 4.7
+   * - ``w1c_each_bit_and_lane``
+     - ``BAD_FLIT``, ``REPLAY``, ``TIMEOUT``, ``QUARANTINE`` and
+       ``LINK_DOWN`` set at A, and ``BAD_FLIT``, ``REPLAY`` and
+       ``PEER_RESET`` at B. Writes without lane 0, with ones only outside
+       the status bits, with zero data and with no lane clear nothing. Each
+       bit is then cleared alone by a one in lane 0 and the others stay set,
+       ``FIRST_ERR`` keeps the first error (``BAD_FLIT`` at A, ``REPLAY``
+       at B) until both registers are clear, ``irq`` follows, and no write
+       gives a pulse
+     - 10.8
+   * - ``counter_clear_decode``
+     - six counters of A and eight of B (with ``ATOM_PEAK``) hold a count.
+       A write to one counter, with random data and strobes, clears it and
+       leaves the others and ``ERR_COR_STATUS`` as they were. Writes to
+       unmapped words around the counters, to a status register without
+       lane 0 and to an RW register clear no counter
+     - 8.9
+   * - ``reset_values_after_use``
+     - B with the link up, after traffic and a bad flit, with RW registers
+       and window entries written. ``rst`` with an APB read held on the bus
+       keeps ``pready``, ``irq``, ``err_cor`` and ``err_uncor`` low from its
+       second cycle. A write in the first cycle after ``rst`` takes one wait
+       state and reads back, every register and window entry then reads its
+       reset value, and an entry stored with no staging write has base and
+       limit zero. B then comes back up under the checks of every test
+     - 8.1
+
+Every case passes. Together with the register tests of ``test_regs.py`` and
+``test_rules_regs.py`` the rules of the register map are checked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (interface specification)
+     - checked by
+   * - reset values of every register and window entry (Registers, Resets)
+     - ``register_fields``, ``first_cycle_after_rst``,
+       ``reset_values_after_use``
+   * - RW fields, unlisted bits read zero (Registers)
+     - ``register_fields``, ``rw_walking_bits``, ``every_strobe``
+   * - ``pstrb`` honoured per byte (APB slave)
+     - ``every_strobe``, ``register_fields``, ``ctrl_partial_writes``,
+       ``error_status``
+   * - RO registers and bits ignore writes without ``pslverr`` (Registers)
+     - ``register_fields``, ``every_strobe``, ``read_only_active``,
+       ``irq_follows_masks``
+   * - W1P reads zero (Registers)
+     - ``register_fields``, ``ctrl_partial_writes``
+   * - W1C, ``FIRST_ERR`` held until both registers are clear (Registers,
+       Errors)
+     - ``w1c_each_bit_and_lane``, ``error_status``, ``irq_follows_masks``,
+       ``first_err_held``
+   * - WC, any write clears (Registers)
+     - ``counter_clear_decode``, ``counter_clear_any_strobe``,
+       ``atom_peak_after_write``
+   * - counters kept by a link reset, cleared by ``rst`` (Link state and
+       link reset, Resets)
+     - ``registers_across_link_reset``, ``reset_values_after_use``,
+       ``rst_root_alone``
+   * - unmapped addresses read zero with ``pslverr``, writes ignored (APB
+       slave)
+     - ``register_fields`` (every word), ``every_strobe`` (every pattern)
+   * - one wait state, ``pprot`` ignored (APB slave)
+     - every access of the register tests, ``rw_walking_bits``
+   * - APB works in the first cycle after ``rst``, ``pready`` low in
+       ``rst`` (Resets)
+     - ``first_cycle_after_rst``, ``reset_values_after_use``
+   * - window staging, index beyond the table, ``pstrb[0]`` (Registers)
+     - ``register_fields``, ``every_strobe``, ``rw_walking_bits``
+   * - ``TB_FRAC`` latches the nanoseconds (Registers)
+     - ``register_fields``, ``tb_frac_read_one_time``
+   * - the C header gives the offsets and fields (Registers)
+     - ``header_matches_map``
+
+The specification does not decide two things that these cases require, so
+we wrote what a user of the block would expect:
+
+* A write to ``WIN_CTRL`` with ``WIN_INDEX`` beyond the table answers
+  ``pslverr`` whatever its strobes, lane 0 clear included, because the rule
+  for the index is stated without a condition.
+* ``rst`` clears the window staging registers, because it clears every CSR.
+
+These rules are not checked:
+
+* Byte addresses that are not word aligned. The specification places every
+  register at a word address and does not say whether ``paddr[1:0]`` is
+  decoded, so every case uses word addresses.
+* ``prdata`` and ``pslverr`` outside the cycle with ``pready``, and reads
+  with ``pstrb`` not zero, which APB4 does not allow. The specification
+  gives no rule for either.
+* The coherent build's registers in this file, which runs the memory build
+  only. ``register_fields`` checks them in the coherent build, and in the
+  memory build it checks that their offsets have no register.
+
 Atomic rules
 ------------
 
