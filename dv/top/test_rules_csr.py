@@ -373,3 +373,76 @@ def test_header_matches_map(tmp_path):
                 break
 
     assert not errors, f"{len(errors)} differences, first: {errors[0]}\n" + "\n".join(errors)
+
+
+# REGISTER MODEL AGAINST THE SPECIFICATION
+
+def number(text):
+    text = text.strip()
+    if re.fullmatch(r"0x[0-9A-Fa-f]+", text):
+        return int(text, 16)
+    if re.fullmatch(r"\d+", text):
+        return int(text)
+    return None
+
+
+def spec_rows():
+    """Name to (access types, reset cell, bit mask) for every register of the Registers table."""
+    cor = sum(bit for name, bit in error_bits().items() if name.startswith("GSL_ERRC_"))
+    uncor = sum(bit for name, bit in error_bits().items() if name.startswith("GSL_ERRU_"))
+    rows = {}
+    for offset_cell, name_cell, access, reset, fields in list_tables("Registers")[0]:
+        accesses = set(access.replace(" ", "").split(","))
+        if " to " in offset_cell:
+            for _, name in re.findall(r"(0x[0-9A-Fa-f]{3}) ``(\w+)``", fields):
+                rows[name] = (accesses, reset, 0xFFFFFFFF)
+            continue
+        row_names = names(name_cell)
+        stem = row_names[0].rsplit("_", 1)[0]
+        full = [stem + name if name.startswith("_") else name for name in row_names]
+        ranges = [mask(int(high), int(low or high)) for high, low in
+                  re.findall(r"\[(\d+)(?::(\d+))?\]", fields)]
+        if "bits as in the error table" in fields or "masks ``irq`` and ``err_cor``" in fields:
+            bits = [cor]
+        elif "uncorrectable errors" in fields or "masks ``irq`` and ``err_uncor``" in fields:
+            bits = [uncor]
+        elif "as the base" in fields:
+            bits = [rows[name.replace("LIMIT", "BASE")][2] for name in full]
+        elif len(full) == 2 and len(ranges) == 2:
+            bits = ranges
+        else:
+            bits = [sum(ranges) or 0xFFFFFFFF]
+        for index, name in enumerate(full):
+            rows[name] = (accesses, reset, bits[min(index, len(bits) - 1)])
+    return rows
+
+
+def test_model_matches_map():
+    """The register model that the simulated cases compare with gives each register the access
+    types, reset value and bits of its row. Masks are compared only where the model decides the
+    read data, because it leaves registers that hardware changes to the hardware."""
+    from gsl_regmodel import REGISTERS, Build
+    rows = spec_rows()
+    build = Build(coherent=1, layout=1)
+    errors = []
+    modelled = {register.name for register in REGISTERS}
+    for name in sorted(set(rows) - modelled):
+        errors.append(f"{name} has no row in the register model")
+    for register in REGISTERS:
+        if register.name not in rows:
+            errors.append(f"model register {register.name} is not in the Registers table")
+            continue
+        accesses, reset, bits = rows[register.name]
+        types = {field.access for field in register.fields}
+        if types != accesses:
+            errors.append(f"{register.name}: model access {sorted(types)}, table {sorted(accesses)}")
+        value = number(reset)
+        # TB_FRAC runs from the end of rst, so its reset value is never what a read returns
+        if value is not None and register.name != "TB_FRAC" and register.reset_value(build) != value:
+            errors.append(f"{register.name}: model reset {register.reset_value(build)}, table {reset}")
+        if value is None and not callable(register.reset):
+            errors.append(f"{register.name}: table reset '{reset}', model gives a constant")
+        fields = sum(field.mask for field in register.fields)
+        if not register.volatile and fields != bits:
+            errors.append(f"{register.name}: model bits {fields:#010x}, table {bits:#010x}")
+    assert not errors, f"{len(errors)} differences, first: {errors[0]}\n" + "\n".join(errors)
