@@ -1389,7 +1389,7 @@ by pin, must take exactly one wait state, and is compared with the register
 model (``dv/model/gsl_regmodel.py``) for read data and ``pslverr``. The cases
 that bring the link up end with the checks of every test. The table gives the
 CPU seconds of one run of the file with two pytest workers on the shared
-8-core machine (55 seconds in all, 43 seconds of wall time).
+8-core machine (67 seconds in all, 52 seconds of wall time).
 
 .. list-table::
    :header-rows: 1
@@ -1407,6 +1407,12 @@ CPU seconds of one run of the file with two pytest workers on the shared
        window rows say. A macro that the case does not know fails it. No
        simulator
      - 0.3
+   * - ``model_matches_map``
+     - the register model that the other cases compare with gives every
+       register of the Registers table its access types, its reset value
+       and, where the model decides the read data, the bits of its row
+       (error bits from the Errors table). No simulator
+     - 0.0
    * - ``rw_walking_bits``
      - every RW register with the link down written with all ones, all
        zeros, a walking one and a walking zero (W1P bits left out), each read
@@ -1414,7 +1420,7 @@ CPU seconds of one run of the file with two pytest workers on the shared
        registers back to back, then both reads. Window entries 0 and 15
        walked the same way through the staging registers, and ``pprot`` 0
        to 7 on reads and writes of a register and of an unmapped word
-     - 11.7
+     - 12.4
    * - ``every_strobe``
      - all 16 ``pstrb`` patterns on every register and on the first and last
        word of every run of unmapped words (16 words), at rest with the link
@@ -1424,14 +1430,21 @@ CPU seconds of one run of the file with two pytest workers on the shared
        without it. Staging registers merge lanes, ``WIN_CTRL`` stores only
        with lane 0 set, and with ``WIN_INDEX`` 16 and 63 answers
        ``pslverr`` for every pattern and stores nothing
-     - 9.8
+     - 12.1
    * - ``read_only_active``
      - with the link up and at rest, every RO register (``STATUS``, the
        ``PEER_CAP`` words, ``TB_NS_*`` after a ``TB_FRAC`` read and the
        others) written with its complement, all ones with a random strobe
        and zero on both sides. Each reads back unchanged with no
        ``pslverr``, and there is no link reset and no error
-     - 4.7
+     - 5.0
+   * - ``registers_under_traffic``
+     - random traffic both ways while both sides write and read back RW
+       registers that do not act on a running link (the error masks,
+       ``LINK_HOLD``, ``WIN_INDEX`` and the staging registers) with random
+       strobes, and read ``ID``, ``STATUS`` and counters. ``STATUS`` stays
+       ``ACTIVE`` and no counter goes back
+     - 8.2
    * - ``w1c_each_bit_and_lane``
      - ``BAD_FLIT``, ``REPLAY``, ``TIMEOUT``, ``QUARANTINE`` and
        ``LINK_DOWN`` set at A, and ``BAD_FLIT``, ``REPLAY`` and
@@ -1441,14 +1454,14 @@ CPU seconds of one run of the file with two pytest workers on the shared
        ``FIRST_ERR`` keeps the first error (``BAD_FLIT`` at A, ``REPLAY``
        at B) until both registers are clear, ``irq`` follows, and no write
        gives a pulse
-     - 10.8
+     - 11.2
    * - ``counter_clear_decode``
      - six counters of A and eight of B (with ``ATOM_PEAK``) hold a count.
        A write to one counter, with random data and strobes, clears it and
        leaves the others and ``ERR_COR_STATUS`` as they were. Writes to
        unmapped words around the counters, to a status register without
        lane 0 and to an RW register clear no counter
-     - 8.9
+     - 9.2
    * - ``reset_values_after_use``
      - B with the link up, after traffic and a bad flit, with RW registers
        and window entries written. ``rst`` with an APB read held on the bus
@@ -1457,7 +1470,7 @@ CPU seconds of one run of the file with two pytest workers on the shared
        state and reads back, every register and window entry then reads its
        reset value, and an entry stored with no staging write has base and
        limit zero. B then comes back up under the checks of every test
-     - 8.1
+     - 8.3
 
 Every case passes. Together with the register tests of ``test_regs.py`` and
 ``test_rules_regs.py`` the rules of the register map are checked as follows.
@@ -1495,7 +1508,8 @@ Every case passes. Together with the register tests of ``test_regs.py`` and
        slave)
      - ``register_fields`` (every word), ``every_strobe`` (every pattern)
    * - one wait state, ``pprot`` ignored (APB slave)
-     - every access of the register tests, ``rw_walking_bits``
+     - every access of the register tests, ``registers_under_traffic``
+       (under load), ``rw_walking_bits``
    * - APB works in the first cycle after ``rst``, ``pready`` low in
        ``rst`` (Resets)
      - ``first_cycle_after_rst``, ``reset_values_after_use``
@@ -1505,6 +1519,8 @@ Every case passes. Together with the register tests of ``test_regs.py`` and
      - ``register_fields``, ``tb_frac_read_one_time``
    * - the C header gives the offsets and fields (Registers)
      - ``header_matches_map``
+   * - the register model follows the Registers table
+     - ``model_matches_map``, ``register_fields`` (offsets)
 
 The specification does not decide two things that these cases require, so
 we wrote what a user of the block would expect:

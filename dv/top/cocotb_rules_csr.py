@@ -7,6 +7,7 @@ import gsl_codec as codec
 from gsl_apb import WAIT_STATES, ApbPort, ApbResult
 from gsl_env import (
     CTRL_LINK_EN, ERRC_BAD_FLIT, ERRC_PEER_RESET, ERRC_REPLAY, ERRC_TIMEOUT, R_CTRL, R_QUAR_THRESH, R_TAG_TIMEOUT,
+    WINDOWS,
 )
 from gsl_model import LINK_ACTIVE, LINK_DOWN
 from gsl_regmodel import RO, RW, W1C, W1P, WC, WINDOW_DATA, WINDOW_ENTRY
@@ -14,13 +15,14 @@ from gsl_atomicmodel import ATOP_LOAD
 from cocotb_errors import (
     ERRU_LINK_DOWN, ERRU_QUARANTINE, FIRST_VALID, back_up, before_fault, clear_status, full_row, traffic_both,
 )
-from cocotb_regs import RegBench, check_reset_values, setup as bench_setup
+from cocotb_regs import check_reset_values, setup as bench_setup
 from cocotb_top import atomic_beat
+from gsl_traffic import Traffic
 
 SIDES = ("a", "b")
 STROBES = range(16)
 IRQ_SLACK = 2
-# FLIT_TX and FLIT_RX may count a keep-alive idle flit between a clear and the next read
+# counts allowed between a clear and the next read, for keep-alive idle flits and credit waits
 COUNTING = {"CNT_FLIT_TX": 2, "CNT_FLIT_RX": 2, "CNT_CREDIT_STALL": 8}
 
 
@@ -285,6 +287,64 @@ async def read_only_active(dut):
             bench.error(f"{side}: link state {state} after writes to RO registers")
     bench.finish()
     await traffic_both(env, 10)
+    await env.finish()
+
+
+# ACCESSES UNDER TRAFFIC
+
+def load_windows(model, windows):
+    """The model's window table, staging and index as the environment's bring-up left them."""
+    for index, window in enumerate(windows):
+        words = {"WIN_BASE_LO": window.base & 0xFFFFFF00, "WIN_BASE_HI": window.base >> 32 & 0x3FFFFF,
+                 "WIN_LIMIT_LO": window.limit & 0xFFFFFF00, "WIN_LIMIT_HI": window.limit >> 32 & 0x3FFFFF}
+        model.entries[index].update(words, WIN_CTRL=window.ctrl)
+        model.staging.update(words)
+    model.value[model.offset("WIN_INDEX")] = len(windows) - 1
+
+
+# RW registers that change nothing on the link while it is up
+QUIET = ("ERR_COR_MASK", "ERR_UNCOR_MASK", "LINK_HOLD", "WIN_INDEX", "WIN_BASE_LO", "WIN_BASE_HI",
+         "WIN_LIMIT_LO", "WIN_LIMIT_HI")
+
+
+@cocotb.test()
+async def registers_under_traffic(dut):
+    """Random traffic both ways while both sides write and read back quiet RW registers, read
+    ID and STATUS, and read counters, which never go back. Every access takes one wait state."""
+    env, bench = await setup(dut)
+    await env.bring_up()
+    for side in SIDES:
+        load_windows(bench.model[side], WINDOWS)
+    await bench.align("a")
+    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(env.rng.getrandbits(32))).run(120))
+             for side in SIDES]
+    rng = bench.rng
+    last = {side: {} for side in SIDES}
+    rounds = 0
+    while not all(task.done() for task in tasks):
+        rounds += 1
+        for side in SIDES:
+            model = bench.model[side]
+            offset = model.offset(rng.choice(QUIET))
+            await bench.write(side, offset, rng.getrandbits(32), rng.randrange(16))
+            await bench.read(side, offset)
+            await bench.read(side, model.offset("ID"))
+            state = (await bench.apb[side].read(model.offset("STATUS"))).data & 7
+            if state != LINK_ACTIVE:
+                bench.error(f"{side}: link state {state} under traffic")
+            counter = rng.choice([r for r in model.registers.values() if r.mask(WC) and r.name.startswith("CNT_")])
+            value = (await bench.apb[side].read(counter.offset)).data
+            if value < last[side].get(counter.name, 0):
+                bench.error(f"{side}: {counter.name} went back from {last[side][counter.name]} to {value}")
+            last[side][counter.name] = value
+    env.log.info(f"figure csr: {rounds} rounds of accesses under traffic, {bench.counts}")
+    if rounds < 20:
+        bench.error(f"only {rounds} rounds of accesses ran under traffic")
+    for side in SIDES:
+        for name in ("ERR_COR_MASK", "ERR_UNCOR_MASK", "LINK_HOLD", "WIN_INDEX"):
+            register = bench.model[side].by_name[name]
+            await bench.write(side, register.offset, register.reset_value(bench.build))
+    bench.finish()
     await env.finish()
 
 

@@ -50,6 +50,10 @@ def test_read_only_active():
     run("read_only_active", seed=605)
 
 
+def test_registers_under_traffic():
+    run("registers_under_traffic", seed=613)
+
+
 def test_w1c_each_bit_and_lane():
     run("w1c_each_bit_and_lane", seed=607)
 
