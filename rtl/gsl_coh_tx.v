@@ -90,11 +90,14 @@ module gsl_coh_tx #(
 
   // A snoop waits while a GO to its line waits on the GO port, because the
   // two are never taken in one cycle and the agent counts that GO as earlier.
+  // Outside ACTIVE both are dropped, and a snoop waits behind any GO, so that
+  // the two are still never taken in one cycle.
   wire snp_behind_go = coh_go_tx_valid &&
       (coh_go_tx_msg[`GSL_CM_LINE] == coh_snp_tx_msg[`GSL_CM_LINE]);
 
   assign coh_go_tx_ready = port_on && (!tx_open || (go_room && xt_cm_go_slot));
-  assign coh_snp_tx_ready = port_on && (!tx_open || (snp_room && xt_cm_snp_slot && !snp_behind_go));
+  assign coh_snp_tx_ready = port_on && (tx_open ? (snp_room && xt_cm_snp_slot && !snp_behind_go) :
+                                                   !coh_go_tx_valid);
   assign coh_srsp_tx_ready = port_on && (!tx_open || (srsp_room && xt_cm_go_slot));
 
   wire go_hs = coh_go_tx_valid && coh_go_tx_ready;

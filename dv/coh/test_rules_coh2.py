@@ -88,8 +88,6 @@ def test_coh_drop_during_bringup():
     run("coh_drop_during_bringup", seed=421)
 
 
-@pytest.mark.xfail(strict=True, reason="on a link that is not ACTIVE a GO and a snoop presented together, to "
-                   "its line or another, are taken and dropped in the same cycle")
 def test_go_snoop_one_cycle_link_down():
     run("go_snoop_one_cycle_link_down", seed=431)
 

@@ -14,6 +14,8 @@ module gsl_coh_tx_sva #(
     input logic                        coh_srsp_tx_ready,
     input logic                        go_push,
     input logic                        snp_push,
+    input logic                        go_hs,
+    input logic                        snp_hs,
     input logic [       `GSL_CM_W-1:0] go_msg,
     input logic [       `GSL_CM_W-1:0] snp_msg,
     input logic [$clog2(GO_DEPTH)-1:0] go_tail,
@@ -45,6 +47,10 @@ module gsl_coh_tx_sva #(
   a_ready_in_link_rst :
   assert property (@(posedge clk) disable iff (rst) link_rst |-> !coh_go_tx_ready &&
                    !coh_snp_tx_ready && !coh_srsp_tx_ready);
+
+  // A GO and a snoop are never taken in one cycle, dropped or not
+  a_go_snoop_apart :
+  assert property (@(posedge clk) disable iff (rst) !(go_hs && snp_hs));
 
   // OFFER
   // An offer not granted keeps its contents for the next cycle, valid or withdrawn.
@@ -251,6 +257,8 @@ bind gsl_coh_tx gsl_coh_tx_sva #(
     .coh_srsp_tx_ready(coh_srsp_tx_ready),
     .go_push          (go_push),
     .snp_push         (snp_push),
+    .go_hs            (go_hs),
+    .snp_hs           (snp_hs),
     .go_msg           (coh_go_tx_msg),
     .snp_msg          (coh_snp_tx_msg),
     .go_tail          (go_tail_reg),
