@@ -394,6 +394,11 @@ module gsl_cpl #(
     end
   end
 
+  // The unused status value would reach s_axi as EXOKAY, so it is taken as
+  // SLVERR.
+  wire [1:0] response_status = (xr_rsp[`GSL_RS_STATUS] == `GSL_ST_EXOKAY) ? `GSL_ST_SLVERR :
+                                                                           xr_rsp[`GSL_RS_STATUS];
+
   always @(posedge clk) begin
     if (sweep_claim) begin
       completion_sweep_reg    <= 1'b1;
@@ -404,7 +409,7 @@ module gsl_cpl #(
       completion_sweep_reg    <= 1'b0;
       completion_in_range_reg <= {1'b0, response_tag} < TAG_LIMIT;
       completion_tag_reg      <= response_tag[TW-1:0];
-      completion_status_reg   <= xr_rsp[`GSL_RS_STATUS];
+      completion_status_reg   <= response_status;
     end
   end
 

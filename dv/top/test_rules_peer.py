@@ -110,7 +110,6 @@ def test_completion_wrong_kind():
     run("completion_wrong_kind", seed=629)
 
 
-@pytest.mark.xfail(strict=True, reason="a CPL with the unused status 1 reaches s_axi as EXOKAY on a plain read")
 def test_completion_unused_status():
     run("completion_unused_status", seed=649)
 
