@@ -678,7 +678,8 @@ Completion headers
 data. ``CPL_A`` is followed by one unit holding the original value at the
 atomic's address, in bits 63:0 for 64 bits, or for 32 bits in bits 31:0 and
 again in bits 63:32. A completion
-with status other than OKAY is always a ``CPL``.
+with status other than OKAY is always a ``CPL``. A requester takes a
+completion with the unused status 1 as SLVERR.
 
 Completion of each request:
 
@@ -1451,8 +1452,9 @@ Ordering
        unless one of the rows above applies
    * - a snoop and an earlier GO to the same line, one direction
      - the snoop is never packed before the GO, and is delivered only after it
-   * - a GO and a snoop to the same line accepted in the same cycle
-     - the GO counts as earlier
+   * - a GO and a snoop to the same line presented in the same cycle
+     - the GO is taken first, since a GO and a snoop are never taken in one
+       cycle
    * - two GOs, or two SRSPs, one direction
      - delivered in acceptance order
    * - two snoops to the same line, one direction

@@ -2758,8 +2758,7 @@ the same cycle on either side.
        later than a snoop to its line is taken first
      - every new case, ``go_snoop_interleaved_full_rate`` (pairs presented
        together), ``snoop_behind_waiting_go`` (the GO waits on a full
-       tracker), ``go_snoop_one_cycle_link_down`` (link not ``ACTIVE``,
-       expected failure)
+       tracker), ``go_snoop_one_cycle_link_down`` (link not ``ACTIVE``)
    * - at most one ``GO``, ``SNP`` and ``SRSP`` of the port per flit, in that
        order
      - every test
@@ -2926,7 +2925,7 @@ first.
      - a GO and a snoop presented in the same cycle on a ``DOWN`` link,
        before the link is enabled and after a written link reset, to another
        line and to the GO's own line. Both must be taken and dropped in
-       different cycles, the GO first. Strict expected failure, below
+       different cycles, the GO first
      - 7.1
    * - ``coh_drop_during_bringup``
      - messages offered on both sides from ``LINK_EN`` through ``INIT``,
@@ -2966,16 +2965,15 @@ first.
        ``PEER_RESET`` at A
      - 12.9
 
-Every new case passes except ``go_snoop_one_cycle_link_down``, which is a
-strict expected failure. On a link that is not ``ACTIVE`` port A takes the
-GO and the snoop of each pair in the same cycle (cycles 31, 72, 1,740 and
-1,781 of A), where the specification says a GO and a snoop are never taken
-in one cycle and keeps ``coh_snp_tx_ready`` low while ``coh_go_tx_valid`` is
-high with the snoop's line. Both messages are dropped and counted, so
-nothing reaches the peer out of order. We suspect the drop path of the
-coherence transmit port (``gsl_coh``). Note that the ordering table still
-gives an outcome for a GO and a snoop to one line accepted in the same
-cycle.
+Every new case passes. ``go_snoop_one_cycle_link_down`` first failed: on a
+link that is not ``ACTIVE`` port A took the GO and the snoop of each pair in
+the same cycle (cycles 31, 72, 1,740 and 1,781 of A), where the
+specification says a GO and a snoop are never taken in one cycle. Both
+messages were dropped and counted, so nothing reached the peer out of
+order. The drop path of ``gsl_coh`` now keeps ``coh_snp_tx_ready`` low while
+any GO is valid outside ``ACTIVE``. The ordering table of the specification
+had also given an outcome for a GO and a snoop to one line accepted in the
+same cycle, and now gives the GO first, as the port rules do.
 
 Where the specification gives no figure, the cases saw the following:
 
