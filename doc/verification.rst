@@ -2015,10 +2015,8 @@ the sections above.
      - not given
      - ``completion_wrong_kind``
    * - completion with status 1, which is not used (Completion headers)
-     - not given for the message. ``s_axi`` is an AXI4 slave that answers
-       OKAY and never EXOKAY (Requester), so the request must not end with
-       EXOKAY
-     - ``completion_unused_status`` (strict expected failure)
+     - taken as SLVERR
+     - ``completion_unused_status``
    * - ``CPL_D`` or ``CPL_A`` with a status other than OKAY (Completion
        headers, Requester)
      - the piece ends with that status and zero data
@@ -2194,9 +2192,9 @@ time, the build already made):
        each stale, and every exchange completes, none lost
      - 8.4
 
-In the last run every case passed but ``completion_unused_status``, which is
-kept as a strict expected failure and is a known issue. Outside ``make test``
-we also ran every case at seeds 11 and 12, with the same results. Three cases
+Every case passes. ``completion_unused_status`` first failed on a fault of
+the design, described below and since fixed. Outside ``make test`` we also
+ran every case at seeds 11 and 12 before the fix, with the same results. Three cases
 first failed on faults of the testbench, not of the design. In
 ``misaligned_atomic`` the written tags were in use by A's own reads, so B's
 SLVERR answers completed those reads. In ``request_foreign_destination`` every
@@ -2206,15 +2204,13 @@ before the replay set was fixed, which the specification allows. The written
 tags now start at 64, ``request_foreign_destination`` writes atomics, and
 ``spurious_nak`` counts the replays on the wire.
 
-The failing case:
-
-* ``completion_unused_status``. Stimulus: a ``CPL`` whose status field is 1,
-  written into a flit of B for the tag of a plain two-beat read that A holds
-  outstanding at B's memory. Expected: the read completes once
-  on ``s_axi`` with OKAY, SLVERR or DECERR, since ``s_axi`` never answers
-  EXOKAY. Seen: both R beats of the read carry ``RRESP`` 1 (EXOKAY), and the
-  real ``CPL_D`` that follows is recorded as ``UNEXP_CPL``. We suspect
-  ``gsl_cpl``, which seems to pass the status field to ``s_axi`` unchanged.
+The fault: a ``CPL`` whose status field is 1, written into a flit of B for
+the tag of a plain two-beat read that A holds outstanding at B's memory,
+ended the read with ``RRESP`` 1 (EXOKAY) on both beats, although ``s_axi``
+never answers EXOKAY. ``gsl_cpl`` passed the status field to ``s_axi``
+unchanged. It now takes status 1 as SLVERR, which the specification
+(Completion headers) states, and the real ``CPL_D`` that follows is still
+recorded as ``UNEXP_CPL``.
 
 Where the specification gives no outcome, the case checks only that the
 victim does not hang and that later traffic both ways completes as the model
