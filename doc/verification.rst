@@ -2913,6 +2913,177 @@ In every exchange of these runs ``t1`` to ``t4`` equal the timebase at the
 pins the specification names, and the offset first shows on ``tb_ns`` 44
 cycles after the last beat of the response.
 
+Timebase and time-sync rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_rules_time.py`` checks the timebase and time-sync rules that
+the tests above reach only at one easy point or not at all. It runs on the
+testbench of ``test_time.py`` (A the root, B the endpoint, the event-driven
+link with a fixed delay) and shares the ``top_layout1`` build. In every case
+with a link, each exchange is followed through the sync model as in
+``test_time.py``, so the stamps, the number, the offset, the step 44 cycles
+after the response, the increment before and after and ``tb_locked`` are
+compared exactly. The table gives the CPU seconds of one run with two pytest
+workers on the shared machine (165 seconds in all, 93 seconds of
+wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``tb_incr_extremes``
+     - without a link, increments of 0, 2^-32 ns, 0xFFFFFFFF, 1 ns, 255 ns,
+       the largest value and 128 ns plus 2^-32 at both sides. The timebase
+       adds exactly the written value in every cycle, ``TSYNC_INCR`` reads
+       it, and each register write changes the step once, from the old
+       value straight to the new one
+     - 4.1
+   * - ``incr_written_mid_exchange``
+     - ``TB_INCR_FRAC`` changed at the locked endpoint with its request on
+       the wire, in the middle of a rate window. ``TSYNC_INCR`` reads the
+       new value at once, and the exchange steps by its exact offset on top
+       of it. Then the root's ``TB_INCR_FRAC`` is changed with a request on
+       the wire: the root adds the new value in every cycle while it
+       answers, and ``t2`` and ``t3`` still equal its timebase at the pins
+     - 13.6
+   * - ``link_reset_before_step``
+     - a link reset of the endpoint written after the last beat of a
+       response, so that it lands 5, 24 and 43 cycles after the beat. The
+       timebase must either step by the exact offset 44 cycles after the
+       beat or add its increment throughout, ``tb_locked`` falls,
+       ``TSYNC_INCR`` is kept, and the first request after it is number 1.
+       The exchange was dropped at 5 and 24 cycles and applied at 43
+     - 47.6
+   * - ``window_loss_positions``
+     - one flit lost by corruption at four points of the rate windows: the
+       response of the second exchange after the start (the last of the
+       first start-up window), the request of the fourth exchange of a full
+       window, the response of the last one and at once the response of the
+       exchange that would open the next window. Every later exchange gives
+       the model's increment, and B locks again with the counters equal to
+       the model's
+     - 26.1
+   * - ``root_role_both_or_neither``
+     - ``TSYNC_CFG.EN`` set on both sides with neither side root (the link
+       was in ``BOOT`` when read), then with both root (in ``DOWN``). No
+       time-sync message is sent, ``tb_locked``, ``STATUS.TB_LOCKED`` and
+       ``TSYNC_STATUS`` bits 9:8 stay clear, and each timebase adds its own
+       increment in every cycle
+     - 11.9
+   * - ``rate_window_j_edges`` (J = 0 and 7)
+     - K = 7 over an 8-cycle wire, 2^K just above the round trip, through
+       both start-up windows and into the next. At J = 7 the start-up
+       intervals are 2^14 cycles and the next rate update follows 128
+       exchanges after the second. At J = 0 every exchange updates the
+       rate, and the increment moves when the stamps slip by a cycle. The
+       agreement check is off in this case, since the specification states
+       it only at K = 14 and J = 3, and at J = 0 the rate overshoots after
+       a slip
+     - 12.9 and 40.0
+   * - ``lock_offset_edges``
+     - both clocks on one period and in phase, so that ``t4`` is known when
+       the root's flit leaves. Responses rewritten to give offsets of
+       exactly the increment, one 2^-32 ns less, and the same negative. One
+       2^-32 ns inside the increment the lock holds; at the increment it
+       falls and ``CNT_TSYNC_UNLOCK`` counts one
+     - 8.8
+
+Every case passed in the last run.
+
+The rules of the timebase and time sync (interface specification, Timebase,
+and the time-sync registers) and the tests that check them. "Every time
+test" means the exchange checks of ``test_time.py``, which this file and
+``dv/time`` share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - checked by
+   * - ``rst`` clears the timebase, three edges at zero, then the increment
+     - ``test_time.py`` ``rst_one_side``, ``free_run``
+   * - the root adds ``{TB_INCR_NS, TB_INCR_FRAC}`` in every cycle, at any
+       value
+     - ``free_run``, ``tb_frac_read_one_time``, ``tb_incr_extremes``,
+       ``incr_written_mid_exchange``
+   * - ``TB_FRAC`` latches ``TB_NS_*``, one time of the pins
+     - ``tb_frac_read_one_time``
+   * - a link reset keeps the time and the corrected increment
+     - ``registers_across_link_reset``, ``timebase_kept_across_link_reset``,
+       ``link_reset_before_step``
+   * - the increment is reloaded only on a changed value, also with an
+       exchange open
+     - ``tb_incr_same_value``, ``tb_incr_extremes``,
+       ``incr_written_mid_exchange``
+   * - exchanges only with ``EN`` set, ``ROOT`` clear and the link
+       ``ACTIVE``
+     - ``lock_set_clear``, ``tsync_stops_in_rstprep``,
+       ``timebase_kept_across_link_reset``, ``tsync_number_wrap``,
+       ``root_role_both_or_neither``
+   * - intervals of 2^(K+J) until two rate updates, then 2^K
+     - every time test (16 cycles of slack), ``tsync_j_limit``,
+       ``tsync_k_written_down``, ``rate_window_j_edges``
+   * - exchange numbers, wrapping, 1 after a link reset or ``rst``
+     - ``tsync_number_wrap``, ``timebase_kept_across_link_reset``,
+       ``rst_one_side``, ``link_reset_before_step``
+   * - ``t1`` to ``t4`` at the pins named
+     - every time test, ``dv/time``
+   * - the root answers with the request's number and never moves its own
+       time, a busy root drops the request
+     - every time test, ``tsync_stale``, ``incr_written_mid_exchange``
+   * - the offset, rounded down, and its step 44 cycles after the response
+     - every time test, ``lock_offset_edges`` (exact offsets of either sign)
+   * - rate windows, a window whose last exchange is lost closes
+     - every time test, ``window_loss_positions``, ``rate_window_j_edges``
+   * - ``tb_locked`` after three offsets strictly inside the increment,
+       cleared by a larger one
+     - ``lock_set_clear``, ``lock_offset_edges``
+   * - ``tb_locked`` cleared by a link reset, ``rst`` or the end of the
+       conditions
+     - ``link_reset_mid_exchange``, ``rst_one_side``, ``lock_set_clear``,
+       ``timebase_kept_across_link_reset``, ``link_reset_before_step``
+   * - replayed time-sync messages ignored, an open exchange lost at the next
+       tick, stale responses
+     - ``tsync_crc_replay``, ``tsync_nak_scheduled``,
+       ``tsync_replayed_credits``, ``tsync_lost_every_exchange``,
+       ``tsync_stale``, ``tsync_wrong_number``, ``window_loss_positions``
+   * - a link reset or ``rst`` abandons the open exchange and starts again
+     - ``link_reset_mid_exchange``, ``rst_one_side``,
+       ``link_reset_before_step``
+   * - K above 24 acts as 24, J above 7 as 7
+     - ``tsync_j_limit``
+   * - agreement within one cycle, delays 100 to 5,000 cycles, 100 ppm
+     - ``sync_agreement``, ``dv/model/test_timemodel.py``
+   * - ``TSYNC_OFFSET``, ``TSYNC_STATUS``, ``CNT_TSYNC_*``
+     - ``tsync_offset_register``, ``tsync_number_wrap``, the counter check of
+       every time test, ``lock_offset_edges``
+
+The specification leaves two outcomes open here, and the cases accept what
+a user of the block would expect:
+
+* It does not say whether a link reset between the last beat of a response
+  and the step of its offset drops the exchange or applies it.
+  ``link_reset_before_step`` accepts either but nothing in between, and logs
+  which.
+* It does not say whether a reload of the increment restarts the rate
+  window. The sync model keeps the window, and in
+  ``incr_written_mid_exchange`` the design agrees with it on every later
+  exchange.
+
+These rules are not checked:
+
+* K of 24 and more, beyond the first request, since 2^24 cycles is beyond a
+  simulation.
+* K below 5, where the ticks may come faster than the request flits can
+  leave. The specification gives no outcome for that.
+* The cycle of the first request after a start on ``pcs_tx``. The
+  specification gives no figure from the start to the flit, so
+  ``lock_set_clear`` requires it within 64 cycles.
+* The agreement target at other K and J than the chosen ones, which the
+  specification does not claim.
+
 Cover points
 ------------
 

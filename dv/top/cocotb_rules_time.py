@@ -1,0 +1,523 @@
+import os
+
+import cocotb
+from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
+
+import gsl_codec as codec
+from gsl_syncmodel import SyncModel, sync_offset, to_ns
+from cocotb_time import (
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ENDPOINT, INCREMENT, PERIOD, R_AGENT, R_CNT_TSYNC, R_CTRL,
+    R_STATUS, R_TB_INCR_FRAC, R_TB_INCR_NS, R_TSYNC_CFG, R_TSYNC_STATUS, ROOT, STEP_LATENCY, STEP_WINDOW, TimeBench,
+    carries, counter, expect_no_link_reset, now_ps, setup, tsync_config,
+)
+
+R_TSYNC_INCR_NS = 0x0BC
+R_TSYNC_INCR_FRAC = 0x0C0
+R_CNT_LINK_RESET = 0x12C
+TB_MOD = 1 << 96
+SIDES = (ROOT, ENDPOINT)
+
+
+# HELPERS
+
+class Steps:
+    """Each side's timebase sampled in every cycle, so the step of every edge is known."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.values = {side: [] for side in SIDES}
+        self.tasks = [cocotb.start_soon(self._run(side)) for side in SIDES]
+
+    async def _run(self, side):
+        pins = self.bench.pins[side]
+        while True:
+            await RisingEdge(pins.clk)
+            await ReadOnly()
+            ns, frac = pins.tb_ns.value, pins.tb_frac.value
+            if not (ns.is_resolvable and frac.is_resolvable):
+                self.bench.error(f"{side}: timebase unknown at {now_ps()} ps")
+                self.values[side].append(None)
+                continue
+            self.values[side].append(int(ns) << 32 | int(frac))
+
+    def mark(self, side):
+        return len(self.values[side])
+
+    def steps(self, side, start, end=None):
+        values = self.values[side][start:end]
+        return [None if a is None or b is None else (b - a) % TB_MOD for a, b in zip(values, values[1:])]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+
+async def increment_in_use(bench, side):
+    return await bench.csr_read(side, R_TSYNC_INCR_NS) << 32 | await bench.csr_read(side, R_TSYNC_INCR_FRAC)
+
+
+async def set_increment(bench, side, value):
+    await bench.csr_write(side, R_TB_INCR_NS, value >> 32)
+    await bench.csr_write(side, R_TB_INCR_FRAC, value & 0xFFFFFFFF)
+
+
+async def wait_message(bench, side, mtype, limit_cycles, receive=False):
+    """The next flit of side carrying mtype, sent (or received by the peer, with its last beat
+    time and the receiver's timebase then)."""
+    found = Event()
+    seen = []
+
+    def on_tx(record):
+        if not found.is_set() and record.side == side and not record.flit.replayed and carries(record, mtype):
+            seen.append((record, record.time, None))
+            found.set()
+
+    def on_rx(receiver, record, accepted, time, tb):
+        if not found.is_set() and record.side == side and accepted and not record.flit.replayed \
+                and carries(record, mtype):
+            seen.append((record, time, tb))
+            found.set()
+    listeners = bench.link.rx_listeners if receive else bench.link.tx_listeners
+    listener = on_rx if receive else on_tx
+    listeners.append(listener)
+    await First(found.wait(), Timer(limit_cycles * PERIOD, unit="ps"))
+    listeners.remove(listener)
+    if not found.is_set():
+        raise AssertionError(f"{side}: no flit with management type {mtype:#x} in {limit_cycles} cycles")
+    return seen[0]
+
+
+def response_times(record):
+    for message, header in record.tsync:
+        if message["mtype"] == codec.MT_TSYNC_RSP and header is record:
+            payload = message["payload"]
+            t2 = payload[0] << 32 | payload[2] & 0xFFFFFFFF
+            t3 = payload[1] << 32 | payload[2] >> 32
+            return message["index"], t2, t3
+    return None
+
+
+# INCREMENT REGISTERS
+
+@cocotb.test()
+async def tb_incr_extremes(dut):
+    """Without a link both timebases add exactly {TB_INCR_NS, TB_INCR_FRAC} in every cycle at the
+    extremes of the two registers, and TSYNC_INCR reads the increment in use. Each register
+    write changes the step once, from the old value straight to the new one."""
+    bench = TimeBench(dut)
+    await bench.start()
+    await Timer(8 * PERIOD, unit="ps")
+    steps = Steps(bench)
+    values = (0, 1, 0xFFFFFFFF, 1 << 32, 0xFF << 32, 0xFF << 32 | 0xFFFFFFFF, 0x80 << 32 | 0x00000001, INCREMENT)
+    for side in SIDES:
+        old = INCREMENT
+        for value in values:
+            for addr, word, field in ((R_TB_INCR_NS, value >> 32, 0xFF << 32), (R_TB_INCR_FRAC, value & 0xFFFFFFFF,
+                                                                              0xFFFFFFFF)):
+                new = old & ~field | (word << (32 if addr == R_TB_INCR_NS else 0)) & field
+                start = steps.mark(side)
+                await bench.csr_write(side, addr, word)
+                await Timer(12 * PERIOD, unit="ps")
+                seen = steps.steps(side, start)
+                changes = [k for k in range(1, len(seen)) if seen[k] != seen[k - 1]]
+                if seen[0] != old or seen[-1] != new or len(changes) > 1:
+                    bench.error(f"{side}: write of {word:#x} to {addr:#05x}, increment {old:#x} to {new:#x}: "
+                                f"steps {[hex(s) for s in seen]}")
+                old = new
+            start = steps.mark(side)
+            await Timer(40 * PERIOD, unit="ps")
+            seen = set(steps.steps(side, start))
+            if seen != {value}:
+                bench.error(f"{side}: increment {value:#x} written, timebase steps {[hex(s) for s in seen]}")
+            in_use = await increment_in_use(bench, side)
+            if in_use != value:
+                bench.error(f"{side}: TSYNC_INCR reads {in_use:#x} with {value:#x} written")
+    steps.stop()
+    bench.finish()
+
+
+@cocotb.test()
+async def incr_written_mid_exchange(dut):
+    """TB_INCR_FRAC changed at the endpoint while its exchange is open is loaded at once, the
+    exchange then steps the timebase by its exact offset on top of the new increment, and a
+    change at the root while it answers leaves t2 and t3 equal to its timebase at the pins."""
+    bench = await setup(dut)
+    watch = bench.watch
+    model = watch.model
+    await bench.bring_up()
+    await bench.until_locked()
+
+    # endpoint, with a request on the wire in the middle of a rate window
+    while True:
+        await wait_message(bench, ENDPOINT, codec.MT_TSYNC_REQ, 4 << bench.k)
+        if model.open is not None and model.open.ticks not in (0, model.target):
+            break
+    changed = INCREMENT + 0x2000
+    done = bench.done()
+    await bench.csr_write(ENDPOINT, R_TB_INCR_FRAC, changed & 0xFFFFFFFF)
+    model.increment = changed
+    in_use = await increment_in_use(bench, ENDPOINT)
+    if in_use != changed:
+        bench.error(f"endpoint: TSYNC_INCR {in_use:#x} after TB_INCR_FRAC was changed with an exchange open, "
+                    f"expected {changed:#x}")
+    number = model.open.number
+    await bench.until_done(done + 1, "exchange open across the write")
+    await Timer((STEP_WINDOW + 8) * PERIOD, unit="ps")
+    if number not in watch.completed:
+        bench.error(f"endpoint: exchange {number} open at the write was not applied")
+
+    # root, while the request is on its way
+    await wait_message(bench, ENDPOINT, codec.MT_TSYNC_REQ, 4 << bench.k)
+    done = bench.done()
+    await bench.csr_write(ROOT, R_TB_INCR_FRAC, 0x80000000 + 0x40)
+    steps = Steps(bench)
+    await Timer(8 * PERIOD, unit="ps")
+    start = steps.mark(ROOT)
+    await bench.until_done(done + 1, "root increment changed")
+    seen = set(steps.steps(ROOT, start))
+    steps.stop()
+    if seen != {2 << 32 | 0x80000040}:
+        bench.error(f"root: timebase steps {[hex(s) for s in seen]} while answering, expected 0x280000040")
+    await bench.csr_write(ROOT, R_TB_INCR_FRAC, 0x80000000)
+    await bench.until_done(bench.done() + 3, "after the root's change")
+    await bench.check_counters()
+    bench.report(figure=False)
+    bench.finish()
+
+
+# EXCHANGES CUT SHORT
+
+@cocotb.test()
+async def link_reset_before_step(dut):
+    """A link reset of the endpoint written between the response's last beat and its step, so
+    that it lands 5, 24 and 43 cycles after the beat. The timebase either steps by the
+    exact offset 44 cycles after the beat or adds its increment throughout, tb_locked falls,
+    TSYNC_INCR keeps the increment in use, and the first request after the link reset is
+    number 1."""
+    bench = await setup(dut)
+    watch = bench.watch
+    model = watch.model
+    await bench.bring_up()
+    await bench.until_locked()
+    pins = bench.pins[ENDPOINT]
+    link_rst = getattr(dut.u_b, "link_rst", None)
+    outcomes = []
+    for wait in (1, 20, 39):
+        # an exchange whose step makes no rate update
+        while True:
+            await wait_message(bench, ENDPOINT, codec.MT_TSYNC_REQ, 4 << bench.k)
+            if model.open is not None and model.open.ticks not in (0, model.target):
+                break
+        exchange = model.open
+        increment = model.increment
+        watch.enabled = False
+        record, _, t4 = await wait_message(bench, ROOT, codec.MT_TSYNC_RSP, 4 << bench.k, receive=True)
+        number, t2, t3 = response_times(record)
+        if number != exchange.number:
+            bench.error(f"root: response {number} to request {exchange.number}")
+        offset = sync_offset(exchange.t1, t2, t3, t4)
+
+        # timebase from the response's last beat on; the write starts at the edge after cycle wait
+        values = [t4]
+        reset_at = None
+        for cycle in range(1, STEP_WINDOW + 1):
+            if cycle == wait:
+                cocotb.start_soon(bench.csr_write(ENDPOINT, R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET))
+            await RisingEdge(pins.clk)
+            await ReadOnly()
+            values.append(pins.tb())
+            if reset_at is None and link_rst is not None and link_rst.value.is_resolvable and int(link_rst.value):
+                reset_at = cycle
+        bench.link.side_down(ENDPOINT)
+        deltas = [(b - a) % TB_MOD for a, b in zip(values, values[1:])]
+        stepped = [k + 1 for k, delta in enumerate(deltas) if delta != increment]
+        applied = stepped == [STEP_LATENCY] and deltas[STEP_LATENCY - 1] == (increment + offset) % TB_MOD
+        outcome = "applied" if applied else "dropped" if not stepped else "wrong"
+        outcomes.append((wait, reset_at, outcome))
+        if outcome == "wrong":
+            bench.error(f"endpoint: link reset {reset_at} cycles after the response's last beat; the timebase "
+                        f"changed its step at cycles {stepped[:4]}, expected only at {STEP_LATENCY} by "
+                        f"{to_ns(offset):+.6f} ns, or never")
+        if pins.locked() != 0:
+            bench.error("endpoint: tb_locked still set after its link reset")
+        kept = await increment_in_use(bench, ENDPOINT)
+        if kept != increment:
+            bench.error(f"endpoint: TSYNC_INCR {kept:#x} after the link reset, {increment:#x} before")
+
+        # bring-up again, with the model restarted and the number back to 1
+        watch.enabled = True
+        watch.restart("link reset after a response")
+        model.increment = kept
+        await relock(bench)
+    bench.log.info(f"link reset after the response (write cycle, link reset cycle, exchange): {outcomes}")
+    resets = await counter(bench, ENDPOINT, R_CNT_LINK_RESET)
+    if resets != 3:
+        bench.error(f"endpoint: CNT_LINK_RESET {resets} after three written link resets")
+    bench.report(figure=False)
+    bench.finish()
+
+
+async def relock(bench):
+    for side in SIDES:
+        await bench.wait_active(side, 20 * bench.delay + 8000)
+    await bench.until_done(4, "relock")
+    await bench.until_locked()
+
+
+@cocotb.test()
+async def window_loss_positions(dut):
+    """Exchanges lost at chosen points of the rate windows: the second exchange after the start,
+    which closes the first start-up window, then in one full window its fourth and its last
+    exchange, and at once the exchange after that, which would open the next window. The
+    request is lost in the fourth and the response in the others, each by a corrupted flit.
+    Every completed exchange must give the model's offset, increment and lock."""
+    bench = await setup(dut)
+    watch = bench.watch
+    model = watch.model
+
+    # (name, side whose flit is corrupted, model state at that flit)
+    pending = [
+        ("second after the start", ROOT, lambda: model.updates == 0 and model.window_open and model.open.ticks == 1),
+        ("middle of a window", ENDPOINT, lambda: model.updates == 2 and model.window_open and model.open.ticks == 4),
+        ("last of a window", ROOT, lambda: model.updates == 2 and model.window_open
+         and model.open.ticks == model.target),
+        ("opening the next", ROOT, lambda: model.updates == 2 and not model.window_open),
+    ]
+    hits = []
+
+    def corrupt(record):
+        if not pending or record.flit.replayed or model.open is None:
+            return False
+        name, side, chosen = pending[0]
+        mtype = codec.MT_TSYNC_REQ if side == ENDPOINT else codec.MT_TSYNC_RSP
+        if record.side != side or not carries(record, mtype) or not chosen():
+            return False
+        hits.append((name, model.open.number, model.open.ticks, model.updates, dict(model.counts)))
+        pending.pop(0)
+        return True
+    bench.link.corrupt[ROOT] = corrupt
+    bench.link.corrupt[ENDPOINT] = corrupt
+    await bench.bring_up()
+    for _ in range(48):
+        if not pending:
+            break
+        await bench.until_done(bench.done() + 1, f"waiting for the point '{pending[0][0]}'")
+    bench.link.corrupt[ROOT] = None
+    bench.link.corrupt[ENDPOINT] = None
+    if pending:
+        bench.error(f"no exchange reached the point '{pending[0][0]}'")
+    bench.log.info(f"exchanges lost (point, number, ticks, rate updates, counts before): {hits}")
+    await bench.until_done(bench.done() + 10, "two windows after the losses")
+    if model.counts["lost"] < len(hits):
+        bench.error(f"model counts {model.counts['lost']} lost exchanges for {len(hits)} lost flits")
+    await bench.until_locked()
+    await expect_no_link_reset(bench)
+    await bench.check_counters()
+    bench.report()
+    bench.finish()
+
+
+# RATE WINDOW LENGTH
+
+@cocotb.test()
+async def rate_window_j_edges(dut):
+    """J at its edges, 0 and 7, with 2^K just above the round trip. Every exchange must keep to
+    the start-up and later intervals and give the model's offset and increment, through two
+    start-up windows and one full window of 2^J ticks."""
+    j = int(os.environ.get("GSL_J", "0"))
+    bench = await setup(dut)
+    watch = bench.watch
+    watch.model = SyncModel(bench.k, j, INCREMENT)
+    model = watch.model
+    # Agreement is specified at K = 14 and J = 3 only. A rate over one short interval
+    # overshoots by far when the stamps slip by a cycle.
+    bench.compare.judging = False
+
+    async def configure(side, tsync=True):
+        if side == ROOT:
+            await bench.csr_write(side, R_AGENT, AGENT[ROOT] | AGENT[ENDPOINT] << 16)
+        for addr, value in bench.timers().items():
+            await bench.csr_write(side, addr, value)
+        if side == ENDPOINT:
+            await bench.csr_write(side, R_TSYNC_CFG, tsync_config(bench.k, j))
+        await bench.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == ROOT else 0))
+    bench.configure = configure
+    await bench.bring_up()
+    outcomes = []
+    respond = model.response
+
+    def response(*args, **kwargs):
+        outcome = respond(*args, **kwargs)
+        outcomes.append(outcome)
+        return outcome
+    model.response = response
+    while model.updates < 2:
+        await bench.until_done(bench.done() + 1, "start-up windows")
+
+    # Stamps round to whole cycles, so at J = 0 most offsets are zero and the rate moves
+    # only in the windows where the clocks slip by a cycle.
+    moved = []
+    for _ in range((1 << j) + 240):
+        updates = [index for index, outcome in enumerate(outcomes) if outcome.rate_update]
+        moved = [index for index in updates[2:] if outcomes[index].increment_after != outcomes[index].increment_before]
+        if moved:
+            break
+        await next_exchange(bench, f"a window of 2^{j} ticks")
+    second = updates[1]
+    bench.log.info(f"J = {j}: rate updates at {[index - second for index in updates[1:9]]} exchanges after the "
+                   f"second, the first that moves the increment at {[index - second for index in moved[:1]]}, "
+                   f"increment {to_ns(model.increment):.9f} ns")
+    if not moved:
+        bench.error(f"J = {j}: no rate update moved the increment in {(1 << j) + 240} exchanges")
+    status = await bench.csr_read(ENDPOINT, R_TSYNC_STATUS)
+    if status >> 10 & 3 != 2:
+        bench.error(f"endpoint: TSYNC_STATUS {status:#x}, expected two rate updates")
+    await bench.until_locked()
+
+    # a 128-cycle interval leaves just room for the counter reads between two exchanges
+    await next_exchange(bench, "counter check")
+    await bench.check_counters()
+    bench.report()
+    bench.finish()
+
+
+# LOCK
+
+async def next_exchange(bench, what):
+    """Until the next exchange completes, watched closely so that no later one follows it."""
+    done = bench.done()
+    limit = 4 << (bench.k + 3)
+    for _ in range(limit // 8):
+        if bench.done() > done:
+            return
+        await Timer(8 * PERIOD, unit="ps")
+    raise AssertionError(f"{what}: no exchange completed in {limit} cycles")
+
+
+def response_with_offset(bench, record, wanted):
+    """The root's flit with t2 rewritten so that the exchange gives exactly the wanted offset.
+    With both clocks on one period and in phase, the last beat reaches the endpoint exactly
+    the wire delay after it leaves, so t4 is known here."""
+    model = bench.watch.model
+    for message, header in record.tsync:
+        if message["mtype"] != codec.MT_TSYNC_RSP or header is not record or model.open is None:
+            continue
+        first = message.first_unit
+        if first + 3 >= codec.UNITS or message["index"] != model.open.number:
+            return None
+        # keep clear of a rate update, whose new increment the lock rule might use
+        if model.window_open and model.open.ticks == model.target:
+            return None
+        t3 = message["payload"][1] << 32 | message["payload"][2] >> 32
+        t4 = bench.pins[ENDPOINT].tb() + bench.delay * model.increment
+        t2 = (2 * wanted + model.open.t1 + t4 - t3) % TB_MOD
+        flit = record.flit
+        units = list(flit.units)
+        units[first + 1] = t2 >> 32 & codec.UNIT_MASK
+        units[first + 3] = units[first + 3] & ~0xFFFFFFFF | t2 & 0xFFFFFFFF
+        return codec.Flit(ftype=flit.ftype, seq=flit.seq, ack=flit.ack, nak=flit.nak, replayed=flit.replayed,
+                          units=units, high=flit.high)
+    return None
+
+
+@cocotb.test()
+async def lock_offset_edges(dut):
+    """tb_locked counts only offsets strictly between minus and plus the increment. Responses
+    are rewritten to give offsets of exactly the increment, one 2^-32 ns less, and the same
+    negative. At the increment itself the lock falls and CNT_TSYNC_UNLOCK counts one, and one
+    2^-32 ns inside it the lock holds."""
+    bench = await setup(dut)
+    watch = bench.watch
+    model = watch.model
+    bench.compare.judging = False
+    await bench.bring_up()
+    await bench.until_locked()
+    results = []
+    for sign in (1, -1):
+        for inside in (1, 0):
+            wanted = sign * (model.increment - inside)
+            armed = [True]
+
+            def rewrite(record, wanted=wanted, armed=armed):
+                if not armed[0] or record.flit.replayed or not carries(record, codec.MT_TSYNC_RSP):
+                    return None
+                changed = response_with_offset(bench, record, wanted)
+                if changed is not None:
+                    armed[0] = False
+                return changed
+            bench.link.mutate[ROOT] = rewrite
+            was_locked = model.locked
+            unlocks = model.counts["unlock"]
+            register_unlocks = await counter(bench, ENDPOINT, R_CNT_TSYNC["unlock"])
+            # an exchange that ends a rate window is passed over
+            for _ in range(4):
+                await next_exchange(bench, f"offset {to_ns(wanted):+.9f} ns")
+                if not armed[0]:
+                    break
+            bench.link.mutate[ROOT] = None
+            await Timer((STEP_WINDOW + 8) * PERIOD, unit="ps")
+            got = watch.offsets[-1] if watch.offsets else None
+            locked = bench.pins[ENDPOINT].locked()
+            counted = await counter(bench, ENDPOINT, R_CNT_TSYNC["unlock"]) - register_unlocks
+            results.append((wanted, got, was_locked, locked, counted))
+            if got != wanted:
+                bench.error(f"rewritten response gave offset {got}, wanted {wanted} (2^-32 ns)")
+            want_locked = int(was_locked and bool(inside))
+            if locked != want_locked:
+                bench.error(f"endpoint: tb_locked {locked} after an offset of {wanted} (2^-32 ns) with the "
+                            f"increment {model.increment}, expected {want_locked}")
+            if counted != model.counts["unlock"] - unlocks:
+                bench.error(f"endpoint: CNT_TSYNC_UNLOCK rose by {counted}, model {model.counts['unlock'] - unlocks}")
+            await bench.until_locked()
+    bench.log.info(f"lock edges (wanted offset, applied, locked before, after, unlocks): {results}")
+    await bench.check_counters()
+    bench.report(figure=False)
+    bench.finish()
+
+
+# ROOT ROLE
+
+@cocotb.test()
+async def root_role_both_or_neither(dut):
+    """With TSYNC_CFG.EN set on both sides and neither side root, then both root, no time-sync
+    message is sent, neither side locks and each timebase adds its own increment in every
+    cycle."""
+    bench = TimeBench(dut)
+    await bench.start()
+    own = {ROOT: 3 << 32 | 0x12345678, ENDPOINT: INCREMENT + 0x100}
+    for side in SIDES:
+        await set_increment(bench, side, own[side])
+    sent = []
+
+    def on_tx(record):
+        if record.tsync:
+            sent.append((record.side, record.time))
+    bench.link.tx_listeners.append(on_tx)
+    for label, ctrl in (("neither root", CTRL_LINK_EN), ("both root", CTRL_LINK_EN | CTRL_ROOT)):
+        for side in SIDES:
+            for addr, value in bench.timers().items():
+                await bench.csr_write(side, addr, value)
+            await bench.csr_write(side, R_TSYNC_CFG, tsync_config(bench.k))
+            await bench.csr_write(side, R_CTRL, ctrl)
+        steps = Steps(bench)
+        marks = {side: steps.mark(side) for side in SIDES}
+        await Timer(6 * (1 << bench.k) * PERIOD, unit="ps")
+        for side in SIDES:
+            seen = set(steps.steps(side, marks[side]))
+            if seen != {own[side]}:
+                bench.error(f"{side}, {label}: timebase steps {[hex(s) for s in seen]}, own {own[side]:#x}")
+            if bench.pins[side].locked() != 0:
+                bench.error(f"{side}, {label}: tb_locked set")
+            status = await bench.csr_read(side, R_TSYNC_STATUS)
+            locked = await bench.csr_read(side, R_STATUS) >> 14 & 1
+            state = await bench.csr_read(side, R_STATUS) & 7
+            bench.log.info(f"{side}, {label}: link state {state}, TSYNC_STATUS {status:#x}")
+            if status >> 8 & 3 or locked:
+                bench.error(f"{side}, {label}: TSYNC_STATUS {status:#x}, STATUS.TB_LOCKED {locked}")
+        steps.stop()
+        if sent:
+            bench.error(f"{label}: time-sync messages sent {sent[:4]}")
+        for side in SIDES:
+            await bench.csr_write(side, R_CTRL, 0)
+        await Timer(200 * PERIOD, unit="ps")
+    bench.finish()
