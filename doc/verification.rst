@@ -2924,7 +2924,7 @@ with a link, each exchange is followed through the sync model as in
 ``test_time.py``, so the stamps, the number, the offset, the step 44 cycles
 after the response, the increment before and after and ``tb_locked`` are
 compared exactly. The table gives the CPU seconds of one run with two pytest
-workers on the shared machine (165 seconds in all, 93 seconds of
+workers on the shared machine (213 seconds in all, 121 seconds of
 wall time).
 
 .. list-table::
@@ -2939,7 +2939,7 @@ wall time).
        adds exactly the written value in every cycle, ``TSYNC_INCR`` reads
        it, and each register write changes the step once, from the old
        value straight to the new one
-     - 4.1
+     - 4.6
    * - ``incr_written_mid_exchange``
      - ``TB_INCR_FRAC`` changed at the locked endpoint with its request on
        the wire, in the middle of a rate window. ``TSYNC_INCR`` reads the
@@ -2947,7 +2947,7 @@ wall time).
        of it. Then the root's ``TB_INCR_FRAC`` is changed with a request on
        the wire: the root adds the new value in every cycle while it
        answers, and ``t2`` and ``t3`` still equal its timebase at the pins
-     - 13.6
+     - 17.7
    * - ``link_reset_before_step``
      - a link reset of the endpoint written after the last beat of a
        response, so that it lands 5, 24 and 43 cycles after the beat. The
@@ -2955,7 +2955,15 @@ wall time).
        beat or add its increment throughout, ``tb_locked`` falls,
        ``TSYNC_INCR`` is kept, and the first request after it is number 1.
        The exchange was dropped at 5 and 24 cycles and applied at 43
-     - 47.6
+     - 43.8
+   * - ``link_reset_mid_turnaround``
+     - a link reset of the root a few cycles after a request reaches it,
+       before its answer can leave, and then one of the endpoint with the
+       response on the wire. The root sends no response after its link
+       reset and adds its increment in every cycle. The endpoint, in
+       ``DOWN`` when the response arrives, never steps. Each time
+       ``tb_locked`` falls and the next request is number 1
+     - 27.7
    * - ``window_loss_positions``
      - one flit lost by corruption at four points of the rate windows: the
        response of the second exchange after the start (the last of the
@@ -2964,14 +2972,27 @@ wall time).
        exchange that would open the next window. Every later exchange gives
        the model's increment, and B locks again with the counters equal to
        the model's
-     - 26.1
+     - 25.3
    * - ``root_role_both_or_neither``
      - ``TSYNC_CFG.EN`` set on both sides with neither side root (the link
        was in ``BOOT`` when read), then with both root (in ``DOWN``). No
        time-sync message is sent, ``tb_locked``, ``STATUS.TB_LOCKED`` and
        ``TSYNC_STATUS`` bits 9:8 stay clear, and each timebase adds its own
        increment in every cycle
-     - 11.9
+     - 11.1
+   * - ``first_request_at_start``
+     - starts made by setting ``TSYNC_CFG.EN`` and by clearing
+       ``CTRL.ROOT`` on a quiet link, twice each. The first request's first
+       beat must follow the end of the register write by 14 to 18 cycles:
+       the calendar's 14, up to two cycles for the write to take effect and
+       one flit already placed. It came 17 cycles after every write
+     - 9.7
+   * - ``tb_frac_read_across_step``
+     - ``TB_FRAC``, ``TB_NS_LO`` and ``TB_NS_HI`` read at the endpoint
+       throughout the 72 cycles after three responses, so that reads fall
+       on the cycle of the step. Every time read equals the pins in one
+       cycle of the ``TB_FRAC`` access
+     - 11.1
    * - ``rate_window_j_edges`` (J = 0 and 7)
      - K = 7 over an 8-cycle wire, 2^K just above the round trip, through
        both start-up windows and into the next. At J = 7 the start-up
@@ -2981,21 +3002,21 @@ wall time).
        agreement check is off in this case, since the specification states
        it only at K = 14 and J = 3, and at J = 0 the rate overshoots after
        a slip
-     - 12.9 and 40.0
+     - 12.3 and 37.4
    * - ``lock_offset_edges``
      - both clocks on one period and in phase, so that ``t4`` is known when
        the root's flit leaves. Responses rewritten to give offsets of
        exactly the increment, one 2^-32 ns less, and the same negative. One
-       2^-32 ns inside the increment the lock holds; at the increment it
+       2^-32 ns inside the increment the lock holds. At the increment it
        falls and ``CNT_TSYNC_UNLOCK`` counts one
-     - 8.8
+     - 12.6
 
 Every case passed in the last run.
 
 The rules of the timebase and time sync (interface specification, Timebase,
 and the time-sync registers) and the tests that check them. "Every time
-test" means the exchange checks of ``test_time.py``, which this file and
-``dv/time`` share.
+test" means the exchange checks of ``test_time.py``, which this file
+shares.
 
 .. list-table::
    :header-rows: 1
@@ -3009,7 +3030,7 @@ test" means the exchange checks of ``test_time.py``, which this file and
      - ``free_run``, ``tb_frac_read_one_time``, ``tb_incr_extremes``,
        ``incr_written_mid_exchange``
    * - ``TB_FRAC`` latches ``TB_NS_*``, one time of the pins
-     - ``tb_frac_read_one_time``
+     - ``tb_frac_read_one_time``, ``tb_frac_read_across_step``
    * - a link reset keeps the time and the corrected increment
      - ``registers_across_link_reset``, ``timebase_kept_across_link_reset``,
        ``link_reset_before_step``
@@ -3018,8 +3039,8 @@ test" means the exchange checks of ``test_time.py``, which this file and
      - ``tb_incr_same_value``, ``tb_incr_extremes``,
        ``incr_written_mid_exchange``
    * - exchanges only with ``EN`` set, ``ROOT`` clear and the link
-       ``ACTIVE``
-     - ``lock_set_clear``, ``tsync_stops_in_rstprep``,
+       ``ACTIVE``, the first request offered at the start
+     - ``first_request_at_start``, ``lock_set_clear``, ``tsync_stops_in_rstprep``,
        ``timebase_kept_across_link_reset``, ``tsync_number_wrap``,
        ``root_role_both_or_neither``
    * - intervals of 2^(K+J) until two rate updates, then 2^K
@@ -3032,7 +3053,8 @@ test" means the exchange checks of ``test_time.py``, which this file and
      - every time test, ``dv/time``
    * - the root answers with the request's number and never moves its own
        time, a busy root drops the request
-     - every time test, ``tsync_stale``, ``incr_written_mid_exchange``
+     - every time test, ``tsync_stale``, ``incr_written_mid_exchange``,
+       ``link_reset_mid_turnaround``
    * - the offset, rounded down, and its step 44 cycles after the response
      - every time test, ``lock_offset_edges`` (exact offsets of either sign)
    * - rate windows, a window whose last exchange is lost closes
@@ -3050,8 +3072,10 @@ test" means the exchange checks of ``test_time.py``, which this file and
        ``tsync_replayed_credits``, ``tsync_lost_every_exchange``,
        ``tsync_stale``, ``tsync_wrong_number``, ``window_loss_positions``
    * - a link reset or ``rst`` abandons the open exchange and starts again
-     - ``link_reset_mid_exchange``, ``rst_one_side``,
-       ``link_reset_before_step``
+     - ``link_reset_mid_exchange`` (request on the wire),
+       ``link_reset_mid_turnaround`` (request at the root, response on the
+       wire), ``link_reset_before_step`` (response received),
+       ``rst_one_side``
    * - K above 24 acts as 24, J above 7 as 7
      - ``tsync_j_limit``
    * - agreement within one cycle, delays 100 to 5,000 cycles, 100 ppm
@@ -3078,9 +3102,11 @@ These rules are not checked:
   simulation.
 * K below 5, where the ticks may come faster than the request flits can
   leave. The specification gives no outcome for that.
-* The cycle of the first request after a start on ``pcs_tx``. The
-  specification gives no figure from the start to the flit, so
-  ``lock_set_clear`` requires it within 64 cycles.
+* The exact cycle of the first request after a start. The specification
+  gives no figure from a register write to the start, so
+  ``first_request_at_start`` allows 14 to 18 cycles, and a start by the
+  link entering ``ACTIVE`` is checked only within 64 cycles
+  (``lock_set_clear``, after ``EN`` is set).
 * The agreement target at other K and J than the chosen ones, which the
   specification does not claim.
 

@@ -8,7 +8,8 @@ from gsl_syncmodel import SyncModel, sync_offset, to_ns
 from cocotb_time import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ENDPOINT, INCREMENT, PERIOD, R_AGENT, R_CNT_TSYNC, R_CTRL,
     R_STATUS, R_TB_INCR_FRAC, R_TB_INCR_NS, R_TSYNC_CFG, R_TSYNC_STATUS, ROOT, STEP_LATENCY, STEP_WINDOW, TimeBench,
-    carries, counter, expect_no_link_reset, now_ps, setup, tsync_config,
+    R_LINK_HOLD, carries, counter, expect_no_link_reset, locked_falls, now_ps, setup,
+    TSYNC_EN, tsync_config,
 )
 
 R_TSYNC_INCR_NS = 0x0BC
@@ -16,6 +17,9 @@ R_TSYNC_INCR_FRAC = 0x0C0
 R_CNT_LINK_RESET = 0x12C
 TB_MOD = 1 << 96
 SIDES = (ROOT, ENDPOINT)
+# end of a register write to the first beat of the first request: the 14-cycle calendar, up to
+# two cycles for the write to take effect and one flit already placed
+FIRST_REQUEST = (14, 18)
 
 
 # HELPERS
@@ -248,7 +252,7 @@ async def link_reset_before_step(dut):
         watch.enabled = True
         watch.restart("link reset after a response")
         model.increment = kept
-        await relock(bench)
+        await relock(bench, lock=wait != 39)
     bench.log.info(f"link reset after the response (write cycle, link reset cycle, exchange): {outcomes}")
     resets = await counter(bench, ENDPOINT, R_CNT_LINK_RESET)
     if resets != 3:
@@ -257,9 +261,79 @@ async def link_reset_before_step(dut):
     bench.finish()
 
 
-async def relock(bench):
+@cocotb.test()
+async def link_reset_mid_turnaround(dut):
+    """A link reset of the root just after a request has reached it, before its answer can
+    leave, and one of the endpoint while the response is on the wire. The root sends no
+    response after its link reset and its timebase adds its own increment throughout. The
+    endpoint, in DOWN when the response arrives, drops it and adds its increment throughout.
+    Both times tb_locked falls and the next request is number 1."""
+    bench = await setup(dut)
+    watch = bench.watch
+    model = watch.model
+    await bench.bring_up()
+    await bench.until_locked()
+    late = []
+
+    def on_tx(record):
+        if record.side == ROOT and carries(record, codec.MT_TSYNC_RSP) and reset_done[0] is not None \
+                and record.time > reset_done[0]:
+            late.append(record.time)
+    reset_done = [None]
+    bench.link.tx_listeners.append(on_tx)
+
+    # root, holding the request
+    await wait_message(bench, ENDPOINT, codec.MT_TSYNC_REQ, 4 << bench.k, receive=True)
+    steps = Steps(bench)
+    start = steps.mark(ROOT)
+    await bench.csr_write(ROOT, R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    reset_done[0] = now_ps()
+    bench.link.side_down(ROOT)
+    await Timer(4 * bench.delay * PERIOD, unit="ps")
+    seen = set(steps.steps(ROOT, start))
+    steps.stop()
+    if seen != {INCREMENT}:
+        bench.error(f"root: timebase steps {[hex(s) for s in seen]} across its link reset")
+    if late:
+        bench.error(f"root: TSYNC_RSP sent at {late[:2]} ps, after its link reset at {reset_done[0]} ps")
+    # the endpoint learns of it from init flits once the root's LINK_HOLD has run out
+    hold = bench.timers()[R_LINK_HOLD]
+    if not await locked_falls(bench, hold + 4 * bench.delay + 400):
+        bench.error("endpoint: tb_locked still set after the root's link reset reached it")
+    await relock(bench)
+    reset_done[0] = None
+
+    # endpoint, with the response on the wire
+    await wait_message(bench, ROOT, codec.MT_TSYNC_RSP, 4 << bench.k)
+    increment = model.increment
+    steps = Steps(bench)
+    start = steps.mark(ENDPOINT)
+    await bench.csr_write(ENDPOINT, R_CTRL, CTRL_LINK_EN | CTRL_LINK_RESET)
+    bench.link.side_down(ENDPOINT)
+    watch.restart("endpoint link reset with a response on the wire")
+    await Timer((bench.delay + STEP_WINDOW + 16) * PERIOD, unit="ps")
+    seen = set(steps.steps(ENDPOINT, start))
+    steps.stop()
+    if seen != {increment}:
+        bench.error(f"endpoint: timebase steps {[hex(s) for s in seen]} after its link reset, the response "
+                    f"on the wire must be dropped")
+    if bench.pins[ENDPOINT].locked() != 0:
+        bench.error("endpoint: tb_locked still set after its link reset")
+    await relock(bench, lock=False)
+    resets = {side: await counter(bench, side, R_CNT_LINK_RESET) for side in SIDES}
+    if resets != {ROOT: 2, ENDPOINT: 2}:
+        bench.error(f"CNT_LINK_RESET {resets}, expected two at each side")
+    bench.report(figure=False)
+    bench.finish()
+
+
+async def relock(bench, lock=True):
+    """Bring-up again; the model checks that the first request is number 1."""
     for side in SIDES:
         await bench.wait_active(side, 20 * bench.delay + 8000)
+    if not lock:
+        await bench.until_done(1, "first exchange")
+        return
     await bench.until_done(4, "relock")
     await bench.until_locked()
 
@@ -314,6 +388,100 @@ async def window_loss_positions(dut):
     await expect_no_link_reset(bench)
     await bench.check_counters()
     bench.report()
+    bench.finish()
+
+
+# START
+
+@cocotb.test()
+async def first_request_at_start(dut):
+    """A start is the first cycle with EN set, ROOT clear and the link ACTIVE, and the request
+    is offered in it. On a quiet link it must lead the flit that starts 14 cycles after the
+    grant, so its first beat follows the end of the register write by 14 cycles plus the
+    write's own effect and at most one flit in the way. The start is made by setting EN and
+    by clearing ROOT, twice each."""
+    bench = await setup(dut)
+    bench.compare.judging = False
+    await bench.bring_up()
+    await bench.until_done(2, "start-up")
+    config = tsync_config(bench.k)
+    delays = {"EN": [], "ROOT": []}
+    for _ in range(2):
+        for cause in ("EN", "ROOT"):
+            if cause == "EN":
+                await bench.csr_write(ENDPOINT, R_TSYNC_CFG, config & ~TSYNC_EN)
+            else:
+                await bench.csr_write(ENDPOINT, R_CTRL, CTRL_LINK_EN | CTRL_ROOT)
+            bench.watch.restart(f"{cause} ended the exchanges", renumber=False)
+            await Timer((1 << bench.k) * PERIOD, unit="ps")
+            sent = []
+
+            def on_tx(record):
+                if record.side == ENDPOINT and not record.flit.replayed and carries(record, codec.MT_TSYNC_REQ):
+                    sent.append(record.time)
+            bench.link.tx_listeners.append(on_tx)
+            if cause == "EN":
+                await bench.csr_write(ENDPOINT, R_TSYNC_CFG, config)
+            else:
+                await bench.csr_write(ENDPOINT, R_CTRL, CTRL_LINK_EN)
+            written = now_ps()
+            await Timer(200 * PERIOD, unit="ps")
+            bench.link.tx_listeners.remove(on_tx)
+            if not sent:
+                bench.error(f"endpoint: no TSYNC_REQ within 200 cycles of the start by {cause}")
+                continue
+            delays[cause].append((sent[0] - written) // PERIOD)
+    bench.log.info(f"first request, cycles from the end of the register write to its first beat: {delays}")
+    for cause, seen in delays.items():
+        wrong = [delay for delay in seen if not FIRST_REQUEST[0] <= delay <= FIRST_REQUEST[1]]
+        if wrong:
+            bench.error(f"endpoint: first request {wrong} cycles after the write that started it by {cause}, "
+                        f"expected {FIRST_REQUEST[0]} to {FIRST_REQUEST[1]}")
+    bench.report(figure=False)
+    bench.finish()
+
+
+# TIME THROUGH APB
+
+@cocotb.test()
+async def tb_frac_read_across_step(dut):
+    """TB_FRAC read at the endpoint in every few cycles across the step of exchanges. Each read
+    and the TB_NS_* it latches equal the timebase on the pins in one cycle of the access, the
+    step cycle included."""
+    bench = await setup(dut)
+    await bench.bring_up()
+    await bench.until_done(3, "start-up")
+    pins = bench.pins[ENDPOINT]
+    history = {}
+    cycle = [0]
+
+    async def sample():
+        while True:
+            await RisingEdge(pins.clk)
+            await ReadOnly()
+            cycle[0] += 1
+            history[cycle[0]] = pins.tb()
+    task = cocotb.start_soon(sample())
+    reads = 0
+    misses = []
+    for _ in range(3):
+        record, _, _ = await wait_message(bench, ROOT, codec.MT_TSYNC_RSP, 4 << bench.k, receive=True)
+        for _ in range(STEP_WINDOW // 4):
+            begin = cycle[0]
+            fraction = await bench.csr_read(ENDPOINT, 0x0B0)
+            end = cycle[0]
+            low = await bench.csr_read(ENDPOINT, 0x0B4)
+            high = await bench.csr_read(ENDPOINT, 0x0B8)
+            time = (high << 32 | low) << 32 | fraction
+            reads += 1
+            if not any(history.get(c) == time for c in range(begin, end + 1)):
+                misses.append((to_ns(time), [to_ns(history.get(c, 0)) for c in range(begin, end + 1)]))
+    task.cancel()
+    bench.log.info(f"{reads} TB_FRAC reads across three steps, {len(misses)} with no matching cycle")
+    for time, near in misses[:4]:
+        bench.error(f"endpoint: TB_FRAC and TB_NS read {time:.6f} ns, the pins in the access showed {near}")
+    await bench.check_counters()
+    bench.report(figure=False)
     bench.finish()
 
 

@@ -49,6 +49,10 @@ def test_link_reset_before_step():
     run("link_reset_before_step", seed=605, ppm=-100)
 
 
+def test_link_reset_mid_turnaround():
+    run("link_reset_mid_turnaround", seed=615)
+
+
 def test_window_loss_positions():
     run("window_loss_positions", seed=607)
 
@@ -57,6 +61,18 @@ def test_window_loss_positions():
 
 def test_root_role_both_or_neither():
     run("root_role_both_or_neither", seed=609)
+
+
+# START
+
+def test_first_request_at_start():
+    run("first_request_at_start", seed=619)
+
+
+# TIME THROUGH APB
+
+def test_tb_frac_read_across_step():
+    run("tb_frac_read_across_step", seed=617)
 
 
 # RATE WINDOW LENGTH
