@@ -2924,8 +2924,8 @@ with a link, each exchange is followed through the sync model as in
 ``test_time.py``, so the stamps, the number, the offset, the step 44 cycles
 after the response, the increment before and after and ``tb_locked`` are
 compared exactly. The table gives the CPU seconds of one run with two pytest
-workers on the shared machine (213 seconds in all, 121 seconds of
-wall time).
+workers on the shared machine (224 seconds in all, 121 seconds of
+wall time without ``lock_run_across_loss``).
 
 .. list-table::
    :header-rows: 1
@@ -3010,6 +3010,12 @@ wall time).
        2^-32 ns inside the increment the lock holds. At the increment it
        falls and ``CNT_TSYNC_UNLOCK`` counts one
      - 12.6
+   * - ``lock_run_across_loss``
+     - the lock cleared by a response with ``t2`` 20 ns late, then one good
+       exchange, one lost by a corrupted response and two more good ones.
+       ``tb_locked`` is clear after the first of these and set after the
+       second, so the loss neither ends the run of three nor counts in it
+     - 11.3
 
 Every case passed in the last run.
 
@@ -3061,7 +3067,7 @@ shares.
      - every time test, ``window_loss_positions``, ``rate_window_j_edges``
    * - ``tb_locked`` after three offsets strictly inside the increment,
        cleared by a larger one
-     - ``lock_set_clear``, ``lock_offset_edges``
+     - ``lock_set_clear``, ``lock_offset_edges``, ``lock_run_across_loss``
    * - ``tb_locked`` cleared by a link reset, ``rst`` or the end of the
        conditions
      - ``link_reset_mid_exchange``, ``rst_one_side``, ``lock_set_clear``,
@@ -3084,13 +3090,16 @@ shares.
      - ``tsync_offset_register``, ``tsync_number_wrap``, the counter check of
        every time test, ``lock_offset_edges``
 
-The specification leaves two outcomes open here, and the cases accept what
+The specification leaves three outcomes open here, and the cases accept what
 a user of the block would expect:
 
 * It does not say whether a link reset between the last beat of a response
   and the step of its offset drops the exchange or applies it.
   ``link_reset_before_step`` accepts either but nothing in between, and logs
   which.
+* It does not say whether an exchange lost between two good ones ends the
+  run of three that sets ``tb_locked``. The run counts completed exchanges,
+  so we read it as going on, and ``lock_run_across_loss`` checks that.
 * It does not say whether a reload of the increment restarts the rate
   window. The sync model keeps the window, and in
   ``incr_written_mid_exchange`` the design agrees with it on every later

@@ -8,7 +8,7 @@ from gsl_syncmodel import SyncModel, sync_offset, to_ns
 from cocotb_time import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ENDPOINT, INCREMENT, PERIOD, R_AGENT, R_CNT_TSYNC, R_CTRL,
     R_STATUS, R_TB_INCR_FRAC, R_TB_INCR_NS, R_TSYNC_CFG, R_TSYNC_STATUS, ROOT, STEP_LATENCY, STEP_WINDOW, TimeBench,
-    R_LINK_HOLD, carries, counter, expect_no_link_reset, locked_falls, now_ps, setup,
+    R_LINK_HOLD, OneShot, carries, counter, expect_no_link_reset, locked_falls, now_ps, rewrite_response, setup,
     TSYNC_EN, tsync_config,
 )
 
@@ -638,6 +638,43 @@ async def lock_offset_edges(dut):
                 bench.error(f"endpoint: CNT_TSYNC_UNLOCK rose by {counted}, model {model.counts['unlock'] - unlocks}")
             await bench.until_locked()
     bench.log.info(f"lock edges (wanted offset, applied, locked before, after, unlocks): {results}")
+    await bench.check_counters()
+    bench.report(figure=False)
+    bench.finish()
+
+
+@cocotb.test()
+async def lock_run_across_loss(dut):
+    """The run of three offsets inside the increment that sets tb_locked counts completed
+    exchanges, so an exchange lost between two of them neither ends the run nor counts in it.
+    The lock is first cleared by a response with t2 20 ns late, and the exchange after the first
+    good one is lost by a corrupted response."""
+    bench = await setup(dut)
+    watch = bench.watch
+    model = watch.model
+    bench.compare.judging = False
+    await bench.bring_up()
+    await bench.until_locked()
+    late = OneShot(codec.MT_TSYNC_RSP, lambda record: rewrite_response(record, t2_ns=20))
+    late.armed = True
+    bench.link.mutate[ROOT] = late
+    while late.armed or model.locked or model.good_run != 1:
+        await next_exchange(bench, "one good exchange after the late t2")
+    bench.link.mutate[ROOT] = None
+    lost = model.counts["lost"]
+    loss = OneShot(codec.MT_TSYNC_RSP)
+    loss.armed = True
+    bench.link.corrupt[ROOT] = loss
+    runs = []
+    while model.counts["lost"] == lost or len(runs) < 3:
+        await next_exchange(bench, "the run across the loss")
+        runs.append((model.good_run, int(model.locked), model.counts["lost"] - lost))
+    bench.link.corrupt[ROOT] = None
+    await Timer((STEP_WINDOW + 8) * PERIOD, unit="ps")
+    bench.log.info(f"after the first good exchange (run, locked, lost): {runs}")
+    if not loss.hits:
+        bench.error("no response was corrupted")
+    await bench.until_locked()
     await bench.check_counters()
     bench.report(figure=False)
     bench.finish()

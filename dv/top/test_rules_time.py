@@ -88,3 +88,7 @@ def test_rate_window_j_edges(j):
 # both clocks on one period, so the rewritten responses land exactly
 def test_lock_offset_edges():
     run("lock_offset_edges", seed=611, ppm=0)
+
+
+def test_lock_run_across_loss():
+    run("lock_run_across_loss", seed=621)
