@@ -2924,8 +2924,8 @@ with a link, each exchange is followed through the sync model as in
 ``test_time.py``, so the stamps, the number, the offset, the step 44 cycles
 after the response, the increment before and after and ``tb_locked`` are
 compared exactly. The table gives the CPU seconds of one run with two pytest
-workers on the shared machine (224 seconds in all, 121 seconds of
-wall time without ``lock_run_across_loss``).
+workers on the shared machine (176 seconds in all, 121 seconds of
+wall time).
 
 .. list-table::
    :header-rows: 1
@@ -2939,7 +2939,7 @@ wall time without ``lock_run_across_loss``).
        adds exactly the written value in every cycle, ``TSYNC_INCR`` reads
        it, and each register write changes the step once, from the old
        value straight to the new one
-     - 4.6
+     - 2.7
    * - ``incr_written_mid_exchange``
      - ``TB_INCR_FRAC`` changed at the locked endpoint with its request on
        the wire, in the middle of a rate window. ``TSYNC_INCR`` reads the
@@ -2947,7 +2947,7 @@ wall time without ``lock_run_across_loss``).
        of it. Then the root's ``TB_INCR_FRAC`` is changed with a request on
        the wire: the root adds the new value in every cycle while it
        answers, and ``t2`` and ``t3`` still equal its timebase at the pins
-     - 17.7
+     - 11.6
    * - ``link_reset_before_step``
      - a link reset of the endpoint written after the last beat of a
        response, so that it lands 5, 24 and 43 cycles after the beat. The
@@ -2955,7 +2955,7 @@ wall time without ``lock_run_across_loss``).
        beat or add its increment throughout, ``tb_locked`` falls,
        ``TSYNC_INCR`` is kept, and the first request after it is number 1.
        The exchange was dropped at 5 and 24 cycles and applied at 43
-     - 43.8
+     - 29.3
    * - ``link_reset_mid_turnaround``
      - a link reset of the root a few cycles after a request reaches it,
        before its answer can leave, and then one of the endpoint with the
@@ -2963,7 +2963,7 @@ wall time without ``lock_run_across_loss``).
        reset and adds its increment in every cycle. The endpoint, in
        ``DOWN`` when the response arrives, never steps. Each time
        ``tb_locked`` falls and the next request is number 1
-     - 27.7
+     - 21.6
    * - ``window_loss_positions``
      - one flit lost by corruption at four points of the rate windows: the
        response of the second exchange after the start (the last of the
@@ -2972,27 +2972,27 @@ wall time without ``lock_run_across_loss``).
        exchange that would open the next window. Every later exchange gives
        the model's increment, and B locks again with the counters equal to
        the model's
-     - 25.3
+     - 19.5
    * - ``root_role_both_or_neither``
      - ``TSYNC_CFG.EN`` set on both sides with neither side root (the link
        was in ``BOOT`` when read), then with both root (in ``DOWN``). No
        time-sync message is sent, ``tb_locked``, ``STATUS.TB_LOCKED`` and
        ``TSYNC_STATUS`` bits 9:8 stay clear, and each timebase adds its own
        increment in every cycle
-     - 11.1
+     - 9.0
    * - ``first_request_at_start``
      - starts made by setting ``TSYNC_CFG.EN`` and by clearing
        ``CTRL.ROOT`` on a quiet link, twice each. The first request's first
        beat must follow the end of the register write by 14 to 18 cycles:
        the calendar's 14, up to two cycles for the write to take effect and
        one flit already placed. It came 17 cycles after every write
-     - 9.7
+     - 7.7
    * - ``tb_frac_read_across_step``
      - ``TB_FRAC``, ``TB_NS_LO`` and ``TB_NS_HI`` read at the endpoint
        throughout the 72 cycles after three responses, so that reads fall
        on the cycle of the step. Every time read equals the pins in one
        cycle of the ``TB_FRAC`` access
-     - 11.1
+     - 9.7
    * - ``rate_window_j_edges`` (J = 0 and 7)
      - K = 7 over an 8-cycle wire, 2^K just above the round trip, through
        both start-up windows and into the next. At J = 7 the start-up
@@ -3002,20 +3002,20 @@ wall time without ``lock_run_across_loss``).
        agreement check is off in this case, since the specification states
        it only at K = 14 and J = 3, and at J = 0 the rate overshoots after
        a slip
-     - 12.3 and 37.4
+     - 9.8 and 34.5
    * - ``lock_offset_edges``
      - both clocks on one period and in phase, so that ``t4`` is known when
        the root's flit leaves. Responses rewritten to give offsets of
        exactly the increment, one 2^-32 ns less, and the same negative. One
        2^-32 ns inside the increment the lock holds. At the increment it
        falls and ``CNT_TSYNC_UNLOCK`` counts one
-     - 12.6
+     - 9.4
    * - ``lock_run_across_loss``
      - the lock cleared by a response with ``t2`` 20 ns late, then one good
        exchange, one lost by a corrupted response and two more good ones.
        ``tb_locked`` is clear after the first of these and set after the
        second, so the loss neither ends the run of three nor counts in it
-     - 11.3
+     - 11.6
 
 Every case passed in the last run.
 
