@@ -3113,9 +3113,11 @@ These rules are not checked:
   leave. The specification gives no outcome for that.
 * The exact cycle of the first request after a start. The specification
   gives no figure from a register write to the start, so
-  ``first_request_at_start`` allows 14 to 18 cycles, and a start by the
-  link entering ``ACTIVE`` is checked only within 64 cycles
-  (``lock_set_clear``, after ``EN`` is set).
+  ``first_request_at_start`` allows 14 to 18 cycles. A start by the link
+  entering ``ACTIVE`` is not timed, because only a read of ``STATUS`` shows
+  that cycle.
+* A request dropped by a busy root, which ``tsync_stale`` checks only as
+  answered or counted stale.
 * The agreement target at other K and J than the chosen ones, which the
   specification does not claim.
 
