@@ -480,6 +480,23 @@ delay. A row is sent two cycles after its fill at the earliest (the fill sets
 the token's data flag, and AW issues from it a cycle later), so the read
 never returns a row older than its fill.
 
+Slot allocation. Each ``gsl_rx_exec_slot`` (one for reads, one for writes)
+keeps a busy bit per slot and offers its lowest free slot from registers
+(``free_ok``, ``free_slot``), so a request leaving REQ ingress takes the slot
+without a search. The next offer is searched in the busy bits and this
+cycle's allocation only. The release map is left out of the search because
+it follows the ``rsp0``/``rsp1`` grants of the calendar in ``gsl_xfr_tx``,
+which settle late in the cycle, and with it the search failed timing at the
+layout size (Synthesis and timing). A slot released in cycle ``t`` is
+therefore clear in the busy bits from ``t+1`` but offered only from ``t+2``.
+
+The later offer is seen only while every slot of the kind is in use, and
+no specified cycle count depends on it. The issue latency of the
+specification assumes a free completer slot, and a request that meets a
+full table waits for its slot in any case. At the layout size a table has
+as many slots as the peer has tags, and a tag returns to the peer only well
+after its slot is released, so no request waits for a slot there.
+
 Slot ageing. Each slot table keeps the allocation stamps (24 bits per slot)
 in a ``gsl_ram_1r1w`` that the sweep reads one slot ahead. A slot allocated
 in the cycle of that read gets the stamp of its previous use, so the sweep

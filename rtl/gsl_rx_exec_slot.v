@@ -52,6 +52,9 @@ module gsl_rx_exec_slot #(
   integer port;
 
   // ALLOCATION
+  // The next free slot is searched in busy_reg rather than busy_next, because
+  // the release map comes late from the calendar grant. A slot released in
+  // this cycle is found one cycle later.
   wire [SLOTS-1:0] alloc_map = alloc ? ({{SLOTS - 1{1'b0}}, 1'b1} << free_slot_reg) : {SLOTS{1'b0}};
   wire [SLOTS-1:0] busy_next = (busy_reg & ~release_map) | alloc_map;
   wire [SLOTS-1:0] free_first;
@@ -62,7 +65,7 @@ module gsl_rx_exec_slot #(
       .W (SLOTS),
       .IW(SW)
   ) u_free (
-      .vec  (~busy_next),
+      .vec  (~(busy_reg | alloc_map)),
       .first(free_first),
       .index(free_index),
       .any  (free_any)
