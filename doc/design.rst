@@ -803,12 +803,47 @@ layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
 choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
-Both builds meet 2.5 ns at full size in every unit. The least slack is
-258.6 ps in the memory build, inside ``gsl_rx_exec``, and 311.0 ps in the
-coherent build, inside ``gsl_axi_tx`` (``make synth``). The packer's row-fetch
-requests leave from registers, because ``gsl_rx_exec`` fans them out widely
-and a gate driving them ate most of the cycle. The timing is taken before
-placement, with no wire load:
+Both builds meet 2.5 ns at both sizes in every unit. The least slack of
+every run is at a ``gsl_credit`` register, on a path that starts at the
+beat-half register of the ``gsl_axi_tx`` staging and passes through the
+calendar of ``gsl_xfr_tx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - build
+     - least slack
+     - least in ``gsl_rx_exec``
+     - by
+   * - full
+     - memory
+     - 168.8 ps
+     - 241.6 ps
+     - ``make synth``
+   * - full
+     - coherent
+     - 180.3 ps
+     - 285.6 ps
+     - ``make synth``
+   * - layout
+     - memory
+     - 123.4 ps
+     - 346.0 ps
+     - ``make synth LAYOUT=1``
+   * - layout
+     - coherent
+     - 172.1 ps
+     - 390.1 ps
+     - ``make synth LAYOUT=1``
+
+The calendar's ``rsp0``/``rsp1`` grants settle late in the cycle and reach
+the slot tables of ``gsl_rx_exec`` as release maps. With the releases in the
+free-slot search, the write slot table failed by 93.1 ps at the layout size
+(memory build), so the search leaves them out (Completer, Slot allocation).
+The packer's row-fetch requests leave from registers, because
+``gsl_rx_exec`` fans them out widely and a gate driving them ate most of the
+cycle. The timing is taken before placement, with no wire load:
 
 * Inputs and outputs of ``gsl_top`` are constrained at zero delay against
   ``clk``.
