@@ -480,6 +480,23 @@ delay. A row is sent two cycles after its fill at the earliest (the fill sets
 the token's data flag, and AW issues from it a cycle later), so the read
 never returns a row older than its fill.
 
+Slot allocation. Each ``gsl_rx_exec_slot`` (one for reads, one for writes)
+keeps a busy bit per slot and offers its lowest free slot from registers
+(``free_ok``, ``free_slot``), so a request leaving REQ ingress takes the slot
+without a search. The next offer is searched in the busy bits and this
+cycle's allocation only. The release map is left out of the search because
+it follows the ``rsp0``/``rsp1`` grants of the calendar in ``gsl_xfr_tx``,
+which settle late in the cycle, and with it the search failed timing at the
+layout size (Synthesis and timing). A slot released in cycle ``t`` is
+therefore clear in the busy bits from ``t+1`` but offered only from ``t+2``.
+
+The later offer is seen only while every slot of the kind is in use, and
+no specified cycle count depends on it. The issue latency of the
+specification assumes a free completer slot, and a request that meets a
+full table waits for its slot in any case. At the layout size a table has
+as many slots as the peer has tags, and a tag returns to the peer only well
+after its slot is released, so no request waits for a slot there.
+
 Slot ageing. Each slot table keeps the allocation stamps (24 bits per slot)
 in a ``gsl_ram_1r1w`` that the sweep reads one slot ahead. A slot allocated
 in the cycle of that read gets the stamp of its previous use, so the sweep
@@ -786,12 +803,47 @@ layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
 choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
-Both builds meet 2.5 ns at full size in every unit. The least slack is
-258.6 ps in the memory build, inside ``gsl_rx_exec``, and 311.0 ps in the
-coherent build, inside ``gsl_axi_tx`` (``make synth``). The packer's row-fetch
-requests leave from registers, because ``gsl_rx_exec`` fans them out widely
-and a gate driving them ate most of the cycle. The timing is taken before
-placement, with no wire load:
+Both builds meet 2.5 ns at both sizes in every unit. The least slack of
+every run is at a ``gsl_credit`` register, on a path that starts at the
+beat-half register of the ``gsl_axi_tx`` staging and passes through the
+calendar of ``gsl_xfr_tx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - build
+     - least slack
+     - least in ``gsl_rx_exec``
+     - by
+   * - full
+     - memory
+     - 168.8 ps
+     - 241.6 ps
+     - ``make synth``
+   * - full
+     - coherent
+     - 180.3 ps
+     - 285.6 ps
+     - ``make synth``
+   * - layout
+     - memory
+     - 123.4 ps
+     - 346.0 ps
+     - ``make synth LAYOUT=1``
+   * - layout
+     - coherent
+     - 172.1 ps
+     - 390.1 ps
+     - ``make synth LAYOUT=1``
+
+The calendar's ``rsp0``/``rsp1`` grants settle late in the cycle and reach
+the slot tables of ``gsl_rx_exec`` as release maps. With the releases in the
+free-slot search, the write slot table failed by 93.1 ps at the layout size
+(memory build), so the search leaves them out (Completer, Slot allocation).
+The packer's row-fetch requests leave from registers, because
+``gsl_rx_exec`` fans them out widely and a gate driving them ate most of the
+cycle. The timing is taken before placement, with no wire load:
 
 * Inputs and outputs of ``gsl_top`` are constrained at zero delay against
   ``clk``.
