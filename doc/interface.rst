@@ -1347,7 +1347,8 @@ is issued on ``m_axi`` as described under the AXI master, with ``AxADDR =
 with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
 A completer slot (``EXEC_OPS`` for reads, ``EXEC_OPS`` for writes) is held from
 the cycle the request leaves REQ ingress until its completion is granted in
-the calendar, or for a ``CPL_D`` until its row has been fetched. A request
+the calendar, or for a ``CPL_D`` until its row has been fetched, and a slot
+released in cycle ``t`` can be taken again from cycle ``t+2``. A request
 waits at the head of REQ ingress while no slot of its kind is free. Each read
 slot has its own 256-byte response-data row, which holds the two R beats until
 the packer fetches them.
