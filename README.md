@@ -137,8 +137,8 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 33 of 33 in the last full run, and `credit_cadence`, added since, run alone (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
-| worst setup slack, full size, slow corner, before placement | at least 0 | 168.8 ps (memory build), 180.3 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 241.6 ps and 285.6 ps; no failing endpoint | `make synth` |
-| worst setup slack, layout size, as above | at least 0 | 123.4 ps (memory build), 172.1 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 346.0 ps and 390.1 ps; no failing endpoint | `make synth LAYOUT=1` |
+| worst setup slack, full size, slow corner, before placement | at least 0 | 168.8 ps (memory build), 180.3 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 241.6 ps and 285.6 ps; no failing endpoint (as above) | `make synth` |
+| worst setup slack, layout size, as above | at least 0 | 123.4 ps (memory build), 172.1 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 346.0 ps and 390.1 ps; no failing endpoint (before the last changes to `gsl_cpl` and `gsl_coh`, which were not synthesized again) | `make synth LAYOUT=1` |
 | cells at full size | | 603,946 (memory build), 669,327 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build). Synthesized alone after their last RTL changes: `gsl_xfr_tx` 79,221, `gsl_rx_exec` 71,933, `gsl_axi_tx` 33,511 | `make synth LAYOUT=1`; the three later figures from `syn/synth.tcl` for one unit |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
@@ -276,7 +276,11 @@ beat counter, the B-order table, the transmit calendar and the coherence
 ports), from netlists of `syn/synth.tcl` for the one unit. `u_coh` had
 first passed with its routed netlist (14,986 cells), which is older than
 the coherence port change. The other eight rows ran in one `make gates`
-before those changes, on RTL of their own units that has not changed since.
+before those changes. Since these runs, four units have changed and their
+rows, and the top row, have not been run again: `gsl_cpl` (the quarantine
+limit on a lowered threshold, status 1 taken as SLVERR), `gsl_link_rx` (a
+lowered NAK timer), `gsl_coh` (a snoop held behind a GO outside `ACTIVE`)
+and `gsl_rx_exec` (the free slot search).
 
 ## Known issues
 
