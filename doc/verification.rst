@@ -1310,8 +1310,31 @@ and reference models of the tests above. Each seed picks the wire delay (2,
 100 ppm apart with a two-beat elastic buffer. A run is a chain of epochs
 (``SOAK_EPOCHS``, 10 by default), each of one kind with its own random
 backpressure on every ``s_axi`` and ``m_axi`` channel, failed exclusive
-writes, spread memory latency, CRC errors, ``pcs_rx_err``, dropped flits and
-``pcs_rx`` gaps:
+writes, spread memory latency, CRC errors (up to 3% of flits each way),
+``pcs_rx_err`` on either beat, dropped flits (up to 1% each way) and
+``pcs_rx`` gaps.
+
+Each epoch also sets the link on a quiet wire before its traffic starts:
+
+* The wire delay is the seed's, or in a fifth of the epochs other than
+  timeout 400 cycles each way, about the full-size replay loop. Those
+  epochs carry a quarter of the traffic with bursts of at most 16 beats,
+  because the 32-flit replay buffer then allows about one flit in 30
+  cycles. Runs with the elastic buffer keep the seed's delay, because
+  beats sent after a cut in delay would reach the buffer back to back.
+* ``REPLAY_TIMER``, ``NAK_TIMER``, ``ACK_CFG`` and ``LINK_HOLD`` are written
+  on both sides, in three epochs out of ten with their reset values and
+  otherwise close to the specification's limits. We take the round trip
+  as twice the delay plus 150 cycles. ``REPLAY_TIMER`` is the round trip
+  plus ``ACK_CFG.T`` plus 100, 400 or 2,048, ``NAK_TIMER`` the round trip
+  plus 100, 400 or 1,024, and ``LINK_HOLD`` the round trip plus 64 to
+  1,064. ``ACK_CFG.N`` is 0, 1, 8 or 32 and ``ACK_CFG.T`` 1, 32 or 100.
+  With ``pcs_rx`` gaps or the elastic buffer both timers get 2,048 more,
+  since a wire that delivers below line rate stretches the round trip. A
+  side brought back after ``rst`` gets the same values. The timers are not
+  written while a discard is in progress (see ``nak_timer_written``).
+
+The epoch kinds are:
 
 * mixed: random bursts of every size, alignment, length and burst type over
   every window kind (misses, each permission, the non-coherent window),
@@ -1320,10 +1343,15 @@ writes, spread memory latency, CRC errors, ``pcs_rx_err``, dropped flits and
 * race: atomics, several compare-and-swaps on one word expecting its
   current value, and reads and writes over six shared rows, scored in arrival
   order at each completer;
-* link reset and rst: ``CTRL.LINK_RESET`` or ``rst`` of one side in
-  mid-traffic, with a read and a write offered in the first cycle after it,
-  which must be taken then (the AR also one cycle later) and complete with
-  SLVERR;
+* link reset: one side's link reset in mid-traffic, by ``CTRL.LINK_RESET``
+  or, in a third of the epochs, by ``pcs_link_up`` held low for 16 to 400
+  cycles. In 60% of them the side's requester is first held idle, and a
+  read and a write are offered in the first cycle after the reset, which
+  must be taken then (the AR also one cycle later) and complete with
+  SLVERR. In the others the reset meets open bursts and W beats on
+  ``s_axi``;
+* rst: ``rst`` of one side alone in mid-traffic, with the first-cycle read
+  and write as above;
 * timeout: reads of rows the memory answers after ``TAG_TIMEOUT`` plus
   ``TAGS``, with ``CNT_TIMEOUT`` and ``CNT_LATE_RSP`` equal to their count and
   no tag left quarantined;
@@ -1334,9 +1362,62 @@ The coherent build adds GO, snoop and snoop-response traffic to a few lines
 with port backpressure and held ``coh_*_rx`` channels, stopped across each
 reset. Every check of every test applies, and the coherence send and
 delivery latencies must never fall below their figures. An epoch that does
-not finish in 100,000 cycles fails the run. Two agents racing on one address
-need the switch testbench, so ``make soak`` also runs ``cas_race`` at the same
-seeds.
+not finish in 100,000 cycles (200,000 at the long delay) fails the run. Two
+agents racing on one address need the switch testbench, so ``make soak``
+also runs ``cas_race`` at the same seeds.
+
+Besides the scoreboard of the pair tests, the soak ties every request on
+``pcs_tx`` to its tag and every completion on ``pcs_rx`` to that request:
+
+* A tag is never sent while a request with that tag waits for its
+  completion, timed-out tags included, nor within ``RESET_QUAR`` x 256
+  cycles of a link reset that found it outstanding.
+* Every completion answers an outstanding tag, with ``CPL_D`` for a read,
+  ``CPL_A`` for an atomic that returns data and ``CPL`` otherwise or for
+  any status other than OKAY. A completer sends at most one completion for
+  each request it took.
+* Every R beat and every B comes after the completions of its pieces on
+  ``pcs_rx``, and carries its piece's status (a B the worst of its pieces),
+  so responses that leave their ID's order are caught even with equal
+  status. The beats of one read piece carry one status. Around a link
+  reset a piece without a completion must answer SLVERR, and one with a
+  completion its status or SLVERR. In timeout epochs a piece may answer
+  SLVERR before its completion.
+* A read taken around a link reset that still goes over the link and
+  returns OKAY must return the memory's data.
+
+Pieces of one row and kind from two bursts that wait at once can swap
+tags without being told apart, so those bursts skip the completion checks.
+
+A register audit closes every epoch. It clears both error status registers
+before the epoch and reads every counter, the status registers and
+``FIRST_ERR`` of both sides before and after it:
+
+* In epochs without a reset, ``CNT_FLIT_TX``, ``CNT_FLIT_RX``,
+  ``CNT_CRC_ERR``, ``CNT_NAK_TX``, ``CNT_REPLAY`` and ``CNT_DUP`` rise by
+  the events on the wire (within 20 cycles of each register read, and a
+  replay restarted by a NAK may continue the sequence, so a replay count
+  may exceed the replays seen by the NAKs received). ``CNT_REFUSED``
+  equals the requests that the window table refuses, ``CNT_ATOM_DONE`` and
+  ``CNT_ATOM_ERR`` the atomics completed OKAY and with a memory error, and
+  ``CNT_ATOM_RETRY`` the exclusive writes the memory failed.
+  ``CNT_RSP_DROP``, ``CNT_LINK_RESET``, ``CNT_MGT_POISON`` and
+  ``CNT_MGT_UNKNOWN`` stay, and so do ``CNT_TIMEOUT`` and
+  ``CNT_LATE_RSP`` outside timeout epochs. ``ERR_UNCOR_STATUS`` stays zero
+  and ``ERR_COR_STATUS`` has exactly the bits whose counters rose.
+* In reset epochs each side that was not itself in ``rst`` takes one or
+  two link resets, as many as ``CNT_LINK_RESET`` counts. The peer of the
+  reset side records ``PEER_RESET`` or, when its replay timer runs out of
+  retries first, ``RETRY_LIMIT``. A reset by ``pcs_link_up`` records
+  ``LINK_DOWN``, and no other uncorrectable error is allowed. The side in
+  ``rst`` must show no uncorrectable error after it comes back.
+* ``FIRST_ERR`` is valid exactly when a status bit is set, and names a set
+  bit. With both bad flits and replays in an epoch, it names the one seen
+  first on the wire, unless they are too close for the wire to tell.
+
+The audit does not check ``CNT_CREDIT_STALL``, ``CNT_ATOM_WAIT``, the
+time-sync and coherence counters, or the flit counters across a link
+reset, where the specification leaves counting in ``INIT`` open.
 
 We ran the soak with six epochs a run (``SOAK_EPOCHS=6``, two runs at a
 time): seeds 2 to 13 of the memory build (962,620 cycles of A, 72 epochs)

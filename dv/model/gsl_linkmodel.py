@@ -309,14 +309,11 @@ class LinkModel:
             direction.counts["dropped"] += 1
             record.fate = "dropped"
             return
-        err = False
-        corrupt = False
-        if direction.err_select is not None and direction.err_select(record):
-            err = True
-        elif direction.corrupt_select is not None and direction.corrupt_select(record):
-            corrupt = True
-        elif direction.corrupt_rate and direction.rng.random() < direction.corrupt_rate:
-            corrupt = True
+        # err_select answers 2 to put pcs_rx_err on beat 1
+        err = int(direction.err_select(record) or 0) if direction.err_select is not None else 0
+        corrupt = not err and bool(
+            (direction.corrupt_select is not None and direction.corrupt_select(record))
+            or (direction.corrupt_rate and direction.rng.random() < direction.corrupt_rate))
         if corrupt:
             bit = direction.rng.randrange(2048)
             if bit < 1024:
@@ -327,8 +324,8 @@ class LinkModel:
             direction.counts["corrupted"] += 1
             record.fate = "corrupted"
         shift = direction.delay * self.periods[direction.receiver]
-        direction.in_flight.append(Beat(time0 + shift, 1, beat0, int(err), False, record))
-        direction.in_flight.append(Beat(time1 + shift, 0, beat1, 0, True, record))
+        direction.in_flight.append(Beat(time0 + shift, 1, beat0, int(err == 1), False, record))
+        direction.in_flight.append(Beat(time1 + shift, 0, beat1, int(err == 2), True, record))
 
     # RECEIVER SIDE
 

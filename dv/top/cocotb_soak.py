@@ -1,6 +1,8 @@
 import os
 import random
 import re
+from collections import defaultdict
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -15,11 +17,12 @@ from gsl_atomicmodel import ATOP_COMPARE, every_atomic
 from gsl_cohagent import CohEnv, TRACKER
 from gsl_cohmodel import GslCohModelOwnReset
 from gsl_env import (
-    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, MAP, R_AGENT, R_CNT, R_CTRL, R_ERR_UNCOR_STATUS, R_LINK_HOLD,
-    R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT, T_REPLAY, Env,
+    AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, LAT_WRITE, MAP, R_ACK_CFG, R_AGENT, R_CNT, R_CNT_ATOM, R_CTRL,
+    R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD, R_NAK_TIMER, R_REPLAY_TIMER, R_RESET_QUAR,
+    R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT, T_REPLAY, Env,
 )
 from gsl_linkmodel import PEER
-from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_SLVERR
+from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR, lanes_mask, worst
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -49,14 +52,207 @@ FIRST_ID = 0x77
 RESP_LIFETIME = 40
 RESET_QUAR = 48
 EPOCH_LIMIT = int(os.environ.get("GSL_SOAK_EPOCH_LIMIT", "100000"))
+# A fifth of the epochs other than timeout run at this wire delay, about the full-size replay loop, with a
+# quarter of the traffic, as the layout size's 32-flit replay buffer then allows about one flit in 30 cycles.
+LONG_DELAY = 400
+LONG_SCALE = 0.25
+# cycles of a round trip beyond twice the wire delay (calendar, receive check, ack), generously
+ROUND_TRIP_EXTRA = 150
+# pcs_rx gaps and the elastic buffer stretch the round trip under load, so those epochs keep long timers
+STRETCH = 2048
+RESET_TIMERS = {"REPLAY_TIMER": 2048, "NAK_TIMER": 1024, "ACK_CFG": 0x2008, "LINK_HOLD": 1024}
+TIMER_REGS = {"REPLAY_TIMER": R_REPLAY_TIMER, "NAK_TIMER": R_NAK_TIMER, "ACK_CFG": R_ACK_CFG,
+              "LINK_HOLD": R_LINK_HOLD}
 LINES = [row_line(0xA000 + 0x40 * k) for k in range(6)]
 
 
 class SoakEnv(CohEnv):
-    """The coherence pair environment with atomics scored exactly, as the memory has an exclusive monitor."""
+    """The coherence pair environment with atomics scored exactly, as the memory has an exclusive monitor,
+    and every response checked against the completions of its own pieces on the wire."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.open_tags = {"a": {}, "b": {}}         # tag -> piece record, at the requester
+        self.quarantine_end = {"a": {}, "b": {}}    # tag -> first cycle it may be used after a link reset
+        self.served = {"a": {}, "b": {}}            # tag -> (op, refusal status), at the completer
+        self.tally = {side: defaultdict(int) for side in ("a", "b")}
+        self.timeouts_allowed = False
+        self.link.tx_listeners.append(self._completer_tx)
+        self.link.rx_listeners.append(self._tag_rx)
 
     def _allowed(self, txn, status, expected):
         return Env._allowed(self, txn, status, expected)
+
+    # PIECES AND TAGS
+
+    def _piece_sent(self, side, record, message, entry):
+        txn = entry[4]
+        tag = message["tag"]
+        cycle = record.cycle
+        row = message["addr"] >> 8
+        if tag in self.open_tags[side]:
+            old = self.open_tags[side][tag]
+            self.error(f"{side}: tag {tag:#x} sent at cycle {cycle} for {txn.kind} {txn.addr:#x} while still "
+                       f"outstanding for {old.txn.kind} {old.txn.addr:#x} (sent at cycle {old.cycle})")
+        free_from = self.quarantine_end[side].pop(tag, None)
+        if free_from is not None and cycle - LAT_WRITE < free_from - 8:
+            self.error(f"{side}: tag {tag:#x} sent at cycle {cycle}, within RESET_QUAR of the link reset "
+                       f"(free from cycle {free_from})")
+        for other in self.lat_pending[side]:
+            if other[1] == entry[1] and other[2] == entry[2] and other[4] is not txn:
+                # two pieces of one row and kind wait, so which tag went to which is not known
+                txn.tags_unsure = True
+                other[4].tags_unsure = True
+        piece = SimpleNamespace(txn=txn, tag=tag, row=row, cycle=cycle, status=None, op=None, done=None)
+        txn.__dict__.setdefault("sent", []).append(piece)
+        self.open_tags[side][tag] = piece
+        self.checks["pieces_sent"] += 1
+
+    def _tag_rx(self, record):
+        side = record.side
+        for message in record.messages:
+            if message.op in codec.REQUESTS:
+                self._served(side, message)
+            if message.op not in codec.COMPLETIONS:
+                continue
+            piece = self.open_tags[side].pop(message["tag"], None)
+            if piece is None:
+                self.error(f"{side}: {message} received at cycle {record.cycle} for a tag with no piece outstanding")
+                continue
+            piece.status = message["status"]
+            piece.op = message.op
+            piece.done = record.cycle
+            txn = piece.txn
+            atomic = getattr(txn.expect, "atomic", None) if txn.expect is not None else None
+            if piece.status != ST_OKAY:
+                want = codec.OP_CPL
+            elif txn.kind == "read":
+                want = codec.OP_CPL_D
+            elif atomic is not None and atomic.returns:
+                want = codec.OP_CPL_A
+            else:
+                want = codec.OP_CPL
+            if message.op != want:
+                self.error(f"{side}: {message} answers a {txn.kind} of {txn.addr:#x} (atop {txn.atop:#x}), "
+                           f"expected {codec.OP_NAMES[want]}")
+
+    def _served(self, side, message):
+        """A request taken by this side's completer, with the status the window table gives it."""
+        kind = "atomic" if message.op == codec.OP_ATOM else "read" if message.op in codec.READS else "write"
+        refusal = self.model.completer_status(side, message["addr"] >> 8, kind, bool(message["coherent"]))
+        if refusal != ST_OKAY:
+            self.tally[side]["refused"] += 1
+        self.served[side][message["tag"]] = (message.op, refusal)
+
+    def _completer_tx(self, record):
+        side = record.side
+        flit = record.flit
+        if flit.ftype != codec.FT_PROT or flit.replayed:
+            return
+        resets = self.link_resets[side]
+        for message in record.messages:
+            if message.op not in codec.COMPLETIONS:
+                continue
+            served = self.served[side].pop(message["tag"], None)
+            if served is None:
+                if not resets or record.cycle > resets[-1] + 4:
+                    self.error(f"{side}: {message} sent at cycle {record.cycle} answers no request taken")
+                continue
+            op, refusal = served
+            if op == codec.OP_ATOM:
+                if message["status"] == ST_OKAY:
+                    self.tally[side]["atom_done"] += 1
+                elif refusal == ST_OKAY:
+                    self.tally[side]["atom_err"] += 1
+
+    def _link_rst(self, side, cycle):
+        super()._link_rst(side, cycle)
+        free_from = cycle + RESET_QUAR * 256
+        for tag in self.open_tags[side]:
+            self.quarantine_end[side].setdefault(tag, free_from)
+        self.open_tags[side].clear()
+        self.served[side].clear()
+
+    def _rst_seen(self, side):
+        super()._rst_seen(side)
+        self.quarantine_end[side].clear()
+
+    def _piece_status(self, txn, index, cycle, what):
+        """The status a response must carry for piece index, or None when it cannot be told."""
+        if getattr(txn, "tags_unsure", False):
+            return None
+        sent = getattr(txn, "sent", [])
+        if index >= len(sent):
+            if not txn.fuzzy:
+                self.error(f"{txn.side}: {what} of {txn.kind} {txn.addr:#x} id {txn.axid:#x} (cycle {txn.cycle}) "
+                           f"at cycle {cycle} before piece {index} was sent")
+            return ST_SLVERR
+        piece = sent[index]
+        if piece.row != txn.expect.pieces[index].row:
+            return None
+        if piece.done is None or piece.done >= cycle:
+            if not (txn.fuzzy or self.timeouts_allowed):
+                self.error(f"{txn.side}: {what} of {txn.kind} {txn.addr:#x} id {txn.axid:#x} (cycle {txn.cycle}) "
+                           f"at cycle {cycle} before the completion of piece {index} (tag {piece.tag:#x})")
+            return ST_SLVERR
+        return piece.status
+
+    def _b_seen(self, side, cycle, bid, bresp):
+        queue = self.b_expect[side][bid]
+        txn = queue[0] if queue else None
+        if txn is not None and txn.expect is not None and txn.expect.remote:
+            statuses = [self._piece_status(txn, k, cycle, "B") for k in range(len(txn.expect.pieces))]
+            if None not in statuses:
+                want = worst(statuses)
+                self.checks["b_pieces"] += 1
+                if bresp != want and not (txn.fuzzy and bresp in (ST_SLVERR, worst([want, ST_SLVERR]))):
+                    self.error(f"{side}: write {txn.addr:#x} id {bid:#x} (AW cycle {txn.cycle}): BRESP {bresp}, "
+                               f"its pieces completed with {statuses}")
+        super()._b_seen(side, cycle, bid, bresp)
+
+    def _r_seen(self, side, cycle, rid, rdata, rresp, rlast):
+        queue = self.r_expect[side][rid]
+        txn = queue[0] if queue else None
+        if txn is not None and txn.expect is not None and txn.expect.remote:
+            if txn.kind == "write":
+                index = 0
+            else:
+                if not hasattr(txn, "beat_piece"):
+                    txn.beat_piece = {beat.index: k for k, piece in enumerate(txn.expect.pieces)
+                                      for beat in piece.beats}
+                    txn.piece_resp = {}
+                index = txn.beat_piece.get(txn.rbeats)
+            if index is not None:
+                want = self._piece_status(txn, index, cycle, "R")
+                if txn.kind == "read":
+                    # every beat of one piece carries that piece's status
+                    first = txn.piece_resp.setdefault(index, rresp)
+                    if first != rresp:
+                        self.error(f"{side}: read {txn.addr:#x} id {rid:#x}: beat {txn.rbeats} of piece {index} "
+                                   f"has RRESP {rresp}, an earlier beat of the piece had {first}")
+                if want is not None:
+                    self.checks["r_pieces"] += 1
+                    if rresp != want and not (txn.fuzzy and rresp == ST_SLVERR):
+                        self.error(f"{side}: {txn.kind} {txn.addr:#x} id {rid:#x} (cycle {txn.cycle}) R beat "
+                                   f"{txn.rbeats} at cycle {cycle}: RRESP {rresp}, piece {index} completed with "
+                                   f"{want}")
+        if txn is not None and txn.kind == "read" and txn.fuzzy and not txn.expect.remote and rresp == ST_OKAY:
+            self._fuzzy_read_data(txn, rdata)
+        super()._r_seen(side, cycle, rid, rdata, rresp, rlast)
+
+    def _fuzzy_read_data(self, txn, rdata):
+        """A read taken around a link reset that still went over the link returns the memory's data."""
+        peer = PEER[txn.side]
+        if not hasattr(txn, "active"):
+            txn.active = self.model.expect_read(peer, txn.axid, txn.addr & ((1 << 54) - 1), txn.length, txn.size,
+                                                txn.burst, txn.user, LINK_ACTIVE)
+        if any(piece.row in self.unknown_rows[peer] for piece in txn.active.pieces):
+            return
+        data, lanes, status = txn.active.beats[txn.rbeats]
+        self.checks["fuzzy_read_data"] += 1
+        if status == ST_OKAY and (rdata ^ data) & lanes_mask(lanes):
+            self.error(f"{txn.side}: read {txn.addr:#x} id {txn.axid:#x} beat {txn.rbeats} (AR cycle {txn.cycle}), "
+                       f"taken around a link reset, returned OKAY with data that differs from memory")
 
 
 class Soak:
@@ -71,6 +267,11 @@ class Soak:
         self.backpressure = {}
         self.fault_rng = random.Random(rng.getrandbits(32))
         self.log = env.log
+        self.base_delay = env.link.dirs["a"].delay
+        self.scale = 1.0
+        self.max_len = None
+        self.timers = dict(RESET_TIMERS)
+        self.info = {}
 
     # KNOBS
 
@@ -84,9 +285,9 @@ class Soak:
             memory_gap = rng.choice([0.0, 0.0, 0.1, 0.3])
             fail = rng.choice([0.0, 0.1, 0.3])
             spread = rng.choice([1, 1, 40, 300])
-            corrupt = 0.0 if quiet_link else rng.choice([0.0, 0.0, 0.003, 0.01])
-            err = 0.0 if quiet_link else rng.choice([0.0, 0.0, 0.002])
-            drop = 0.0 if quiet_link or no_drops else rng.choice([0.0, 0.0, 0.002])
+            corrupt = 0.0 if quiet_link else rng.choice([0.0, 0.0, 0.003, 0.01, 0.03])
+            err = 0.0 if quiet_link else rng.choice([0.0, 0.0, 0.002, 0.01])
+            drop = 0.0 if quiet_link or no_drops else rng.choice([0.0, 0.0, 0.002, 0.01])
             knobs[side] = dict(valid_gap=valid_gap, ready_gap=ready_gap, memory_gap=memory_gap, fail=fail,
                                spread=spread, corrupt=corrupt, err=err, drop=drop)
             self.backpressure[side] = (valid_gap, ready_gap)
@@ -108,11 +309,55 @@ class Soak:
         for side in ("a", "b"):
             corrupt, err, drop = self.faults[side] if on else (0.0, 0.0, 0.0)
             env.link.corrupt_random(side, corrupt)
-            env.link.err_when(side, (lambda record, p=err: frng.random() < p) if err else None)
+            env.link.err_when(side, (lambda record, p=err: (frng.random() < p) * frng.choice((1, 2)))
+                              if err else None)
             env.link.drop_when(side, (lambda record, p=drop: record.flit.ftype != codec.FT_INIT
                                       and frng.random() < p) if drop else None)
         if not on:
             self.rx_gap = 0.0
+
+    async def knobs(self, long_delay=True, **kwargs):
+        """Faults, backpressure, the wire delay and the link timers of one epoch."""
+        knobs = self.pick_knobs(**kwargs)
+        knobs["link"] = await self.pick_link(long_delay)
+        return knobs
+
+    async def pick_link(self, long_delay=True):
+        env = self.env
+        rng = self.rng
+        # Beats launched after a cut in delay queue behind those already on the wire and then arrive back to
+        # back, which would overflow the elastic buffer, so runs with one keep their delay.
+        long_delay = long_delay and not env.link.dirs["a"].elastic_depth
+        delay = LONG_DELAY if long_delay and rng.random() < 0.2 else self.base_delay
+        for side in ("a", "b"):
+            env.link.set_delay(side, delay)
+        self.scale = LONG_SCALE if delay == LONG_DELAY else 1.0
+        self.max_len = 15 if delay == LONG_DELAY else None
+        round_trip = 2 * delay + ROUND_TRIP_EXTRA
+        spare = STRETCH if self.rx_gap or env.link.dirs["a"].elastic_depth else 0
+        if rng.random() < 0.3:
+            timers = dict(RESET_TIMERS)
+        else:
+            ack_n = rng.choice([0, 1, 8, 8, 32])
+            ack_t = rng.choice([1, 32, 32, 100])
+            timers = {
+                "REPLAY_TIMER": min(0xFFFF, round_trip + ack_t + spare + rng.choice([100, 400, 2048])),
+                "NAK_TIMER": min(0xFFFF, round_trip + spare + rng.choice([100, 400, 1024])),
+                "ACK_CFG": ack_n | ack_t << 8,
+                "LINK_HOLD": round_trip + 64 + rng.choice([0, 300, 1000]),
+            }
+        self.timers = timers
+        env.link_hold = timers["LINK_HOLD"]
+        for side in ("a", "b"):
+            await self.program_timers(side)
+        return dict(delay=delay, **timers)
+
+    async def program_timers(self, side):
+        for name, value in self.timers.items():
+            await self.env.csr_write(side, TIMER_REGS[name], value)
+
+    def count(self, count):
+        return max(4, int(count * self.scale))
 
     def install_rx_gaps(self):
         deliver = self.env.link.next_rx
@@ -139,8 +384,12 @@ class Soak:
         rng = random.Random(self.rng.getrandbits(32))
         tasks = []
         size_mix = rng.choice([(0.1, 0.1, 0.1), (0.3, 0.15, 0.3), (0.7, 0.3, 0.6)])
+        count = self.count(count)
+        max_len = rng.choice([3, 15, 63, 255])
+        if self.max_len is not None:
+            max_len = min(max_len, self.max_len)
         bursts = gated(Traffic(env, side, random.Random(rng.getrandbits(32)), narrow=size_mix[0], wrap=size_mix[1],
-                               sparse=size_mix[2], max_len=rng.choice([3, 15, 63, 255])), self.gate)
+                               sparse=size_mix[2], max_len=max_len), self.gate)
         tasks.append(cocotb.start_soon(bursts.run(count, outstanding=rng.choice([4, 12, 24]))))
         rows = gated(Traffic(env, side, random.Random(rng.getrandbits(32)), full_rows=True, regions=[("rw", 1)]),
                      self.gate)
@@ -261,12 +510,228 @@ async def await_all(tasks):
         await task
 
 
+# REGISTER AUDIT
+
+FLIT_COUNTERS = ("FLIT_TX", "FLIT_RX", "CRC_ERR", "NAK_TX", "REPLAY", "DUP")
+# cycles either side of a register read in which a counted event may fall on either side of it
+EDGE_SLACK = 20
+COR = {"BAD_FLIT": 0, "REPLAY": 1, "MGT_POISON": 2, "TIMEOUT": 3, "LATE_RSP": 4, "PEER_RESET": 5}
+UNCOR = {"RETRY_LIMIT": 0, "PROTOCOL": 1, "UNEXP_CPL": 2, "QUARANTINE": 3, "LINK_DOWN": 4}
+
+
+class WireEvents:
+    """Cycles of the events the flit counters count, from the wire, in the counting side's cycles."""
+
+    def __init__(self, env):
+        self.env = env
+        self.events = {side: defaultdict(list) for side in ("a", "b")}
+        self.previous = {"a": None, "b": None}
+        env.link.tx_listeners.append(self._on_tx)
+        env.link.rx_listeners.append(self._on_rx)
+
+    def _on_tx(self, record):
+        side = record.side
+        flit = record.flit
+        events = self.events[side]
+        events["FLIT_TX"].append(record.cycle)
+        if flit.ftype != codec.FT_INIT and flit.nak:
+            events["NAK_TX"].append(record.cycle)
+        if flit.ftype == codec.FT_PROT and flit.replayed:
+            before = self.previous[side]
+            follows = (before is not None and before.ftype == codec.FT_PROT and before.replayed
+                       and flit.seq == (before.seq + 1) % codec.SEQ_MOD)
+            if not follows:
+                events["REPLAY"].append(record.cycle)
+        self.previous[side] = flit
+
+    def _on_rx(self, record):
+        side = record.side
+        flit = record.flit
+        link = self.env.link
+        events = self.events[side]
+        if not record.good:
+            events["CRC_ERR"].append(record.cycle)
+            return
+        if record.accepted:
+            events["FLIT_RX"].append(record.cycle)
+        elif flit.ftype == codec.FT_PROT and link.booted[side]:
+            behind = (link.expected[side] - flit.seq) % codec.SEQ_MOD
+            if 1 <= behind <= codec.SEQ_MOD // 2:
+                events["DUP"].append(record.cycle)
+        if flit.ftype != codec.FT_INIT and flit.nak and link.booted[side]:
+            events["NAK_RX"].append(record.cycle)
+
+    def count(self, side, name, first, last):
+        return sum(1 for cycle in self.events[side][name] if first <= cycle <= last)
+
+    def first(self, side, name, after):
+        return next((cycle for cycle in self.events[side][name] if cycle > after), None)
+
+
+class RegisterAudit:
+    """Counters, error status and FIRST_ERR of both sides read around every epoch and compared with the
+    events of the wire and of the scoreboard."""
+
+    def __init__(self, soak):
+        self.soak = soak
+        self.env = soak.env
+        self.wire = WireEvents(self.env)
+        self.before = {}
+
+    async def counters(self, side):
+        env = self.env
+        values = {}
+        for name, addr in list(R_CNT.items()) + [("ATOM_" + n, a) for n, a in R_CNT_ATOM.items()]:
+            low = env.now(side)
+            values[name] = (await env.csr_read(side, addr), low, env.now(side))
+        return values
+
+    async def open(self):
+        env = self.env
+        for side in ("a", "b"):
+            await env.csr_write(side, R_ERR_COR_STATUS, 0xFFFFFFFF)
+            await env.csr_write(side, R_ERR_UNCOR_STATUS, 0xFFFFFFFF)
+            first = await env.csr_read(side, R_FIRST_ERR)
+            if first >> 31:
+                env.error(f"{side}: FIRST_ERR {first:#x} still valid with both status registers cleared")
+            self.before[side] = dict(counters=await self.counters(side), tally=dict(env.tally[side]),
+                                     retries=env.slave[side].counts["ex_fail"], resets=len(env.link_resets[side]),
+                                     cycle=env.now(side))
+
+    def link_resets(self, side):
+        """Link resets since the epoch opened, each run of link_rst cycles counted once."""
+        cycles = self.env.link_resets[side][self.before[side]["resets"]:]
+        return sum(1 for k, cycle in enumerate(cycles) if k == 0 or cycles[k - 1] != cycle - 1)
+
+    async def close(self, kind):
+        env = self.env
+        info = self.soak.info
+        for side in ("a", "b"):
+            cor = await env.csr_read(side, R_ERR_COR_STATUS)
+            uncor = await env.csr_read(side, R_ERR_UNCOR_STATUS)
+            first = await env.csr_read(side, R_FIRST_ERR)
+            self.check_first_err(side, cor, uncor, first)
+            if info.get("rst") == side:
+                # rst cleared the counters and the status, and nothing since may be uncorrectable
+                if uncor:
+                    env.error(f"{side}: ERR_UNCOR_STATUS {uncor:#x} after its own rst and link bring-up")
+                continue
+            before = self.before[side]
+            after = await self.counters(side)
+            delta = {name: (after[name][0] - before["counters"][name][0]) % (1 << 32) for name in after}
+            resets = self.link_resets(side)
+            env.log.info(f"{side}: counters rose by {delta}, ERR_COR_STATUS {cor:#x}, ERR_UNCOR_STATUS "
+                         f"{uncor:#x}, FIRST_ERR {first:#x}, {resets} link resets")
+            for name in ("MGT_POISON", "MGT_UNKNOWN"):
+                self.expect(side, name, delta[name], 0)
+            if info.get("reset") or info.get("rst"):
+                self.check_reset(side, delta, cor, uncor, resets)
+                continue
+            self.check_flits(side, before["counters"], after, delta)
+            for name in ("RSP_DROP", "LINK_RESET"):
+                self.expect(side, name, delta[name], 0)
+            if resets:
+                env.error(f"{side}: {resets} link resets in a {kind} epoch")
+            if not info.get("timeouts"):
+                for name in ("TIMEOUT", "LATE_RSP"):
+                    self.expect(side, name, delta[name], 0)
+            tally = {name: env.tally[side][name] - before["tally"].get(name, 0)
+                     for name in ("refused", "atom_done", "atom_err")}
+            self.expect(side, "REFUSED", delta["REFUSED"], tally["refused"])
+            self.expect(side, "ATOM_DONE", delta["ATOM_DONE"], tally["atom_done"])
+            self.expect(side, "ATOM_ERR", delta["ATOM_ERR"], tally["atom_err"])
+            self.expect(side, "ATOM_RETRY", delta["ATOM_RETRY"], env.slave[side].counts["ex_fail"] - before["retries"])
+            if uncor:
+                env.error(f"{side}: ERR_UNCOR_STATUS {uncor:#x} after a {kind} epoch")
+            want = 0
+            for name, counter in (("BAD_FLIT", "CRC_ERR"), ("REPLAY", "REPLAY"), ("TIMEOUT", "TIMEOUT"),
+                                  ("LATE_RSP", "LATE_RSP")):
+                if delta[counter]:
+                    want |= 1 << COR[name]
+            if cor != want:
+                env.error(f"{side}: ERR_COR_STATUS {cor:#x} after a {kind} epoch, the counters give {want:#x}")
+            elif cor and not info.get("timeouts"):
+                self.check_first_order(side, first)
+
+    def expect(self, side, name, got, want):
+        self.env.checks["counters"] += 1
+        if got != want:
+            self.env.error(f"{side}: CNT_{name} rose by {got} in the epoch, expected {want}")
+
+    def check_flits(self, side, before, after, delta):
+        env = self.env
+        for name in FLIT_COUNTERS:
+            _, low0, high0 = before[name]
+            _, low1, high1 = after[name]
+            inside = self.wire.count(side, name, high0 + EDGE_SLACK, low1 - EDGE_SLACK)
+            around = self.wire.count(side, name, low0 - EDGE_SLACK, high1 + EDGE_SLACK)
+            if name == "REPLAY":
+                # a NAK that stops a replay restarts it, and the restart may continue the sequence
+                around += self.wire.count(side, "NAK_RX", low0 - EDGE_SLACK, high1 + EDGE_SLACK)
+            env.checks["counters"] += 1
+            if not inside <= delta[name] <= around:
+                env.error(f"{side}: CNT_{name} rose by {delta[name]} between cycles {high0} and {low1}, the wire "
+                          f"shows {inside} to {around}")
+
+    def check_reset(self, side, delta, cor, uncor, resets):
+        env = self.env
+        info = self.soak.info
+        reset_side = info.get("reset") or info.get("rst")
+        allowed = 0
+        if side == reset_side and info.get("cause") == "link_down":
+            allowed = 1 << UNCOR["LINK_DOWN"]
+            if not uncor & allowed:
+                env.error(f"{side}: ERR_UNCOR_STATUS {uncor:#x} without LINK_DOWN after pcs_link_up fell")
+        if side != reset_side:
+            # the peer's replay timer may run out of retries while the reset side is silent
+            allowed = 1 << UNCOR["RETRY_LIMIT"]
+            if not (cor >> COR["PEER_RESET"] & 1 or uncor & allowed):
+                env.error(f"{side}: neither PEER_RESET nor RETRY_LIMIT recorded (ERR_COR_STATUS {cor:#x}, "
+                          f"ERR_UNCOR_STATUS {uncor:#x}) after the peer's reset")
+        if uncor & ~allowed:
+            env.error(f"{side}: ERR_UNCOR_STATUS {uncor:#x} after a reset epoch, only {allowed:#x} may be set")
+        if not 1 <= resets <= 2:
+            env.error(f"{side}: {resets} link resets in an epoch with one reset")
+        self.expect(side, "LINK_RESET", delta["LINK_RESET"], resets)
+        self.expect(side, "TIMEOUT", delta["TIMEOUT"], 0)
+
+    def check_first_err(self, side, cor, uncor, first):
+        env = self.env
+        valid = first >> 31 & 1
+        if valid != bool(cor | uncor):
+            env.error(f"{side}: FIRST_ERR {first:#x} with ERR_COR_STATUS {cor:#x}, ERR_UNCOR_STATUS {uncor:#x}")
+        elif valid:
+            status = uncor if first >> 8 & 1 else cor
+            if not status >> (first & 0x1F) & 1:
+                env.error(f"{side}: FIRST_ERR {first:#x} names a bit clear in its status register ({status:#x})")
+
+    def check_first_order(self, side, first):
+        """With bad flits and replays both recorded, FIRST_ERR names the one that came first, unless the two
+        are too close for the wire to tell."""
+        opened = self.before[side]["cycle"]
+        bad = self.wire.first(side, "CRC_ERR", opened)
+        replay = self.wire.first(side, "REPLAY", opened)
+        if bad is None or replay is None:
+            return
+        # a replay is recorded between its NAK check and its first replayed beat, a bad flit a few
+        # cycles after its last beat
+        want = None
+        if bad + 10 < replay - T_REPLAY - 6:
+            want = COR["BAD_FLIT"]
+        elif replay + 5 < bad:
+            want = COR["REPLAY"]
+        self.env.checks["first_err"] += 1
+        if want is not None and first & 0x11F != want:
+            self.env.error(f"{side}: FIRST_ERR {first:#x}, but the first bad flit was at cycle {bad} and the first "
+                           f"replay at cycle {replay}")
+
+
 # EPOCHS
 
 async def epoch_mixed(soak, index):
     env = soak.env
     rng = soak.rng
-    knobs = soak.pick_knobs()
+    knobs = await soak.knobs()
     count = rng.randrange(40, 160)
     soak.log.info(f"epoch {index} mixed: {count} bursts per generator, {knobs}")
     error_rows = {}
@@ -293,7 +758,7 @@ async def epoch_exhaust(soak, index):
     """More reads than tags from one side while its R and B are held back."""
     env = soak.env
     rng = soak.rng
-    knobs = soak.pick_knobs()
+    knobs = await soak.knobs()
     side = rng.choice(("a", "b"))
     hold = rng.randrange(300, 2500)
     soak.log.info(f"epoch {index} exhaust: {side} holds R and B for {hold} cycles, {knobs}")
@@ -317,8 +782,8 @@ async def epoch_race(soak, index):
     """Atomics, compare-and-swaps among them, reads and writes on a few shared rows, in arrival order."""
     env = soak.env
     rng = soak.rng
-    knobs = soak.pick_knobs()
-    count = rng.randrange(80, 250)
+    knobs = await soak.knobs()
+    count = soak.count(rng.randrange(80, 250))
     soak.log.info(f"epoch {index} race: {count} requests per side, {knobs}")
     hot_rows = [(HOT_BASE >> 8) + k for k in range(HOT_ROWS)]
     for side in ("a", "b"):
@@ -400,27 +865,40 @@ async def race_stream(env, side, count, hot_rows, rng):
 
 
 async def epoch_link_reset(soak, index):
-    """CTRL.LINK_RESET of one side in mid-traffic, then a read and a write in the first cycle after it."""
+    """A link reset of one side in mid-traffic, by CTRL.LINK_RESET or by pcs_link_up falling. With the side's
+    requester held first, a read and a write are offered in the first cycle after it; otherwise the reset
+    meets open bursts on s_axi."""
     env = soak.env
     rng = soak.rng
-    knobs = soak.pick_knobs()
+    knobs = await soak.knobs()
     side = rng.choice(("a", "b"))
     peer = PEER[side]
-    soak.log.info(f"epoch {index} link_reset of {side}: {knobs}")
+    cause = rng.choice(("write", "write", "link_down"))
+    held = rng.random() < 0.6
+    soak.info.update(reset=side, cause=cause)
+    soak.log.info(f"epoch {index} link_reset of {side} by {cause}, requester {'held' if held else 'running'}: "
+                  f"{knobs}")
     soak.start_coherence()
     tasks = soak.side_traffic("a", 150) + soak.side_traffic("b", 150)
     await env.cycles(rng.randrange(200, 1500), side)
 
     # coherence messages granted just before a link reset are lost uncounted, so their load stops first
     await soak.stop_coherence()
-    await soak.hold_requester(side)
+    if held:
+        await soak.hold_requester(side)
     await env.cycles(rng.randrange(0, 30), side)
     env.mark_outstanding_fuzzy("a")
     env.mark_outstanding_fuzzy("b")
     peer_resets = len(env.link_resets[peer])
-    watcher = cocotb.start_soon(watch_link_reset(soak, side))
-    await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0) | CTRL_LINK_RESET)
-    env.link_state[side] = LINK_DOWN
+    watcher = cocotb.start_soon(watch_link_reset(soak, side, first_cycle=held))
+    if cause == "write":
+        await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0) | CTRL_LINK_RESET)
+        env.link_state[side] = LINK_DOWN
+    else:
+        env.link.link_up[side] = 0
+        env.link_state[side] = LINK_DOWN
+        await env.cycles(rng.randrange(16, 400), side)
+        env.link.link_up[side] = 1
     result = await watcher
     await soak.wait_back(side, peer_resets)
     soak.gate[side] = False
@@ -436,7 +914,7 @@ async def epoch_link_reset(soak, index):
     await soak.settle()
 
 
-async def watch_link_reset(soak, side, limit=2000):
+async def watch_link_reset(soak, side, limit=2000, first_cycle=True):
     env = soak.env
     port = env.ports[side]
     if port.link_rst is None:
@@ -448,11 +926,13 @@ async def watch_link_reset(soak, side, limit=2000):
         if int(port.link_rst.value):
             if int(port.mon.value) >> 14 & 3:
                 env.error(f"{side}: s_axi awready or arready high in the link reset cycle {env.now(side)}")
+            if not first_cycle:
+                return None
             start = env.now(side) + 1
             await RisingEdge(port.clk)
             read_cycle, write_cycle = await soak.first_cycle_accesses(side, start)
             return start, read_cycle, write_cycle
-    env.error(f"{side}: no link_rst pulse within {limit} cycles of CTRL.LINK_RESET")
+    env.error(f"{side}: no link_rst pulse within {limit} cycles of the link reset's cause")
     return None
 
 
@@ -460,10 +940,11 @@ async def epoch_rst(soak, index):
     """rst of one side alone in mid-traffic, then a read and a write in the first cycle after it."""
     env = soak.env
     rng = soak.rng
-    knobs = soak.pick_knobs()
+    knobs = await soak.knobs()
     side = rng.choice(("a", "b"))
     peer = PEER[side]
     length = rng.randrange(2, 12)
+    soak.info.update(rst=side)
     soak.log.info(f"epoch {index} rst of {side} for {length} cycles: {knobs}")
     soak.start_coherence()
     tasks = soak.side_traffic("a", 120) + soak.side_traffic("b", 120)
@@ -502,8 +983,7 @@ async def epoch_rst(soak, index):
     await program_lifetimes(env, side)
     if side == "a":
         await env.csr_write(side, R_AGENT, AGENT["a"] | AGENT["b"] << 16)
-    if env.link_hold is not None:
-        await env.csr_write(side, R_LINK_HOLD, env.link_hold)
+    await soak.program_timers(side)
     valid_gap, ready_gap = soak.backpressure[side]
     requester.backpressure(random.Random(rng.getrandbits(32)), valid_gap=valid_gap, ready_gap=ready_gap)
     await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0))
@@ -522,7 +1002,7 @@ async def epoch_timeout(soak, index):
     """Reads of rows the memory answers after TAG_TIMEOUT; they complete with SLVERR and come back late."""
     env = soak.env
     rng = soak.rng
-    knobs = soak.pick_knobs(no_drops=True)
+    knobs = await soak.knobs(long_delay=False, no_drops=True)
     # pcs_rx gaps under a full sender and a widely spread memory latency stretch ordinary requests
     # towards the timeout, so this epoch keeps both small
     soak.rx_gap = 0.0
@@ -531,6 +1011,8 @@ async def epoch_timeout(soak, index):
         knobs[side]["spread"] = env.slave[side].spread
     knobs["rx_gap"] = 0.0
     timeout = rng.choice([4000, 6000])
+    soak.info.update(timeouts=True)
+    env.timeouts_allowed = True
     slow_latency = timeout + env.tags + rng.randrange(200, 1500)
     assert slow_latency < RESP_LIFETIME * 256 - 1000
     slow_rows = {(SLOW_BASE >> 8) + k for k in range(SLOW_ROWS)}
@@ -561,6 +1043,7 @@ async def epoch_timeout(soak, index):
     await soak.settle()
     await env.cycles(slow_latency + 600)
     env.model.memory_status = memory_status
+    env.timeouts_allowed = False
     for side in ("a", "b"):
         env.slave[side].slow_rows = set()
         await env.csr_write(side, R_TAG_TIMEOUT, 0x00100000)
@@ -690,20 +1173,27 @@ async def soak(dut):
     for side in ("a", "b"):
         await program_lifetimes(env, side)
     await env.bring_up()
+    audit = RegisterAudit(soak)
     kinds = []
     for index in range(len(KINDS) if KINDS else EPOCHS):
         kind = KINDS[index] if KINDS else pick_kind(soak.rng)
         kinds.append(kind)
+        soak.info = {}
+        await audit.open()
         start = env.now()
         task = cocotb.start_soon(EPOCHS_BY_NAME[kind](soak, index))
-        while not task.done() and env.now() - start < EPOCH_LIMIT:
+        # the long wire delay stretches an epoch even with its traffic cut
+        limit = EPOCH_LIMIT * 2
+        while not task.done() and env.now() - start < (EPOCH_LIMIT if soak.scale == 1.0 else limit):
             await env.cycles(64)
         if not task.done():
             task.cancel()
-            env.error(f"epoch {index} ({kind}) did not finish within {EPOCH_LIMIT} cycles")
+            env.error(f"epoch {index} ({kind}) did not finish within {env.now() - start} cycles")
             await dump_hang(env)
         else:
             task.result()
+            if not env.errors:
+                await audit.close(kind)
         env.log.info(f"epoch {index} {kind} ended at cycle {env.now()} after {env.now() - start} cycles, "
                      f"completed {len(env.completed['a'])} and {len(env.completed['b'])} bursts")
         if env.errors:

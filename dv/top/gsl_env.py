@@ -1044,6 +1044,7 @@ class Env:
                 entry = pending[index]
                 if entry[1] == kind and entry[2] == row:
                     pending.pop(index)
+                    self._piece_sent(side, record, message, entry)
                     latency = header_cycle - entry[0]
                     if entry[3] and self.write_check:
                         self.lat[kind].append(latency)
@@ -1076,6 +1077,9 @@ class Env:
                 entry[3] = False
                 if self.debug:
                     self.dump_tx(side, entry[0], entry[0] + 30)
+
+    def _piece_sent(self, side, record, message, entry):
+        pass
 
     def dump_tx(self, side, first, last):
         for record in self.link.tx_log[side]:
