@@ -268,6 +268,7 @@ class Soak:
         self.fault_rng = random.Random(rng.getrandbits(32))
         self.log = env.log
         self.base_delay = env.link.dirs["a"].delay
+        self.delay = self.base_delay
         self.scale = 1.0
         self.max_len = None
         self.timers = dict(RESET_TIMERS)
@@ -333,24 +334,39 @@ class Soak:
             env.link.set_delay(side, delay)
         self.scale = LONG_SCALE if delay == LONG_DELAY else 1.0
         self.max_len = 15 if delay == LONG_DELAY else None
-        round_trip = 2 * delay + ROUND_TRIP_EXTRA
-        spare = STRETCH if self.rx_gap or env.link.dirs["a"].elastic_depth else 0
-        if rng.random() < 0.3:
-            timers = dict(RESET_TIMERS)
-        else:
-            ack_n = rng.choice([0, 1, 8, 8, 32])
-            ack_t = rng.choice([1, 32, 32, 100])
-            timers = {
-                "REPLAY_TIMER": min(0xFFFF, round_trip + ack_t + spare + rng.choice([100, 400, 2048])),
-                "NAK_TIMER": min(0xFFFF, round_trip + spare + rng.choice([100, 400, 1024])),
-                "ACK_CFG": ack_n | ack_t << 8,
-                "LINK_HOLD": round_trip + 64 + rng.choice([0, 300, 1000]),
-            }
-        self.timers = timers
-        env.link_hold = timers["LINK_HOLD"]
+        self.delay = delay
+        self.timers = dict(RESET_TIMERS) if rng.random() < 0.3 else self.choose_timers()
+        env.link_hold = self.timers["LINK_HOLD"]
         for side in ("a", "b"):
             await self.program_timers(side)
-        return dict(delay=delay, **timers)
+        return dict(delay=delay, **self.timers)
+
+    def choose_timers(self, ack_floor=0):
+        """Timers from the round trip up; REPLAY_TIMER also covers an ACK_CFG.T of ack_floor."""
+        rng = self.rng
+        round_trip = 2 * self.delay + ROUND_TRIP_EXTRA
+        spare = STRETCH if self.rx_gap or self.env.link.dirs["a"].elastic_depth else 0
+        ack_n = rng.choice([0, 1, 8, 8, 32])
+        ack_t = rng.choice([1, 32, 32, 100])
+        return {
+            "REPLAY_TIMER": min(0xFFFF, round_trip + max(ack_t, ack_floor) + spare + rng.choice([100, 400, 2048])),
+            "NAK_TIMER": min(0xFFFF, round_trip + spare + rng.choice([100, 400, 1024])),
+            "ACK_CFG": ack_n | ack_t << 8,
+            "LINK_HOLD": round_trip + 64 + rng.choice([0, 300, 1000]),
+        }
+
+    async def retime(self, rng):
+        """REPLAY_TIMER and then ACK_CFG written again under traffic, so the timer covers the old and the new
+        ACK_CFG.T at every moment. NAK_TIMER is left alone, as lowering it during a discard is a known issue."""
+        env = self.env
+        await env.cycles(rng.randrange(100, 3000))
+        timers = self.choose_timers(ack_floor=self.timers["ACK_CFG"] >> 8)
+        self.timers.update(REPLAY_TIMER=timers["REPLAY_TIMER"], ACK_CFG=timers["ACK_CFG"])
+        self.log.info(f"cycle {env.now()}: REPLAY_TIMER {timers['REPLAY_TIMER']}, ACK_CFG {timers['ACK_CFG']:#x} "
+                      f"written under traffic")
+        for name in ("REPLAY_TIMER", "ACK_CFG"):
+            for side in ("a", "b"):
+                await env.csr_write(side, TIMER_REGS[name], timers[name])
 
     async def program_timers(self, side):
         for name, value in self.timers.items():
@@ -744,6 +760,8 @@ async def epoch_mixed(soak, index):
             env.slave[side].error_rows |= rows
     soak.start_coherence()
     tasks = soak.side_traffic("a", count) + soak.side_traffic("b", count)
+    if rng.random() < 0.5:
+        tasks.append(cocotb.start_soon(soak.retime(random.Random(rng.getrandbits(32)))))
     await await_all(tasks)
     await soak.settle()
     for side, rows in error_rows.items():
@@ -793,6 +811,8 @@ async def epoch_race(soak, index):
     soak.start_coherence()
     tasks = [cocotb.start_soon(race_stream(env, side, count, hot_rows, random.Random(rng.getrandbits(32))))
              for side in ("a", "b")]
+    if rng.random() < 0.5:
+        tasks.append(cocotb.start_soon(soak.retime(random.Random(rng.getrandbits(32)))))
     await await_all(tasks)
     await soak.settle()
     # later epochs score against the memory the arrival order gave
