@@ -64,6 +64,11 @@ RESET_TIMERS = {"REPLAY_TIMER": 2048, "NAK_TIMER": 1024, "ACK_CFG": 0x2008, "LIN
 TIMER_REGS = {"REPLAY_TIMER": R_REPLAY_TIMER, "NAK_TIMER": R_NAK_TIMER, "ACK_CFG": R_ACK_CFG,
               "LINK_HOLD": R_LINK_HOLD}
 LINES = [row_line(0xA000 + 0x40 * k) for k in range(6)]
+R_TSYNC_CFG = 0x068
+R_CNT_TSYNC_DONE = 0x150
+TSYNC_EN = 1 << 10
+# exchanges every 2^10 cycles keep MGT messages in the mix and exceed the round trip at the long delay
+TSYNC_K = 10
 
 
 class SoakEnv(CohEnv):
@@ -371,6 +376,20 @@ class Soak:
     async def program_timers(self, side):
         for name, value in self.timers.items():
             await self.env.csr_write(side, TIMER_REGS[name], value)
+
+    async def time_sync(self, rng, stop):
+        """Time-sync exchanges of the endpoint while the epoch's traffic runs."""
+        env = self.env
+        config = TSYNC_K | rng.choice([0, 1]) << 5
+        before = await env.csr_read("b", R_CNT_TSYNC_DONE)
+        await env.csr_write("b", R_TSYNC_CFG, config | TSYNC_EN)
+        while not stop["now"]:
+            await env.cycles(64)
+        await env.csr_write("b", R_TSYNC_CFG, config)
+        # an exchange still on the wire would leave its MGT credit out at rest
+        await env.cycles(2 * self.delay + 600)
+        done = (await env.csr_read("b", R_CNT_TSYNC_DONE) - before) % (1 << 32)
+        self.log.info(f"time sync: {done} exchanges completed under traffic")
 
     def count(self, count):
         return max(4, int(count * self.scale))
@@ -762,7 +781,14 @@ async def epoch_mixed(soak, index):
     tasks = soak.side_traffic("a", count) + soak.side_traffic("b", count)
     if rng.random() < 0.5:
         tasks.append(cocotb.start_soon(soak.retime(random.Random(rng.getrandbits(32)))))
+    stop = {"now": False}
+    syncing = None
+    if rng.random() < 0.4:
+        syncing = cocotb.start_soon(soak.time_sync(random.Random(rng.getrandbits(32)), stop))
     await await_all(tasks)
+    stop["now"] = True
+    if syncing is not None:
+        await syncing
     await soak.settle()
     for side, rows in error_rows.items():
         env.model.error_rows[side] -= rows
@@ -813,7 +839,14 @@ async def epoch_race(soak, index):
              for side in ("a", "b")]
     if rng.random() < 0.5:
         tasks.append(cocotb.start_soon(soak.retime(random.Random(rng.getrandbits(32)))))
+    stop = {"now": False}
+    syncing = None
+    if rng.random() < 0.4:
+        syncing = cocotb.start_soon(soak.time_sync(random.Random(rng.getrandbits(32)), stop))
     await await_all(tasks)
+    stop["now"] = True
+    if syncing is not None:
+        await syncing
     await soak.settle()
     # later epochs score against the memory the arrival order gave
     for side in ("a", "b"):
