@@ -22,7 +22,7 @@ from gsl_env import (
     R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT, T_REPLAY, Env,
 )
 from gsl_linkmodel import PEER
-from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR, lanes_mask, worst
+from gsl_model import LINK_ACTIVE, LINK_DOWN, ST_OKAY, ST_SLVERR, lanes_mask, split_pieces, worst
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
@@ -89,6 +89,40 @@ class SoakEnv(CohEnv):
         return Env._allowed(self, txn, status, expected)
 
     # PIECES AND TAGS
+
+    # The testbench learns that a link is ACTIVE again only by polling STATUS, so a request taken in
+    # between is scored as refused while the design may still send it. Its pieces are therefore
+    # awaited on the wire too.
+    def _piece_ends(self, txn):
+        ends = super()._piece_ends(txn)
+        if ends or not txn.fuzzy or txn.link_state == LINK_ACTIVE:
+            return ends
+        raddr = txn.addr & ((1 << 54) - 1)
+        if self.model.local_status(txn.burst, txn.user, LINK_ACTIVE, txn.atop, txn.size, txn.length,
+                                   raddr) is not None:
+            return ends
+        if txn.atop:
+            return {0: raddr >> 8}
+        return {piece.beats[-1].index: piece.row
+                for piece in split_pieces(raddr, txn.length, txn.size, txn.burst)}
+
+    def _axi_monitor(self, side, cycle, flags):
+        super()._axi_monitor(side, cycle, flags)
+        if not flags >> 4 & 1:
+            return
+        txn = self.recent_reads[side][-1]
+        if txn.fuzzy and not txn.expect.remote:
+            active = self.model.expect_read(PEER[side], txn.axid, txn.addr & ((1 << 54) - 1), txn.length, txn.size,
+                                            txn.burst, txn.user, LINK_ACTIVE)
+            for piece in active.pieces:
+                self.lat_pending[side].append([cycle, "read", piece.row, False, txn])
+
+    def _finish(self, txn, what):
+        super()._finish(txn, what)
+        if txn.done:
+            # pieces of a burst that completed locally are never sent
+            pending = self.lat_pending[txn.side]
+            pending[:] = [entry for entry in pending if entry[4] is not txn]
 
     def _piece_sent(self, side, record, message, entry):
         txn = entry[4]
