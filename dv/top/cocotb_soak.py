@@ -1056,6 +1056,7 @@ async def epoch_rst(soak, index):
             env.agent[side].queues[channel].clear()
     port.rst.value = 1
     env.link_state[side] = LINK_DOWN
+    soak.log.info(f"{side}: rst asserted in cycle {env.now(side) + 1}")
     await env.cycles(length, side)
     await ReadOnly()
     start = env.now(side) + 1

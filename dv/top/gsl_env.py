@@ -939,7 +939,12 @@ class Env:
         blocked = bool(reasons)
         self.issue_log[side].append((r_cycle, cycle, channel, cycle - r_cycle, tuple(reasons)))
         if (addr >> 8) != (message["addr"] >> 8):
-            self.error(f"{side}: m_axi {channel} {addr:#x} issued where {message} was next")
+            self.error(f"{side}: m_axi {channel} {addr:#x} issued in cycle {cycle} where {message} (arrived in "
+                       f"cycle {r_cycle}) was next")
+            if self.debug:
+                self.log.info(f"{side}: {channel} arrivals still queued "
+                              f"{[(c, hex(m['addr']), m['tag']) for c, m in list(queue)[:8]]}, recent m_axi issues "
+                              f"{[(c, ch, hex(a)) for c, ch, a, _ in self.m_axi_issues[side][-8:]]}")
             return
         if channel == "aw" and not lock and axid != message["src"]:
             self.error(f"{side}: m_axi AWID {axid:#x} for a write from agent {message['src']:#x}")
@@ -1310,8 +1315,6 @@ class Env:
         peer = PEER[side]
         for row in self.touched_rows[peer]:
             self.unknown_rows[peer].add(row)
-        for queue in self.issue_queue[side].values():
-            queue.clear()
 
     # END OF TEST
 
