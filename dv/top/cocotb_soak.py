@@ -51,7 +51,11 @@ FIRST_ID = 0x77
 # timeout epoch.
 RESP_LIFETIME = 40
 RESET_QUAR = 48
-EPOCH_LIMIT = int(os.environ.get("GSL_SOAK_EPOCH_LIMIT", "100000"))
+# An epoch fails when no burst completes for EPOCH_STALL cycles or when it runs past EPOCH_LIMIT. Losses of
+# a few percent at a long delay keep the replay buffer in recovery most of the time, which slows an epoch
+# several times over without stopping it.
+EPOCH_LIMIT = int(os.environ.get("GSL_SOAK_EPOCH_LIMIT", "400000"))
+EPOCH_STALL = 30000
 # A fifth of the epochs other than timeout run at this wire delay, about the full-size replay loop, with a
 # quarter of the traffic, as the layout size's 32-flit replay buffer then allows about one flit in 30 cycles.
 LONG_DELAY = 400
@@ -1148,6 +1152,17 @@ async def epoch_timeout(soak, index):
 
 
 async def dump_hang(env):
+    now = env.now()
+    for side in ("a", "b"):
+        tx = [r for r in env.link.tx_log[side] if r.cycle > now - 20000]
+        rx = [r for r in env.link.rx_log[side] if r.cycle > now - 20000]
+        accepted = [r.cycle for r in rx if r.accepted]
+        quiet = max((b - a for a, b in zip(accepted, accepted[1:])), default=None)
+        env.log.info(f"{side}: last 20000 cycles: {len(tx)} flits sent, {sum(r.flit.replayed for r in tx)} replayed, "
+                     f"{sum(bool(r.flit.nak) for r in tx)} with NAK, {sum(r.fate != 'pass' for r in tx)} lost; "
+                     f"{len(rx)} received, {sum(not r.good for r in rx)} bad, {len(accepted)} accepted, longest "
+                     f"gap between accepted flits {quiet}")
+    dump_wire(env, f"cycle {now}", before=1500, after=0)
     for side in ("a", "b"):
         requester = env.req[side]
         open_aws = [(t.axid, len(t.wbeats), t.length + 1) for t in env.aw_open[side]]
@@ -1270,13 +1285,17 @@ async def soak(dut):
         await audit.open()
         start = env.now()
         task = cocotb.start_soon(EPOCHS_BY_NAME[kind](soak, index))
-        # the long wire delay stretches an epoch even with its traffic cut
-        limit = EPOCH_LIMIT * 2
-        while not task.done() and env.now() - start < (EPOCH_LIMIT if soak.scale == 1.0 else limit):
+        done = 0
+        progress = start
+        while not task.done() and env.now() - start < EPOCH_LIMIT and env.now() - progress < EPOCH_STALL:
             await env.cycles(64)
+            if len(env.completed["a"]) + len(env.completed["b"]) != done:
+                done = len(env.completed["a"]) + len(env.completed["b"])
+                progress = env.now()
         if not task.done():
             task.cancel()
-            env.error(f"epoch {index} ({kind}) did not finish within {env.now() - start} cycles")
+            env.error(f"epoch {index} ({kind}) did not finish: {env.now() - start} cycles in all, the last "
+                      f"{env.now() - progress} without a completed burst")
             await dump_hang(env)
         else:
             task.result()
