@@ -1331,8 +1331,15 @@ Each epoch also sets the link on a quiet wire before its traffic starts:
   1,064. ``ACK_CFG.N`` is 0, 1, 8 or 32 and ``ACK_CFG.T`` 1, 32 or 100.
   With ``pcs_rx`` gaps or the elastic buffer both timers get 2,048 more,
   since a wire that delivers below line rate stretches the round trip. A
-  side brought back after ``rst`` gets the same values. The timers are not
-  written while a discard is in progress (see ``nak_timer_written``).
+  side brought back after ``rst`` gets the same values.
+* In half of the mixed and race epochs ``REPLAY_TIMER`` and then
+  ``ACK_CFG`` are written again under traffic, with the timer covering the
+  old and the new ``ACK_CFG.T``. ``NAK_TIMER`` is written only on a quiet
+  link, because lowering it during a discard is a known issue
+  (``nak_timer_written``).
+* In 40% of the mixed and race epochs the endpoint runs time-sync
+  exchanges every 2^10 cycles under the traffic, which is above the round
+  trip at the long delay.
 
 The epoch kinds are:
 
@@ -1361,10 +1368,12 @@ The epoch kinds are:
 The coherent build adds GO, snoop and snoop-response traffic to a few lines
 with port backpressure and held ``coh_*_rx`` channels, stopped across each
 reset. Every check of every test applies, and the coherence send and
-delivery latencies must never fall below their figures. An epoch that does
-not finish in 100,000 cycles (200,000 at the long delay) fails the run. Two
-agents racing on one address need the switch testbench, so ``make soak``
-also runs ``cas_race`` at the same seeds.
+delivery latencies must never fall below their figures. An epoch fails the
+run when no burst completes on either side for 30,000 cycles, or when it runs
+past 400,000 cycles. Losses of a few percent at a long delay keep the
+32-flit replay buffer in recovery most of the time and can stretch an epoch
+several times over. Two agents racing on one address need the switch
+testbench, so ``make soak`` also runs ``cas_race`` at the same seeds.
 
 Besides the scoreboard of the pair tests, the soak ties every request on
 ``pcs_tx`` to its tag and every completion on ``pcs_rx`` to that request:
@@ -1395,9 +1404,10 @@ before the epoch and reads every counter, the status registers and
 
 * In epochs without a reset, ``CNT_FLIT_TX``, ``CNT_FLIT_RX``,
   ``CNT_CRC_ERR``, ``CNT_NAK_TX``, ``CNT_REPLAY`` and ``CNT_DUP`` rise by
-  the events on the wire (within 20 cycles of each register read, and a
-  replay restarted by a NAK may continue the sequence, so a replay count
-  may exceed the replays seen by the NAKs received). ``CNT_REFUSED``
+  the events on the wire, within 20 cycles of each register read. A replay
+  that a NAK restarts may continue the sequence on the wire, so
+  ``CNT_REPLAY`` may exceed the replays seen there by at most the NAKs
+  received. ``CNT_REFUSED``
   equals the requests that the window table refuses, ``CNT_ATOM_DONE`` and
   ``CNT_ATOM_ERR`` the atomics completed OKAY and with a memory error, and
   ``CNT_ATOM_RETRY`` the exclusive writes the memory failed.
@@ -1419,16 +1429,48 @@ The audit does not check ``CNT_CREDIT_STALL``, ``CNT_ATOM_WAIT``, the
 time-sync and coherence counters, or the flit counters across a link
 reset, where the specification leaves counting in ``INIT`` open.
 
-We ran the soak with six epochs a run (``SOAK_EPOCHS=6``, two runs at a
-time): seeds 2 to 13 of the memory build (962,620 cycles of A, 72 epochs)
+With the checks and knobs above we ran the ``test_soak`` cases of ``make
+soak`` with six epochs a run, two runs at a time: seeds 14 to 23 of the
+memory build (868,244 cycles of A, 60 epochs) and seeds 7 to 16 of the
+coherent build (1,231,099 cycles, 60 epochs) passed. Among their epochs were
+24 link resets (11 by ``pcs_link_up``, 12 with the requester running), 6
+``rst``, 11 timeout, 17 epochs at the 400-cycle delay and 27 rewrites of the
+timers under traffic. Coherent seed 11 passed before the last scoreboard fix
+below and was not run again. ``cas_race`` was not run at these seeds. A run
+took 2 to 13 minutes on the shared machine.
+
+These runs found three testbench faults and no design fault:
+
+* Memory seed 14, epoch 2. The first soak with the long delay cut the delay
+  from 400 cycles back to 150 in a run with the elastic buffer. The beats
+  sent after the cut waited behind the slower ones and reached the buffer
+  back to back, which overflowed it (53 beats). Such runs now keep their
+  delay.
+* Coherent seed 8, epoch 4, a link reset of B met by a running requester.
+  A write taken after B was ACTIVE again, but before the testbench read
+  that from ``STATUS``, was scored as refused, and its pieces on ``pcs_tx``
+  matched no accepted request. Requests taken in that window now keep both
+  outcomes, and their pieces are awaited on the wire.
+* Memory seed 20, epoch 4, ``rst`` of A. The scoreboard cleared A's
+  completer issue queue one cycle before ``rst``, so the ``m_axi`` AR of row
+  0xa7, issued 16 cycles after its flit, was compared with the request of
+  row 0xae that arrived in that cycle. ``rst`` itself now clears the queue.
+
+Coherent seed 13 also stopped at the old epoch limit of 100,000 cycles in
+its mixed epoch 4 (3% corruption and 1% ``pcs_rx_err`` from B, 1% drops and
+1% ``pcs_rx_err`` from A, 150 cycles of delay), still completing about one
+burst in 1,000 cycles. With the stall limit it finished the epoch after
+133,117 cycles and passed.
+
+Earlier, with the soak before these checks and knobs, seeds 2 to 13 of the
+memory build (962,620 cycles of A, 72 epochs)
 and seeds 2 to 6 of the coherent build (596,784 cycles, 30 epochs) passed,
 and ``cas_race`` passed at seeds 201, 202, 204, 205 and 206. At seed 203 its
 compare-and-swap results matched the arrival order, but the case failed its
 own stimulus check, because no exclusive write drew a forced failure. The
 stimulus now forces one (see the switch tests), and ``cas_race`` passed again
-at seeds 201, 203 and 207 with 2, 1 and 6 forced failures. Seeds 1
-and 7 onwards of the coherent build and 1 and 14 onwards of the memory build
-were not run to the end.
+at seeds 201, 203 and 207 with 2, 1 and 6 forced failures. Seed 1 of both
+builds was not run to the end.
 
 The soak also found that ``RESET_QUAR`` and ``RESP_LIFETIME`` at their reset
 values keep every tag out at a link reset unused for 524,288 cycles, which

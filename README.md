@@ -91,7 +91,7 @@ These run outside `make ci`:
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
 | `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, and runs one row per unit with that unit's netlist in instance A of the pair (Gate level) |
-| `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
+| `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, with wire delays and link timers drawn per epoch and a register audit after each, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
 | `make model` | the Murphi models with rumur |
 | `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill |
 
@@ -136,7 +136,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 33 of 33 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
-| random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
+| random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
 | cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build). Synthesized alone after their last RTL changes: `gsl_xfr_tx` 79,221, `gsl_rx_exec` 71,933, `gsl_axi_tx` 33,511 | `make synth LAYOUT=1`; the three later figures from `syn/synth.tcl` for one unit |
@@ -443,8 +443,9 @@ Weaknesses:
   sets the NAK bit without corrupting a flit.
 - `test_time.py::test_tsync_crc_replay` checks that replayed time-sync
   messages are ignored only through the counters.
-- The link model puts `pcs_rx_err` only on beat 0 of a flit, replays of 3
-  to 11 flits are never produced by the top-level stimulus, counters are
+- Only `make soak` puts `pcs_rx_err` on beat 1 of a flit (the other tests
+  put it on beat 0), replays of 3 to 11 flits are never produced by the
+  top-level stimulus of `make test`, counters are
   never taken to their 2^32 wrap, and `CNT_CREDIT_STALL` is checked only as
   counting, not exactly.
 - The specification leaves open, and no test decides: whether a row
