@@ -2293,11 +2293,11 @@ Each epoch also sets the link on a quiet wire before its traffic starts:
   With ``pcs_rx`` gaps or the elastic buffer both timers get 2,048 more,
   since a wire that delivers below line rate stretches the round trip. A
   side brought back after ``rst`` gets the same values.
-* In half of the mixed and race epochs ``REPLAY_TIMER`` and then
-  ``ACK_CFG`` are written again under traffic, with the timer covering the
-  old and the new ``ACK_CFG.T``. ``NAK_TIMER`` is written only on a quiet
-  link, because lowering it during a discard is a known issue
-  (``nak_timer_written``).
+* In half of the mixed and race epochs ``REPLAY_TIMER``, then ``ACK_CFG``
+  and ``NAK_TIMER`` are written again under traffic, with the replay timer
+  covering the old and the new ``ACK_CFG.T``. The seeds listed in the README
+  ran while ``NAK_TIMER`` was still written only on a quiet link, before the
+  fix found by ``nak_timer_written``.
 * In 40% of the mixed and race epochs the endpoint runs time-sync
   exchanges every 2^10 cycles under the traffic, which is above the round
   trip at the long delay.

@@ -399,15 +399,16 @@ class Soak:
         }
 
     async def retime(self, rng):
-        """REPLAY_TIMER and then ACK_CFG written again under traffic, so the timer covers the old and the new
-        ACK_CFG.T at every moment. NAK_TIMER is left alone, as lowering it during a discard is a known issue."""
+        """REPLAY_TIMER, then ACK_CFG and NAK_TIMER written again under traffic, so the replay timer covers the
+        old and the new ACK_CFG.T at every moment."""
         env = self.env
         await env.cycles(rng.randrange(100, 3000))
         timers = self.choose_timers(ack_floor=self.timers["ACK_CFG"] >> 8)
-        self.timers.update(REPLAY_TIMER=timers["REPLAY_TIMER"], ACK_CFG=timers["ACK_CFG"])
-        self.log.info(f"cycle {env.now()}: REPLAY_TIMER {timers['REPLAY_TIMER']}, ACK_CFG {timers['ACK_CFG']:#x} "
-                      f"written under traffic")
-        for name in ("REPLAY_TIMER", "ACK_CFG"):
+        self.timers.update(REPLAY_TIMER=timers["REPLAY_TIMER"], ACK_CFG=timers["ACK_CFG"],
+                           NAK_TIMER=timers["NAK_TIMER"])
+        self.log.info(f"cycle {env.now()}: REPLAY_TIMER {timers['REPLAY_TIMER']}, ACK_CFG {timers['ACK_CFG']:#x}, "
+                      f"NAK_TIMER {timers['NAK_TIMER']} written under traffic")
+        for name in ("REPLAY_TIMER", "ACK_CFG", "NAK_TIMER"):
             for side in ("a", "b"):
                 await env.csr_write(side, TIMER_REGS[name], timers[name])
 
