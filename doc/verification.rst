@@ -2749,9 +2749,10 @@ bounded ``read_order`` never reaches.
 
 Built with ``CHECK=1`` and ``INDUCT=1``, the harness adds write-order
 invariants to those of ``tag_use``. They are run from a copy of
-``write_order.sby`` with ``-G INDUCT=1``, ``copies.sv`` added, and the
-``tag_use`` engine and depth. They are not part of ``make formal``, because
-their induction has not closed:
+``write_order.sby`` with ``-G INDUCT=1 -D TAG_USE_ASSUMED``, ``copies.sv``
+added, and ``smtbmc`` in ``prove`` mode. They are not part of ``make
+formal``, because their induction does not finish within the time of one
+proof there:
 
 * Every write entry of the watched ID keeps the issue number of its burst
   and a piece number. Along the ID list and through the registration stages
@@ -2768,19 +2769,55 @@ their induction has not closed:
   done and staged pieces, together with the release logic's worst status
   while the burst is released, or its B slot once it is queued. Its waiting
   tags are exactly its remote pieces that are not done.
+* The pieces of the watched ID in the registration stages and its list are
+  its newest ones. Each is numbered by the pieces of the ID taken after it
+  (its age). The ages differ, stay below the number of pieces held, and the
+  head has the largest. Of any two pieces, the older one's issue number,
+  plus one if it is a last piece, is no greater than the newer one's, and a
+  piece with the issue number of a last piece is older than it. A
+  registered piece keeps its list live.
 
-These invariants held in a bounded run of 9 cycles (abc bmc3). The
-k-induction at depth 3 with bitwuzla was stopped undecided after 18
-minutes, on a version without two per-entry bounds that were added later (a
-done piece of the watched burst has a status no worse than the record, and
-a remote piece not done is waiting). To find the hard part, a copy of the
-harness took the ``tag_use`` invariants as assumptions (a diagnostic only,
-not a proof). A one-step induction of the write-order invariants alone was
-still undecided when stopped after 15 minutes under bitwuzla and under
-yices, and after 2 minutes under boolector on the version without the two
-bounds. Without the invariants on the watched burst's record it ended
-within a minute with a counterexample, a B whose burst still had waiting
-tags, so the record is what remains hard.
+The last group was added because the others only relate neighbours on the
+list, and a one-step induction cannot follow the list. Without it the
+induction cannot show that the released head is the oldest piece of the ID,
+or that no piece of the watched burst is left when its last piece leaves.
+
+Built also with ``-D TAG_USE_ASSUMED``, the harness turns the ``tag_use``
+invariants into assumptions, so the induction is left with the write-order
+invariants. This is sound because ``tag_use`` proves those invariants
+unbounded on the same harness under the same input rules, so every
+reachable state satisfies them. The macro is unset in every proof of
+``make formal``, and ``tag_use``, ``flush``, ``pool`` and the bounded order
+proofs elaborate to the same netlist as before it was added.
+
+To find the hard part we split the one-step induction into one query per
+assertion line, with every invariant assumed in the first state and one
+line checked in the second, and ran the queries with bitwuzla outside
+``make formal``. Each query spends about 7 s on the model alone. With the
+first three groups only, the bounds on each piece's issue number ran past
+5 minutes, even with every other assertion also assumed in the second
+state. With the last group but without its rule on last pieces, the record
+of a watched burst whose B is queued (two lines) ran past 90 s. With the
+whole group, every line was proved within 45 s except two, which ran past
+150 s:
+
+* a piece with the issue number of a last piece is older than it (56
+  pairs);
+* a first piece at the head leaves the worst status at OKAY.
+
+Under yices, 50 of the 56 pairs took under 2 s each and six took over
+30 s, one of which was proved in 42 s. An exact count of the last pieces
+ahead of each piece, tried in place of the pairwise bound, ran past 180 s
+and was dropped. The whole step as one query was stopped undecided after 5
+minutes under bitwuzla. The whole induction as one proof (depth 1,
+``smtbmc yices``) passed its base case and was stopped undecided in the
+induction step after 41 minutes.
+
+The invariants without the last group held in a bounded run of 9 cycles
+(abc bmc3), and their k-induction at depth 3 with bitwuzla, with the
+``tag_use`` invariants proved alongside rather than assumed, was stopped
+undecided after 18 minutes. The last group has not been run in a bounded
+proof.
 
 ``read_order`` would need the same invariants for read bursts, and in
 addition the piece queue, the two row slots and the R register of

@@ -1,4 +1,12 @@
 // Copies of one value held by a gsl_cpl_fifo, and its entry count.
+`ifndef TAG_INVARIANT
+`ifdef TAG_USE_ASSUMED
+`define TAG_INVARIANT assume
+`else
+`define TAG_INVARIANT assert
+`endif
+`endif
+
 module fifo_copies #(
     parameter WIDTH = 2,
     parameter DEPTH = 4,
@@ -38,10 +46,10 @@ module fifo_copies #(
   // pointer and prefetch consistency
   always @(*) begin
     if (check) begin
-      assert (stored <= DEPTH);
-      assert ((write_ptr - read_ptr) == stored[AW-1:0]);
-      assert (!second || first);
-      assert (!inflight || !second);
+      `TAG_INVARIANT (stored <= DEPTH);
+      `TAG_INVARIANT ((write_ptr - read_ptr) == stored[AW-1:0]);
+      `TAG_INVARIANT (!second || first);
+      `TAG_INVARIANT (!inflight || !second);
     end
   end
 
@@ -83,8 +91,8 @@ module regq_copies #(
   // pointer consistency
   always @(*) begin
     if (check) begin
-      assert (count <= DEPTH);
-      assert ((write_ptr - read_ptr) == count[AW-1:0]);
+      `TAG_INVARIANT (count <= DEPTH);
+      `TAG_INVARIANT ((write_ptr - read_ptr) == count[AW-1:0]);
     end
   end
 
@@ -174,8 +182,8 @@ module pool_copies #(
 
   always @(*) begin
     if (check) begin
-      assert (slot_count <= 2'd3);
-      assert ((init_index >= 3) && (init_index <= COUNT));
+      `TAG_INVARIANT (slot_count <= 2'd3);
+      `TAG_INVARIANT ((init_index >= 3) && (init_index <= COUNT));
     end
   end
 

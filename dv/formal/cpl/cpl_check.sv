@@ -1,5 +1,12 @@
 // Completion tracker at a small size, with one watched tag, ID and burst of each kind.
 `include "gsl_defs.vh"
+`ifndef TAG_INVARIANT
+`ifdef TAG_USE_ASSUMED
+`define TAG_INVARIANT assume
+`else
+`define TAG_INVARIANT assert
+`endif
+`endif
 module cpl_check #(
     parameter TAGS  = 4,
     parameter CHECK = 0,  // 0 tag use, 1 write order, 2 read order, 3 flush, 4 reach
@@ -503,7 +510,10 @@ module cpl_check #(
   // its ID list (outstanding or done), a release stage, a return-flagged slot
   // of the piece or atomic queue, or, for a quarantined, held or parked tag,
   // the sweep. Each list entry holds at most one release ticket, only as a
-  // head. The watched-item properties above follow from these.
+  // head. The watched-item properties above follow from these. Built with
+  // TAG_USE_ASSUMED, the harness takes them as assumptions for the
+  // write-order induction, because tag_use proves them on this harness under
+  // the same input rules.
   localparam ENTRIES = TAGS + LOCAL;
   localparam EW = $clog2(ENTRIES);
 
@@ -566,37 +576,37 @@ module cpl_check #(
       always @(*) begin
         if (live) begin
           if (u_cpl.write_stage1_valid_reg) begin
-            assert (u_cpl.write_stage1_local_reg == (u_cpl.write_stage1_entry_reg >= TAGS));
+            `TAG_INVARIANT (u_cpl.write_stage1_local_reg == (u_cpl.write_stage1_entry_reg >= TAGS));
           end
           if (u_cpl.write_stage2_valid_reg) begin
-            assert (u_cpl.write_stage2_local_reg == (u_cpl.write_stage2_entry_reg >= TAGS));
+            `TAG_INVARIANT (u_cpl.write_stage2_local_reg == (u_cpl.write_stage2_entry_reg >= TAGS));
           end
           if (u_cpl.read_stage1_valid_reg) begin
-            assert (u_cpl.read_stage1_local_reg == (u_cpl.read_stage1_entry_reg >= TAGS));
+            `TAG_INVARIANT (u_cpl.read_stage1_local_reg == (u_cpl.read_stage1_entry_reg >= TAGS));
           end
           if (u_cpl.read_stage2_valid_reg) begin
-            assert (u_cpl.read_stage2_local_reg == (u_cpl.read_stage2_entry_reg >= TAGS));
+            `TAG_INVARIANT (u_cpl.read_stage2_local_reg == (u_cpl.read_stage2_entry_reg >= TAGS));
           end
           if (u_cpl.write_stage1_valid_reg) begin
-            assert (u_cpl.write_stage1_id_reg == entry_id_reg[u_cpl.write_stage1_entry_reg]);
+            `TAG_INVARIANT (u_cpl.write_stage1_id_reg == entry_id_reg[u_cpl.write_stage1_entry_reg]);
           end
           if (u_cpl.write_stage2_valid_reg) begin
-            assert (u_cpl.write_stage2_id_reg == entry_id_reg[u_cpl.write_stage2_entry_reg]);
+            `TAG_INVARIANT (u_cpl.write_stage2_id_reg == entry_id_reg[u_cpl.write_stage2_entry_reg]);
           end
           if (u_cpl.read_stage1_valid_reg) begin
-            assert (u_cpl.read_stage1_id_reg == entry_id_reg[u_cpl.read_stage1_entry_reg]);
+            `TAG_INVARIANT (u_cpl.read_stage1_id_reg == entry_id_reg[u_cpl.read_stage1_entry_reg]);
           end
           if (u_cpl.read_stage2_valid_reg) begin
-            assert (u_cpl.read_stage2_id_reg == entry_id_reg[u_cpl.read_stage2_entry_reg]);
+            `TAG_INVARIANT (u_cpl.read_stage2_id_reg == entry_id_reg[u_cpl.read_stage2_entry_reg]);
           end
           if (u_cpl.write_stage2_valid_reg) begin
-            assert (u_cpl.write_prev_tail ==
+            `TAG_INVARIANT (u_cpl.write_prev_tail ==
                     u_cpl.u_write_tail.g_flops.mem[u_cpl.write_stage2_id_reg[0]]);
           end
           if (u_cpl.read_stage2_valid_reg) begin
-            assert (u_cpl.read_prev_tail ==
+            `TAG_INVARIANT (u_cpl.read_prev_tail ==
                     u_cpl.u_read_tail.g_flops.mem[u_cpl.read_stage2_id_reg[0]][EW-1:0]);
-            assert (u_cpl.read_prev_first ==
+            `TAG_INVARIANT (u_cpl.read_prev_first ==
                     u_cpl.u_read_tail.g_flops.mem[u_cpl.read_stage2_id_reg[0]][2*EW-1:EW]);
           end
         end
@@ -612,18 +622,18 @@ module cpl_check #(
 
       always @(*) begin
         if (live) begin
-          assert (!(u_cpl.read_open_reg[0] && u_cpl.read_open_reg[1]));
-          assert (read_open_reg == newest_open);
-          if (read_open_reg) assert (read_open_id_reg == newest_id);
+          `TAG_INVARIANT (!(u_cpl.read_open_reg[0] && u_cpl.read_open_reg[1]));
+          `TAG_INVARIANT (read_open_reg == newest_open);
+          if (read_open_reg) `TAG_INVARIANT (read_open_id_reg == newest_id);
           if (u_cpl.read_stage1_valid_reg && u_cpl.read_stage2_valid_reg &&
               !u_cpl.read_stage2_last_reg) begin
-            assert (u_cpl.read_stage1_id_reg == u_cpl.read_stage2_id_reg);
+            `TAG_INVARIANT (u_cpl.read_stage1_id_reg == u_cpl.read_stage2_id_reg);
           end
           if (u_cpl.read_stage2_valid_reg && read_open_any) begin
-            assert (u_cpl.read_open_reg[u_cpl.read_stage2_id_reg[0]]);
+            `TAG_INVARIANT (u_cpl.read_open_reg[u_cpl.read_stage2_id_reg[0]]);
           end
           if (u_cpl.read_stage1_valid_reg && !u_cpl.read_stage2_valid_reg && read_open_any) begin
-            assert (u_cpl.read_open_reg[u_cpl.read_stage1_id_reg[0]]);
+            `TAG_INVARIANT (u_cpl.read_open_reg[u_cpl.read_stage1_id_reg[0]]);
           end
         end
       end
@@ -632,30 +642,30 @@ module cpl_check #(
       always @(*) begin
         if (live) begin
           if (write_release) begin
-            assert (u_cpl.done_reg[write_release_entry] && u_cpl.head_reg[write_release_entry]);
-            assert (!entry_read_reg[write_release_entry]);
-            assert (u_cpl.u_wrel.desc == u_cpl.u_wrel.u_desc.g_flops.mem[write_release_entry]);
+            `TAG_INVARIANT (u_cpl.done_reg[write_release_entry] && u_cpl.head_reg[write_release_entry]);
+            `TAG_INVARIANT (!entry_read_reg[write_release_entry]);
+            `TAG_INVARIANT (u_cpl.u_wrel.desc == u_cpl.u_wrel.u_desc.g_flops.mem[write_release_entry]);
             if (u_cpl.linked_reg[write_release_entry]) begin
-              assert (u_cpl.u_wrel.successor ==
+              `TAG_INVARIANT (u_cpl.u_wrel.successor ==
                       u_cpl.u_wrel.u_next.g_flops.mem[write_release_entry]);
             end
           end
           if (read_release) begin
-            assert (u_cpl.done_reg[read_release_entry] && u_cpl.head_reg[read_release_entry]);
-            assert (entry_read_reg[read_release_entry]);
-            assert (u_cpl.u_rrel.desc == u_cpl.u_rrel.u_desc.g_flops.mem[read_release_entry]);
+            `TAG_INVARIANT (u_cpl.done_reg[read_release_entry] && u_cpl.head_reg[read_release_entry]);
+            `TAG_INVARIANT (entry_read_reg[read_release_entry]);
+            `TAG_INVARIANT (u_cpl.u_rrel.desc == u_cpl.u_rrel.u_desc.g_flops.mem[read_release_entry]);
             if (u_cpl.linked_reg[read_release_entry]) begin
-              assert (u_cpl.u_rrel.successor ==
+              `TAG_INVARIANT (u_cpl.u_rrel.successor ==
                       u_cpl.u_rrel.u_next.g_flops.mem[read_release_entry]);
             end
           end
-          assert ({1'b0, u_cpl.u_wrel.atomic_count} + write_release <= 4);
-          assert ({1'b0, u_cpl.u_rrel.piece_count} + read_release <= 4);
+          `TAG_INVARIANT ({1'b0, u_cpl.u_wrel.atomic_count} + write_release <= 4);
+          `TAG_INVARIANT ({1'b0, u_cpl.u_rrel.piece_count} + read_release <= 4);
           if (u_cpl.u_rrel.await_valid_reg) begin
-            assert (outstanding_all[u_cpl.u_rrel.await_entry_reg]);
-            assert (u_cpl.head_reg[u_cpl.u_rrel.await_entry_reg]);
-            assert (!u_cpl.gate_reg[u_cpl.u_rrel.await_entry_reg]);
-            assert (entry_read_reg[u_cpl.u_rrel.await_entry_reg]);
+            `TAG_INVARIANT (outstanding_all[u_cpl.u_rrel.await_entry_reg]);
+            `TAG_INVARIANT (u_cpl.head_reg[u_cpl.u_rrel.await_entry_reg]);
+            `TAG_INVARIANT (!u_cpl.gate_reg[u_cpl.u_rrel.await_entry_reg]);
+            `TAG_INVARIANT (entry_read_reg[u_cpl.u_rrel.await_entry_reg]);
           end
         end
       end
@@ -671,22 +681,22 @@ module cpl_check #(
         always @(*) begin
           if (live) begin
             if (u_cpl.write_live_reg[d]) begin
-              assert (registered_all[write_tail] && !entry_read_reg[write_tail]);
-              assert (entry_id_reg[write_tail] == d);
-              assert (!u_cpl.linked_reg[write_tail]);
+              `TAG_INVARIANT (registered_all[write_tail] && !entry_read_reg[write_tail]);
+              `TAG_INVARIANT (entry_id_reg[write_tail] == d);
+              `TAG_INVARIANT (!u_cpl.linked_reg[write_tail]);
             end
             if (u_cpl.read_live_reg[d]) begin
-              assert (registered_all[read_tail] && entry_read_reg[read_tail]);
-              assert (entry_id_reg[read_tail] == d);
-              assert (!u_cpl.linked_reg[read_tail]);
-              assert (tail_last == !u_cpl.read_open_reg[d]);
+              `TAG_INVARIANT (registered_all[read_tail] && entry_read_reg[read_tail]);
+              `TAG_INVARIANT (entry_id_reg[read_tail] == d);
+              `TAG_INVARIANT (!u_cpl.linked_reg[read_tail]);
+              `TAG_INVARIANT (tail_last == !u_cpl.read_open_reg[d]);
             end
             if (u_cpl.read_open_reg[d]) begin
-              assert (u_cpl.read_live_reg[d]);
-              assert (registered_all[read_first] && entry_read_reg[read_first]);
-              assert (entry_id_reg[read_first] == d);
-              assert (u_cpl.gate_reg[read_first]);
-              assert ((read_tail == read_first) || behind_reg[read_tail]);
+              `TAG_INVARIANT (u_cpl.read_live_reg[d]);
+              `TAG_INVARIANT (registered_all[read_first] && entry_read_reg[read_first]);
+              `TAG_INVARIANT (entry_id_reg[read_first] == d);
+              `TAG_INVARIANT (u_cpl.gate_reg[read_first]);
+              `TAG_INVARIANT ((read_tail == read_first) || behind_reg[read_tail]);
             end
           end
         end
@@ -696,36 +706,36 @@ module cpl_check #(
       always @(*) begin
         if (live) begin
           if (since_reset_reg >= 3'd1) begin
-            assert (u_cpl.u_sweep.tag_1_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd1);
+            `TAG_INVARIANT (u_cpl.u_sweep.tag_1_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd1);
           end
           if (since_reset_reg >= 3'd2) begin
-            assert (u_cpl.u_sweep.tag_2_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd2);
+            `TAG_INVARIANT (u_cpl.u_sweep.tag_2_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd2);
           end
           if (since_reset_reg >= 3'd3) begin
-            assert (u_cpl.u_sweep.tag_3_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd3);
+            `TAG_INVARIANT (u_cpl.u_sweep.tag_3_reg == u_cpl.u_sweep.sweep_ptr_reg - 2'd3);
           end
           if (since_reset_reg >= 3'd4) begin
-            assert (u_cpl.u_sweep.tag_4_reg == u_cpl.u_sweep.sweep_ptr_reg);
+            `TAG_INVARIANT (u_cpl.u_sweep.tag_4_reg == u_cpl.u_sweep.sweep_ptr_reg);
           end
 
           // reset state reaches the flags stage by stage
           if (since_reset_reg == 3'd0) begin
-            assert (!u_cpl.write_stage1_valid_reg && !u_cpl.read_stage1_valid_reg);
+            `TAG_INVARIANT (!u_cpl.write_stage1_valid_reg && !u_cpl.read_stage1_valid_reg);
           end
           if (since_reset_reg <= 3'd1) begin
-            assert (!u_cpl.write_stage2_valid_reg && !u_cpl.read_stage2_valid_reg);
+            `TAG_INVARIANT (!u_cpl.write_stage2_valid_reg && !u_cpl.read_stage2_valid_reg);
           end
           if (since_reset_reg <= 3'd2) begin
-            assert (u_cpl.outstanding_reg == {TAGS{1'b0}});
-            assert (u_cpl.quarantined_reg == {TAGS{1'b0}});
-            assert (u_cpl.held_reg == {TAGS{1'b0}} && u_cpl.parked_reg == {TAGS{1'b0}});
+            `TAG_INVARIANT (u_cpl.outstanding_reg == {TAGS{1'b0}});
+            `TAG_INVARIANT (u_cpl.quarantined_reg == {TAGS{1'b0}});
+            `TAG_INVARIANT (u_cpl.held_reg == {TAGS{1'b0}} && u_cpl.parked_reg == {TAGS{1'b0}});
           end
-          if (since_reset_reg <= 3'd3) assert (!u_cpl.u_sweep.return_4_reg);
+          if (since_reset_reg <= 3'd3) `TAG_INVARIANT (!u_cpl.u_sweep.return_4_reg);
           if (u_cpl.u_sweep.return_4_reg) begin
-            assert (u_cpl.parked_reg[u_cpl.u_sweep.tag_4_reg] ||
+            `TAG_INVARIANT (u_cpl.parked_reg[u_cpl.u_sweep.tag_4_reg] ||
                     u_cpl.held_reg[u_cpl.u_sweep.tag_4_reg]);
-            assert (!u_cpl.outstanding_reg[u_cpl.u_sweep.tag_4_reg]);
-            assert (!u_cpl.done_reg[u_cpl.u_sweep.tag_4_reg]);
+            `TAG_INVARIANT (!u_cpl.outstanding_reg[u_cpl.u_sweep.tag_4_reg]);
+            `TAG_INVARIANT (!u_cpl.done_reg[u_cpl.u_sweep.tag_4_reg]);
           end
         end
       end
@@ -734,14 +744,14 @@ module cpl_check #(
       always @(*) begin
         if (live) begin
           if (owed_reg[watch_tag] && in_use_reg[watch_tag] && !reset_since_take_reg) begin
-            assert (outstanding_all[watch_tag] || u_cpl.quarantined_reg[watch_tag] ||
+            `TAG_INVARIANT (outstanding_all[watch_tag] || u_cpl.quarantined_reg[watch_tag] ||
                     (u_cpl.write_stage1_valid_reg && (u_cpl.write_stage1_entry_reg == watch_tag)) ||
                     (u_cpl.read_stage1_valid_reg && (u_cpl.read_stage1_entry_reg == watch_tag)) ||
                     (u_cpl.write_stage2_valid_reg && (u_cpl.write_stage2_entry_reg == watch_tag)) ||
                     (u_cpl.read_stage2_valid_reg && (u_cpl.read_stage2_entry_reg == watch_tag)));
           end
-          if (u_cpl.held_reg[watch_tag]) assert (reset_since_take_reg);
-          assert (busy_reg == in_use_reg[watch_tag]);
+          if (u_cpl.held_reg[watch_tag]) `TAG_INVARIANT (reset_since_take_reg);
+          `TAG_INVARIANT (busy_reg == in_use_reg[watch_tag]);
         end
       end
 
@@ -1018,76 +1028,76 @@ module cpl_check #(
 
         always @(*) begin
           if (live) begin
-            assert (tokens == {7'd0, in_use_reg[e]});
-            assert (pool_copies + in_use_reg[e] == 8'd1);
-            assert (!(outstanding && done));
-            if (!in_use_reg[e]) assert (!registered && !u_cpl.head_reg[e] && !u_cpl.linked_reg[e]);
-            if (flags && done) assert (u_cpl.status_reg[2*e+:2] != `GSL_ST_OKAY);
-            if (REMOTE && registered) assert (u_cpl.kind_read_reg[e] == entry_read_reg[e]);
-            if (stage_1w || stage_2w) assert (!entry_read_reg[e]);
-            if (stage_1r || stage_2r) assert (entry_read_reg[e]);
+            `TAG_INVARIANT (tokens == {7'd0, in_use_reg[e]});
+            `TAG_INVARIANT (pool_copies + in_use_reg[e] == 8'd1);
+            `TAG_INVARIANT (!(outstanding && done));
+            if (!in_use_reg[e]) `TAG_INVARIANT (!registered && !u_cpl.head_reg[e] && !u_cpl.linked_reg[e]);
+            if (flags && done) `TAG_INVARIANT (u_cpl.status_reg[2*e+:2] != `GSL_ST_OKAY);
+            if (REMOTE && registered) `TAG_INVARIANT (u_cpl.kind_read_reg[e] == entry_read_reg[e]);
+            if (stage_1w || stage_2w) `TAG_INVARIANT (!entry_read_reg[e]);
+            if (stage_1r || stage_2r) `TAG_INVARIANT (entry_read_reg[e]);
             if (REMOTE && u_cpl.quarantined_reg[e]) begin
-              assert (!outstanding && !u_cpl.held_reg[e] && !u_cpl.parked_reg[e]);
+              `TAG_INVARIANT (!outstanding && !u_cpl.held_reg[e] && !u_cpl.parked_reg[e]);
             end
-            if (REMOTE && u_cpl.parked_reg[e]) assert (!outstanding && !u_cpl.quarantined_reg[e]);
+            if (REMOTE && u_cpl.parked_reg[e]) `TAG_INVARIANT (!outstanding && !u_cpl.quarantined_reg[e]);
 
             // tickets
-            assert (write_tickets + read_tickets + await_ticket + release_w + release_r <= 8'd1);
+            `TAG_INVARIANT (write_tickets + read_tickets + await_ticket + release_w + release_r <= 8'd1);
             if (write_tickets != 8'd0) begin
-              assert (done && u_cpl.head_reg[e] && !entry_read_reg[e]);
+              `TAG_INVARIANT (done && u_cpl.head_reg[e] && !entry_read_reg[e]);
             end
             if (read_tickets != 8'd0) begin
-              assert (done && u_cpl.head_reg[e] && entry_read_reg[e] && !u_cpl.gate_reg[e]);
+              `TAG_INVARIANT (done && u_cpl.head_reg[e] && entry_read_reg[e] && !u_cpl.gate_reg[e]);
             end
             if (u_cpl.gate_reg[e]) begin
-              assert (registered && entry_read_reg[e]);
-              assert ((u_cpl.read_open_reg[0] &&
+              `TAG_INVARIANT (registered && entry_read_reg[e]);
+              `TAG_INVARIANT ((u_cpl.read_open_reg[0] &&
                        (u_cpl.u_read_tail.g_flops.mem[0][2*EW-1:EW] == E)) ||
                       (u_cpl.read_open_reg[1] &&
                        (u_cpl.u_read_tail.g_flops.mem[1][2*EW-1:EW] == E)));
             end
 
             // links
-            if (u_cpl.head_reg[e]) assert (registered && (predecessors == 4'd0));
+            if (u_cpl.head_reg[e]) `TAG_INVARIANT (registered && (predecessors == 4'd0));
             if (stage_1r) begin
-              assert (behind_reg[e] == (u_cpl.read_stage2_valid_reg ? !u_cpl.read_stage2_last_reg :
+              `TAG_INVARIANT (behind_reg[e] == (u_cpl.read_stage2_valid_reg ? !u_cpl.read_stage2_last_reg :
                                                                       read_open_any));
             end
-            if (stage_2r) assert (behind_reg[e] == u_cpl.read_open_reg[entry_id_reg[e]]);
-            if (behind_reg[e] && registered) assert (u_cpl.read_open_reg[entry_id_reg[e]]);
+            if (stage_2r) `TAG_INVARIANT (behind_reg[e] == u_cpl.read_open_reg[entry_id_reg[e]]);
+            if (behind_reg[e] && registered) `TAG_INVARIANT (u_cpl.read_open_reg[entry_id_reg[e]]);
             if (behind_reg[e]) begin
-              assert (entry_read_reg[e] && !u_cpl.head_reg[e]);
-              assert (stage_1r || stage_2r || (registered && !release_r));
-              assert ((read_open_reg && (read_open_id_reg == entry_id_reg[e])) ||
+              `TAG_INVARIANT (entry_read_reg[e] && !u_cpl.head_reg[e]);
+              `TAG_INVARIANT (stage_1r || stage_2r || (registered && !release_r));
+              `TAG_INVARIANT ((read_open_reg && (read_open_id_reg == entry_id_reg[e])) ||
                       (u_cpl.read_stage1_valid_reg &&
                        (u_cpl.read_stage1_id_reg == entry_id_reg[e])) ||
                       (u_cpl.read_stage2_valid_reg &&
                        (u_cpl.read_stage2_id_reg == entry_id_reg[e])));
             end
-            if (predecessors != 4'd0) assert (registered && (predecessors == 4'd1));
+            if (predecessors != 4'd0) `TAG_INVARIANT (registered && (predecessors == 4'd1));
             if (registered || stage_2w || stage_2r) begin
-              if (entry_read_reg[e]) assert (read_desc_id == entry_id_reg[e]);
-              else assert (write_desc_id == entry_id_reg[e]);
+              if (entry_read_reg[e]) `TAG_INVARIANT (read_desc_id == entry_id_reg[e]);
+              else `TAG_INVARIANT (write_desc_id == entry_id_reg[e]);
             end
             if (registered && !u_cpl.linked_reg[e]) begin
               if (entry_read_reg[e]) begin
-                assert (u_cpl.read_live_reg[entry_id_reg[e]]);
-                assert (u_cpl.u_read_tail.g_flops.mem[entry_id_reg[e]][EW-1:0] == E);
+                `TAG_INVARIANT (u_cpl.read_live_reg[entry_id_reg[e]]);
+                `TAG_INVARIANT (u_cpl.u_read_tail.g_flops.mem[entry_id_reg[e]][EW-1:0] == E);
               end else begin
-                assert (u_cpl.write_live_reg[entry_id_reg[e]]);
-                assert (u_cpl.u_write_tail.g_flops.mem[entry_id_reg[e]] == E);
+                `TAG_INVARIANT (u_cpl.write_live_reg[entry_id_reg[e]]);
+                `TAG_INVARIANT (u_cpl.u_write_tail.g_flops.mem[entry_id_reg[e]] == E);
               end
             end
             if (u_cpl.linked_reg[e]) begin
-              assert (registered);
+              `TAG_INVARIANT (registered);
               if (entry_read_reg[e]) begin
-                assert (entry_read_reg[read_next]);
-                assert (behind_reg[read_next] == (behind_reg[e] || u_cpl.gate_reg[e]));
-                assert (entry_id_reg[read_next] == entry_id_reg[e]);
-                if (u_cpl.gate_reg[read_next]) assert (desc_last);
+                `TAG_INVARIANT (entry_read_reg[read_next]);
+                `TAG_INVARIANT (behind_reg[read_next] == (behind_reg[e] || u_cpl.gate_reg[e]));
+                `TAG_INVARIANT (entry_id_reg[read_next] == entry_id_reg[e]);
+                if (u_cpl.gate_reg[read_next]) `TAG_INVARIANT (desc_last);
               end else begin
-                assert (!entry_read_reg[write_next]);
-                assert (entry_id_reg[write_next] == entry_id_reg[e]);
+                `TAG_INVARIANT (!entry_read_reg[write_next]);
+                `TAG_INVARIANT (entry_id_reg[write_next] == entry_id_reg[e]);
               end
             end
           end
@@ -1145,6 +1155,7 @@ module cpl_check #(
 
       // entries of the watched ID in the list or a registration stage
       reg [ENTRIES-1:0] mine;
+      reg [3:0] mine_count;
       reg [3:0] last_count;
       reg [1:0] burst_worst;
       reg [TAGS-1:0] waiting;
@@ -1152,6 +1163,7 @@ module cpl_check #(
       integer k;
 
       always @(*) begin
+        mine_count  = 0;
         last_count  = 0;
         burst_worst = 2'd0;
         waiting     = {TAGS{1'b0}};
@@ -1161,6 +1173,7 @@ module cpl_check #(
                     (g_induct.registered_all[k] ||
                      (u_cpl.write_stage1_valid_reg && (stage_1 == k)) ||
                      (u_cpl.write_stage2_valid_reg && (stage_2 == k)));
+          if (mine[k]) mine_count = mine_count + 4'd1;
           if (mine[k] && last_reg[k]) last_count = last_count + 4'd1;
           if (mine[k] && (burst_reg[4*k+:4] == watch_write)) begin
             status = 2'd0;
@@ -1271,11 +1284,40 @@ module cpl_check #(
         end
       end
 
-      genvar e;
+      genvar e, f;
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
         wire [3:0] distance = burst_reg[4*e+:4] - write_answered_reg;
+        wire [3:0] age = pieces_reg - 4'd1 - piece_reg[4*e+:4];  // pieces of the ID taken since
         wire [EW-1:0] next = u_cpl.u_wrel.u_next.g_flops.mem[e];
         wire desc_last = u_cpl.u_wrel.u_desc.g_flops.mem[e][2];
+
+        // The ID's pieces held are its newest ones and the head the oldest.
+        // Issue numbers never fall from an older piece to a newer one, and a
+        // last piece is the newest of its burst. This keeps the order along
+        // the list without following it.
+        always @(*) begin
+          if (live && mine[e]) begin
+            if (g_induct.registered_all[e]) assert (live_list);
+            assert (age < mine_count);
+            if (u_cpl.head_reg[e]) assert (age + 4'd1 == mine_count);
+          end
+        end
+
+        for (f = 0; f < ENTRIES; f = f + 1) begin : g_pair
+          if (f != e) begin : g_other
+            always @(*) begin
+              if (live && mine[e] && mine[f]) begin
+                assert (piece_reg[4*e+:4] != piece_reg[4*f+:4]);
+                if (last_reg[f] && (burst_reg[4*e+:4] == burst_reg[4*f+:4])) begin
+                  assert (age > g_entry[f].age);
+                end
+                if (age > g_entry[f].age) begin
+                  assert ({1'b0, distance} + last_reg[e] <= {1'b0, g_entry[f].distance});
+                end
+              end
+            end
+          end
+        end
 
         always @(*) begin
           if (live && mine[e]) begin

@@ -337,9 +337,12 @@ Targets missed and checks not yet in place:
   passes a four-tag flush (first reached at step 11), `write_order` at 11
   cycles stops one step short of it, and neither reaches a quarantined tag
   coming back (step 17). Invariants for a write-order induction are in the
-  harness (`CHECK=1`, `INDUCT=1`) and hold in a 9-cycle bounded run, but
-  their k-induction was stopped undecided after 18 minutes, so they are not
-  in `make formal`. A read-order induction would also need invariants on the
+  harness (`CHECK=1`, `INDUCT=1`, and `TAG_USE_ASSUMED` to take the
+  invariants that `tag_use` proves as assumptions). Split into one query per
+  assertion, its one-step induction proves all but two assertions within
+  45 s each, but as one proof its induction step was stopped undecided
+  after 41 minutes, so it is not in `make formal`.
+  A read-order induction would also need invariants on the
   piece queue and the read data slots, which are not written. `tag_use` and
   `flush` are the longest proofs of `make formal` (about 5 minutes each on a
   loaded machine). The beat counts of flushed pieces are proved unbounded on
