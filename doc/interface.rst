@@ -678,7 +678,8 @@ Completion headers
 data. ``CPL_A`` is followed by one unit holding the original value at the
 atomic's address, in bits 63:0 for 64 bits, or for 32 bits in bits 31:0 and
 again in bits 63:32. A completion
-with status other than OKAY is always a ``CPL``.
+with status other than OKAY is always a ``CPL``. A requester takes a
+completion with the unused status 1 as SLVERR.
 
 Completion of each request:
 
@@ -1346,7 +1347,8 @@ is issued on ``m_axi`` as described under the AXI master, with ``AxADDR =
 with ``CPL_D`` once both R beats are in; writes with ``CPL`` after ``BRESP``.
 A completer slot (``EXEC_OPS`` for reads, ``EXEC_OPS`` for writes) is held from
 the cycle the request leaves REQ ingress until its completion is granted in
-the calendar, or for a ``CPL_D`` until its row has been fetched. A request
+the calendar, or for a ``CPL_D`` until its row has been fetched, and a slot
+released in cycle ``t`` can be taken again from cycle ``t+2``. A request
 waits at the head of REQ ingress while no slot of its kind is free. Each read
 slot has its own 256-byte response-data row, which holds the two R beats until
 the packer fetches them.
@@ -1451,8 +1453,9 @@ Ordering
        unless one of the rows above applies
    * - a snoop and an earlier GO to the same line, one direction
      - the snoop is never packed before the GO, and is delivered only after it
-   * - a GO and a snoop to the same line accepted in the same cycle
-     - the GO counts as earlier
+   * - a GO and a snoop to the same line presented in the same cycle
+     - the GO is taken first, since a GO and a snoop are never taken in one
+       cycle
    * - two GOs, or two SRSPs, one direction
      - delivered in acceptance order
    * - two snoops to the same line, one direction

@@ -365,7 +365,7 @@ from A and 110 from B, with all 28 pairs. The packer never started
 more than two REQ or two RSP headers in one flit, below the caps of four, so
 no flit held more than five classes besides the credit unit. The unpacker
 sees fuller flits only from the switch model in ``unpack_switch_mix``, whose
-endpoints received 101 of the sets (seed 173). That bench has no
+endpoints received 102 of the sets (seed 173). That bench has no
 management traffic in ``ACTIVE``, so the pairs with ``MGT`` come from the
 pair tests alone.
 
@@ -816,8 +816,10 @@ check them. Where a rule is checked in every test, the scoreboard or the link
 model does it (Checks in every test). The cases written for rules that no
 other test checked are in ``dv/top/test_rules_xact.py`` (pair testbench,
 memory build, ``LAYOUT=1`` unless marked) and ``dv/coh/test_rules_coh.py``
-(coherent-attach build). Both reuse the builds of the other tests in their
-folder.
+(coherent-attach build). The cases for the ``s_axi`` and ``m_axi`` rules that
+were untested, or tested at one easy point only, are in
+``dv/top/test_rules_axi.py`` (AXI port cases below). All of them reuse the
+builds of the other tests in their folder.
 
 .. list-table::
    :header-rows: 1
@@ -830,14 +832,29 @@ folder.
    * - a burst is split at 256-byte boundaries in beat order, a WRAP read
        with its wrap point inside a row is split there
      - ``directed``, ``narrow_forms`` (pieces and row strobes on the wire)
+   * - INCR bursts of every ``AxSIZE``, from one beat to the longest that
+       fits in a 4 KB page, unaligned starts, bursts ending on the last byte
+       of a page, of a row, at address bit 39 and at the top of the 54-bit
+       space
+     - ``incr_edges``
+   * - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, pieces in
+       wrap order
+     - ``wrap_edges``
    * - local SLVERR for FIXED, reserved and WRAP bursts of a length other
        than 2, 4, 8 or 16, for bad atomics, for ``AxUSER`` in the memory
        build and with the link down, zero read data with the full beat count
      - ``local_errors``, ``atomics``, ``local_atomics``,
-       ``local_completions_held``
+       ``local_completions_held``, ``wrap_edges``, ``local_edges`` (256
+       beats)
    * - R beats of a locally completed atomic: ``AWLEN+1``, or
        ``(AWLEN+2)/2`` for AtomicCompare
-     - ``local_errors``, ``local_atomics``
+     - ``local_errors``, ``local_atomics``, ``local_edges`` (``AWLEN`` up to
+       255, reserved codes of the ``0b11xxxx`` group)
+   * - an R beat with an error status carries zero data on every byte lane
+     - every case of ``test_rules_axi.py``; other tests check only the
+       lanes of the beat's address
+   * - ``AxCACHE`` and ``AxPROT`` accepted and ignored
+     - ``attributes_ignored``
    * - the beat count of a write comes from ``AWLEN``, not ``WLAST``
      - ``wlast_from_awlen``
    * - W beats are taken only for an AW already taken
@@ -853,9 +870,18 @@ folder.
        ``m_axi``
      - ``directed`` (status), ``narrow_forms`` (``m_axi``)
    * - exclusive accesses answered OKAY
-     - ``directed``
+     - ``directed``, ``attributes_ignored`` (narrow, unaligned, wrapping,
+       multi-row, atomics)
    * - write latency of exactly 14 cycles, issue latency of exactly 16
      - every test
+   * - no AR taken in the cycle ``ARVALID`` rises, and none in two
+       consecutive cycles
+     - ``handshakes_held``, ``m_axi_held_low``, ``ar_first_cycle`` (first
+       cycle after a reset)
+   * - a valid on ``s_axi`` B and R and on ``m_axi`` AW, W and AR stays high
+       with its payload until the handshake
+     - ``handshakes_held`` (B and R not ready for 400 cycles at a time),
+       ``m_axi_held_low``, ``reordered_mix``
    * - a piece stalls at the handshake while no tag is free
      - ``tag_exhaustion``, ``tags_out_at_link_loss``
    * - per-ID order, no interleaved R bursts, B with the worst status of its
@@ -865,56 +891,108 @@ folder.
        ``window_permissions``, ``memory_status_mix``
    * - tag timeout window and quarantine, late responses
      - ``tag_timeout``, ``quarantine_threshold``, ``write_timeout_late``,
-       ``completion_timeouts``, ``write_piece_timeout``
+       ``completion_timeouts``, ``write_piece_timeout``,
+       ``atomic_timeout_late``
    * - link-reset flush with SLVERR in per-ID order, B after ``WLAST``, an
        access in the first cycle after the reset taken
      - ``link_loss_mid_burst``, ``link_reset_mid_write``,
        ``tags_out_at_link_loss``, ``ar_first_cycle``
+   * - a completion applied before the link reset keeps its status, every
+       other outstanding atomic completes with SLVERR, and one taken with
+       the link down never reaches memory
+     - ``atomics_across_link_reset``
+   * - in ``RSTPREP`` every request already sent gets its completion before
+       the link reset
+     - ``reset_prepare``, ``atomics_across_link_reset``
    * - tags outstanding or quarantined at a link reset stay out of use for
        ``RESET_QUAR`` x 256 cycles
      - ``two_link_resets_slow_read``, ``reset_quarantine_tags``
    * - window match on bits 53 to 8 with both bounds included, lowest index
        first, DECERR on a miss, SLVERR on a permission or non-coherent
        refusal, refused write data discarded
-     - ``directed``, ``window_permissions``, ``coh_refuse_log``
+     - ``directed``, ``window_permissions``, ``coh_refuse_log``,
+       ``atomics_at_window_edges``
    * - a window entry changed under traffic applies to the requests that
        arrive after the change
      - ``window_change_traffic``
    * - ``m_axi`` bursts, ``AxADDR = {10'b0, A}``, ``AWID`` the source
        agent, ``ARID`` a read slot
      - every test, ``address_edges`` (top of the 54-bit space)
+   * - a plain ``m_axi`` write has two W beats with ``WLAST`` on the second,
+       and no plain access is locked
+     - ``attributes_ignored``, ``writes_reordered``
+   * - at the layout size every request reaches ``m_axi`` without waiting
+       for a completer slot, reads on distinct slots below 64, atomics on
+       hazard entries below 8
+     - ``slots_fill``, ``writes_reordered``
+   * - at full size at most 128 reads and 128 writes on ``m_axi``, and a
+       request behind one that waits for a slot waits too
+     - ``slots_full_size``
+   * - ``m_axi`` held not ready on AW, W or AR, or without B or R, for long
+       stretches
+     - ``m_axi_held_low`` (1,500 cycles each, then all five at once)
+   * - R bursts from memory out of AR order across IDs, interleaved beat by
+       beat, B out of AW order across IDs
+     - ``completion_order``, ``read_interleaved_memory``,
+       ``reads_reordered``, ``writes_reordered``
    * - a completion carries the ``m_axi`` response, a read takes the worse
        of its two R beats with EXOKAY as OKAY
-     - ``memory_status_mix``
+     - ``memory_status_mix``, ``reads_reordered``, ``writes_reordered``
    * - the completion message of each request kind, an error always as
        ``CPL``, a 32-bit ``CPL_A`` value in both halves
-     - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``
+     - ``address_edges``, ``memory_status_mix``, ``requests_behind_atomic``,
+       ``atomics_at_window_edges``
    * - ``AxUSER`` on ``m_axi`` carries the coherent flag
      - ``coherent_flag_paths``
    * - every atomic operation, size and endianness, with its result
-     - ``atomics``, ``atomic_operands``
+     - ``atomics``, ``atomic_operands``, ``atomics_at_window_edges``
    * - an atomic's read and write are single beats with the ID of a hazard
        entry, ``AWLOCK`` set exactly when the read was answered EXOKAY,
        ``WSTRB`` exactly the operand's bytes
      - ``address_edges`` (no exclusive support), ``atomic_waits_for_writes``,
-       ``memory_status_mix``
+       ``memory_status_mix``, ``local_write_exclusive``,
+       ``local_write_no_exclusive``
+   * - a local write between an atomic's read and write makes the atomic
+       run again on a memory with exclusive support, and is lost under the
+       atomic's bytes on one without, where link atomics stay atomic
+     - ``local_write_exclusive``, ``local_write_no_exclusive``
    * - a failed exclusive write restarts the atomic, a failed compare writes
        nothing, an ``m_axi`` error ends the atomic with SLVERR and no write
        after a failed read
      - ``atomics``, ``atomic_waits_for_writes``, ``memory_status_mix``
    * - ``CNT_ATOM_DONE``, ``CNT_ATOM_RETRY`` and ``CNT_ATOM_ERR``
-     - ``atomics``, ``atomic_retries``, ``memory_status_mix``
+     - ``atomics``, ``atomic_retries``, ``memory_status_mix``,
+       ``atomic_registers_in_flight``, ``local_write_exclusive``
+   * - an ``ATOM`` in a replayed flit runs once
+     - ``atomics_under_replay``
+   * - ``CNT_ATOM_WAIT`` counts waits on the hazard table only
+     - ``atomic_registers_in_flight``, ``lanes_behind_held_row``
+   * - ``ATOM_STATUS`` count and full bit against the atomics in flight,
+       ``ATOM_PEAK`` the highest count since the last write
+     - ``atomic_registers_in_flight``, ``atom_peak_after_write``
+   * - an atomic takes its hazard entry when it leaves REQ ingress, also
+       when its row is held, and waits at the head of REQ ingress when
+       every entry is taken
+     - ``atomic_registers_in_flight``, ``atomic_hazard_full``
    * - a completer operation in flight at a link reset is dead, and an
        atomic's hazard entry is released when it ends
      - ``quarantine_threshold``, ``two_link_resets_slow_read``,
-       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``
+       ``tags_out_at_link_loss``, ``atomic_dead_at_link_reset``,
+       ``atomics_across_link_reset``, ``full_table_at_link_reset``,
+       ``dead_responses_reordered`` (dead responses behind new ones)
    * - an atomic starts its read only after every earlier write has its B
-     - ``atomic_waits_for_writes``
+     - ``atomic_waits_for_writes``, ``race_one_word``,
+       ``plain_beside_locked``
    * - a later request to an atomic's row issues after the atomic's write
        completes
-     - ``hazard_table_full``, ``requests_behind_atomic``
+     - ``hazard_table_full``, ``requests_behind_atomic``,
+       ``plain_beside_locked``, ``lanes_behind_held_row``
+   * - requests to other rows are not held by the table, writes and
+       atomics issue in arrival order and reads in their own
+     - ``lanes_behind_held_row``
    * - two atomics to one row run one after the other
-     - ``atomics_mixed``, ``cas_race`` (switch testbench)
+     - ``atomics_mixed``, ``cas_race`` (switch testbench), ``race_one_word``,
+       ``plain_beside_locked``
    * - writes from one source to one address land in arrival order
      - ``same_row_writes``
    * - per-flit caps, placement order and continuation of row messages
@@ -1061,11 +1139,14 @@ Some rules are checked only loosely or not at all:
   the outcome.
 * The specification does not say what a completer does with a request whose
   destination agent is not its own, nor how a requester treats an address
-  whose agent bits name itself, so no test sends one. A one-off run sent
-  reads to agents 0x3FF, 0x000 and the requester's own ID. All three went
-  to the peer, which executed them and answered OKAY.
-* The ``s_axi`` rates (one AR every two cycles, one AW and one W a cycle)
-  are reached by the rate tests but not asserted.
+  whose agent bits name itself. A one-off run sent reads to agents 0x3FF,
+  0x000 and the requester's own ID. All three went to the peer, which
+  executed them and answered OKAY. ``request_foreign_destination`` (Peer
+  rules) puts such requests on the wire and checks only that the link keeps
+  working.
+* The ``s_axi`` rates of one AW and one W a cycle are reached by the rate
+  tests but not asserted. The AR rate is checked as a bound only (no two
+  AR handshakes in consecutive cycles).
 * The specification gives a lower bound for the reset quarantine of tags but
   no upper bound. ``reset_quarantine_tags`` only requires every tag back in
   use within 2,400 cycles after it ends.
@@ -1189,7 +1270,7 @@ wall time).
        raised from 1,000 to 3,000, it times out in the window of 3,000
        (3,066 seen)
      - 5.6
-   * - ``quar_thresh_written_down`` (expected failure)
+   * - ``quar_thresh_written_down``
      - three tags quarantined under a threshold of 10, then ``QUAR_THRESH``
        written to 3 must raise the link reset with ``QUARANTINE``, or else
        a fourth timeout must
@@ -1206,7 +1287,7 @@ wall time).
        ``LINK_EN``). Raised from 300 to 2,000 after 100 cycles, it leaves
        only after 2,000 (2,007 seen)
      - 4.1 and 3.3
-   * - ``nak_timer_written`` (expected failure)
+   * - ``nak_timer_written``
      - B discarding after a corrupted idle flit of A, with A at rest.
        ``NAK_TIMER`` lowered from 1,024 to 100 after 300 cycles of discard
        must repeat the NAK at once. Raised from 200 to 1,500 after 100
@@ -1250,23 +1331,21 @@ wall time).
        completion flits are answered by B in ``RSTPREP`` with its vectors
      - 4.9
 
-In the last run every case passed except ``quar_thresh_written_down``, which
-is a strict expected failure. With three tags quarantined and the link up,
-``QUAR_THRESH`` was written from 10 to 3. The specification (Requester,
-Timeout and quarantine) raises a link reset when ``QUAR_THRESH`` tags are
-quarantined. No link reset followed within 200 cycles, and a fourth timeout
-took ``STATUS.QUARANTINED`` to 4 with still no link reset and no
-uncorrectable error. The count looks to be compared with the threshold only
-for equality as a tag is added, so a threshold written at or below the count
-no longer bounds the quarantined tags.
-
-``nak_timer_written`` is a strict expected failure too. B was discarding
-after a corrupted idle flit from A, which had nothing to replay, and
-``NAK_TIMER`` was written from 1,024 to 100 after 300 cycles of discard. The
-specification (Replay) sends the NAK again once discard has lasted
-``NAK_TIMER`` cycles. B sent no further NAK in the next 3,000 cycles, so a
-NAK timer lowered during a discard no longer repeats the NAK, and recovery
-is left to the sender's replay timer.
+Two cases found faults, and both now pass. In ``quar_thresh_written_down``,
+with three tags quarantined and the link up, ``QUAR_THRESH`` was written
+from 10 to 3. The specification (Requester, Timeout and quarantine) raises a
+link reset when ``QUAR_THRESH`` tags are quarantined, but the count was
+compared with the threshold only for equality as a tag was added, so no link
+reset followed, and a fourth timeout took ``STATUS.QUARANTINED`` to 4 with
+none. ``gsl_cpl`` now raises the limit once as the count becomes equal to or
+greater than the threshold, whether by a timeout or by a write of the
+threshold. In ``nak_timer_written``, B was discarding after a corrupted idle
+flit from A, which had nothing to replay, and ``NAK_TIMER`` was written from
+1,024 to 100 after 300 cycles of discard. The specification (Replay) sends
+the NAK again once discard has lasted ``NAK_TIMER`` cycles, but the discard
+count was compared only for equality, so B sent no further NAK in the next
+3,000 cycles. ``gsl_link_rx`` now repeats the NAK once the count is at or
+above the timer, and a timer of 0 still stands for 65,536 cycles.
 
 The specification does not decide some of what these cases require, so we
 wrote what a user of the block would expect:
@@ -1300,6 +1379,888 @@ These rules are still not checked:
   given either. Both cases require it within four cycles after the write
   completes.
 
+Register map rules
+------------------
+
+``dv/top/test_rules_csr.py`` checks the register map access by access. Its
+simulated cases run on the pair testbench at ``LAYOUT=1`` in the memory build
+and share the build of the other top-level tests. Every access is driven pin
+by pin, must take exactly one wait state, and is compared with the register
+model (``dv/model/gsl_regmodel.py``) for read data and ``pslverr``. The cases
+that bring the link up end with the checks of every test. The table gives the
+CPU seconds of one run of the file with two pytest workers on the shared
+8-core machine (67 seconds in all, 52 seconds of wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``header_matches_map``
+     - ``include/gsl_regs.h`` compiles alone as C99 with ``-pedantic
+       -Werror``. Every register of the Registers table has its offset in the
+       header, every field macro keeps or places exactly the bits that its
+       row gives, the error bits match the Errors table, the link states
+       the link state table, the capability macros the capability vector
+       table, and ``GSL_WIN_LO`` and ``GSL_WIN_HI`` split an address as the
+       window rows say. A macro that the case does not know fails it. No
+       simulator
+     - 0.3
+   * - ``model_matches_map``
+     - the register model that the other cases compare with gives every
+       register of the Registers table its access types, its reset value
+       and, where the model decides the read data, the bits of its row
+       (error bits from the Errors table). No simulator
+     - 0.0
+   * - ``rw_walking_bits``
+     - every RW register with the link down written with all ones, all
+       zeros, a walking one and a walking zero (W1P bits left out), each read
+       back in the next access with unlisted bits zero. Writes to two
+       registers back to back, then both reads. Window entries 0 and 15
+       walked the same way through the staging registers, and ``pprot`` 0
+       to 7 on reads and writes of a register and of an unmapped word
+     - 12.4
+   * - ``every_strobe``
+     - all 16 ``pstrb`` patterns on every register and on the first and last
+       word of every run of unmapped words (16 words), at rest with the link
+       down. RO, W1C and WC registers keep their reset values, RW registers
+       take the written lanes only, unmapped words answer ``pslverr`` and
+       read zero with a read of ``ID`` right after each access answering
+       without it. Staging registers merge lanes, ``WIN_CTRL`` stores only
+       with lane 0 set, and with ``WIN_INDEX`` 16 and 63 answers
+       ``pslverr`` for every pattern and stores nothing
+     - 12.1
+   * - ``read_only_active``
+     - with the link up and at rest, every RO register (``STATUS``, the
+       ``PEER_CAP`` words, ``TB_NS_*`` after a ``TB_FRAC`` read and the
+       others) written with its complement, all ones with a random strobe
+       and zero on both sides. Each reads back unchanged with no
+       ``pslverr``, and there is no link reset and no error
+     - 5.0
+   * - ``registers_under_traffic``
+     - random traffic both ways while both sides write and read back RW
+       registers that do not act on a running link (the error masks,
+       ``LINK_HOLD``, ``WIN_INDEX`` and the staging registers) with random
+       strobes, and read ``ID``, ``STATUS`` and counters. ``STATUS`` stays
+       ``ACTIVE`` and no counter goes back
+     - 8.2
+   * - ``w1c_each_bit_and_lane``
+     - ``BAD_FLIT``, ``REPLAY``, ``TIMEOUT``, ``QUARANTINE`` and
+       ``LINK_DOWN`` set at A, and ``BAD_FLIT``, ``REPLAY`` and
+       ``PEER_RESET`` at B. Writes without lane 0, with ones only outside
+       the status bits, with zero data and with no lane clear nothing. Each
+       bit is then cleared alone by a one in lane 0 and the others stay set,
+       ``FIRST_ERR`` keeps the first error (``BAD_FLIT`` at A, ``REPLAY``
+       at B) until both registers are clear, ``irq`` follows, and no write
+       gives a pulse
+     - 11.2
+   * - ``counter_clear_decode``
+     - six counters of A and eight of B (with ``ATOM_PEAK``) hold a count.
+       A write to one counter, with random data and strobes, clears it and
+       leaves the others and ``ERR_COR_STATUS`` as they were. Writes to
+       unmapped words around the counters, to a status register without
+       lane 0 and to an RW register clear no counter
+     - 9.2
+   * - ``reset_values_after_use``
+     - B with the link up, after traffic and a bad flit, with RW registers
+       and window entries written. ``rst`` with an APB read held on the bus
+       keeps ``pready``, ``irq``, ``err_cor`` and ``err_uncor`` low from its
+       second cycle. A write in the first cycle after ``rst`` takes one wait
+       state and reads back, every register and window entry then reads its
+       reset value, and an entry stored with no staging write has base and
+       limit zero. B then comes back up under the checks of every test
+     - 8.3
+
+Every case passes. Together with the register tests of ``test_regs.py`` and
+``test_rules_regs.py`` the rules of the register map are checked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (interface specification)
+     - checked by
+   * - reset values of every register and window entry (Registers, Resets)
+     - ``register_fields``, ``first_cycle_after_rst``,
+       ``reset_values_after_use``
+   * - RW fields, unlisted bits read zero (Registers)
+     - ``register_fields``, ``rw_walking_bits``, ``every_strobe``
+   * - ``pstrb`` honoured per byte (APB slave)
+     - ``every_strobe``, ``register_fields``, ``ctrl_partial_writes``,
+       ``error_status``
+   * - RO registers and bits ignore writes without ``pslverr`` (Registers)
+     - ``register_fields``, ``every_strobe``, ``read_only_active``,
+       ``irq_follows_masks``
+   * - W1P reads zero (Registers)
+     - ``register_fields``, ``ctrl_partial_writes``
+   * - W1C, ``FIRST_ERR`` held until both registers are clear (Registers,
+       Errors)
+     - ``w1c_each_bit_and_lane``, ``error_status``, ``irq_follows_masks``,
+       ``first_err_held``
+   * - WC, any write clears (Registers)
+     - ``counter_clear_decode``, ``counter_clear_any_strobe``,
+       ``atom_peak_after_write``
+   * - counters kept by a link reset, cleared by ``rst`` (Link state and
+       link reset, Resets)
+     - ``registers_across_link_reset``, ``reset_values_after_use``,
+       ``rst_root_alone``
+   * - unmapped addresses read zero with ``pslverr``, writes ignored (APB
+       slave)
+     - ``register_fields`` (every word), ``every_strobe`` (every pattern)
+   * - one wait state, ``pprot`` ignored (APB slave)
+     - every access of the register tests, ``registers_under_traffic``
+       (under load), ``rw_walking_bits``
+   * - APB works in the first cycle after ``rst``, ``pready`` low in
+       ``rst`` (Resets)
+     - ``first_cycle_after_rst``, ``reset_values_after_use``
+   * - window staging, index beyond the table, ``pstrb[0]`` (Registers)
+     - ``register_fields``, ``every_strobe``, ``rw_walking_bits``
+   * - ``TB_FRAC`` latches the nanoseconds (Registers)
+     - ``register_fields``, ``tb_frac_read_one_time``
+   * - the C header gives the offsets and fields (Registers)
+     - ``header_matches_map``
+   * - the register model follows the Registers table
+     - ``model_matches_map``, ``register_fields`` (offsets)
+
+The specification does not decide two things that these cases require, so
+we wrote what a user of the block would expect:
+
+* A write to ``WIN_CTRL`` with ``WIN_INDEX`` beyond the table answers
+  ``pslverr`` whatever its strobes, lane 0 clear included, because the rule
+  for the index is stated without a condition.
+* ``rst`` clears the window staging registers, because it clears every CSR.
+
+These rules are not checked:
+
+* Byte addresses that are not word aligned. The specification places every
+  register at a word address and does not say whether ``paddr[1:0]`` is
+  decoded, so every case uses word addresses.
+* ``prdata`` and ``pslverr`` outside the cycle with ``pready``, and reads
+  with ``pstrb`` not zero, which APB4 does not allow. The specification
+  gives no rule for either.
+* The coherent build's registers in this file, which runs the memory build
+  only. ``register_fields`` checks them in the coherent build, and in the
+  memory build it checks that their offsets have no register.
+
+Atomic rules
+------------
+
+``dv/top/test_rules_atomic.py`` checks the atomic, hazard and ordering rules
+of the completer at the top level, with contention, local writes to the
+memory and link resets. It runs on the pair testbench at ``LAYOUT=1`` and
+shares the build of the other top-level tests. Every case ends with the
+checks of every test, and values are checked against memory applied in
+arrival order (``dv/model/gsl_atomicmodel.py``) except where the case says
+otherwise.
+
+Two helpers watch each completer. One takes the requests in the order they
+arrive, the other groups the ``m_axi`` handshakes of each atomic by its
+hazard ID, from its first locked read to the B of the write that ends it, or
+to the R of a read that ends it without a write. From the two we check that
+a later request to an atomic's row issues only after the atomic has ended,
+that two atomics to one row never overlap, and that an atomic reads only
+after every earlier write has its B.
+
+In the pair testbench only one peer reaches a memory over the link, so the
+second agent at a word is either another AXI ID of the same requester or
+the local agent. The local agent is the testbench writing into the memory
+model between an atomic's locked read and its write, clearing the exclusive
+reservations its bytes overlap, as a write from the local NoC would.
+
+The table gives the CPU seconds of each case run alone, one after the
+other, on the shared 8-core machine while three layouts ran beside it (150
+seconds in all, 165 seconds of wall time). With two pytest workers the
+whole file took 92 seconds of wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``race_one_word``
+     - four AXI IDs a side, both ways at once, run compare-and-swap
+       increments on a 64-bit word (16-byte compare) and a 32-bit word (in
+       the upper half of its 8 bytes), 64-bit and 32-bit fetch-adds on one
+       8-byte word, big-endian adds and swaps, with 20% of exclusive writes
+       failed and backpressure on both ports. Besides arrival order, each
+       counter ends at its start plus its successful increments, the old
+       values of the successful compares are exactly the values in between,
+       the overlapping adds sum, and no swapped value is lost or repeated
+     - 13.7
+   * - ``plain_beside_locked``
+     - 160 requests a side over three words of two rows: atomics of every
+       kind, full-row and 8-byte writes, full-row and 8-byte reads, against
+       a 40-cycle memory that fails 30% of exclusive writes. About 9,700
+       ordered pairs are checked on ``m_axi``
+     - 17.8
+   * - ``local_write_exclusive``
+     - seven atomics, each meeting a local write between its read and its
+       write, on the operand, across it, inside it or beside it. Where the
+       local write touches the operand the atomic runs again, returns the
+       new value (a compare then fails and writes nothing) and
+       ``CNT_ATOM_RETRY`` counts one. Beside it both writes survive with no
+       retry. Then 40 fetch-adds from four IDs on one word
+     - 9.5
+   * - ``local_write_no_exclusive``
+     - the same on a memory that answers locked reads OKAY: every atomic
+       write has ``AWLOCK`` 0, returns the value read first, and leaves its
+       own result on the operand bytes and the local data around them. The
+       40 fetch-adds still sum exactly
+     - 9.1
+   * - ``atomics_across_link_reset``
+     - six IDs a side keep atomics in flight to three words of the peer,
+       each atomic setting a bit of its own, with B and R ready in half the
+       cycles and 30% of exclusive writes failed, when A's link reset is
+       written, when B's ``pcs_link_up`` falls for 150 cycles and when A
+       starts a reset-prepare. Each atomic completes once. It gets OKAY with
+       the value of its ``CPL_A`` exactly when that completion was accepted
+       at the requester before the requester's link reset, otherwise
+       SLVERR, and one taken with the link down never sets its bit. Old
+       values are one serial order of the bits in memory. Under
+       reset-prepare every atomic sent is answered before the link reset.
+       ``ATOM_STATUS`` is zero at rest, and contended atomics to the same
+       words follow arrival order afterwards
+     - 31.3
+   * - ``atomics_at_window_edges``
+     - every operation, size and endianness, both compare halves, and
+       compares that match and that do not (74 atomics) on the last bytes
+       of the top row or the first bytes of the bottom row of 14 rows, both
+       ways: windows with and without A permission, a window ahead of an
+       overlapping one, the hole and both sides of the window at 2^40.
+       Statuses per row, ``CNT_REFUSED`` and, on the wire, every 32-bit
+       ``CPL_A`` value in both halves
+     - 25.2
+   * - ``atomic_registers_in_flight``
+     - waves of 1, 3, 8 and 11 atomics to distinct rows and 12 to one row,
+       their locked reads held at B's memory. ``ATOM_STATUS`` equals the
+       atomics holding entries while they are held, lies between the
+       atomics running and those arrived and not ended at every read, with
+       the full bit and table size, and ``ATOM_PEAK`` is the highest count
+       since its last write. ``CNT_ATOM_DONE``, ``CNT_ATOM_RETRY`` and
+       ``CNT_ATOM_ERR`` follow each wave, and ``CNT_ATOM_WAIT`` stays at
+       zero with distinct rows, also with the table full
+     - 7.9
+   * - ``lanes_behind_held_row``
+     - an atomic to row X held 300 cycles at memory and a second one to X
+       waiting on the table. A read of row Y arriving behind them issues
+       without waiting for X, a write of row Z issues no earlier than the
+       second atomic, and a read of X after both have ended.
+       ``CNT_ATOM_WAIT`` counts the waits on the table
+     - 6.2
+   * - ``full_table_at_link_reset``
+     - twelve fetch-adds to one row of B, the first held at memory, so the
+       table is full with seven waiting at issue and the rest, two atomics
+       to another row and a read, wait in REQ ingress, when B's link reset
+       is written. All complete at A with SLVERR, each word is added to at
+       most once, the table empties once the memory answers, and atomics,
+       reads and writes to the rows work afterwards
+     - 7.6
+   * - ``atomic_timeout_late``
+     - four atomics, one of each kind, held 3,000 cycles at B's memory with
+       ``TAG_TIMEOUT`` of 1,000 at A. Each completes once with SLVERR in the
+       timeout window, with a zero R beat where its kind has one. B still
+       executes them, and A counts four late responses, frees the
+       quarantined tags and records no unexpected completion
+     - 7.0
+   * - ``atomics_under_replay``
+     - six IDs a side add a bit of their own to three words of the peer,
+       192 atomics a side, with 2% of flits corrupted, 0.5% dropped and
+       0.5% marked with ``pcs_rx_err`` both ways (about 20 replays a side).
+       Every atomic completes OKAY with the value of its ``CPL_A``, and each
+       word ends with all 64 bits set and no carry, so no replayed ``ATOM``
+       ran twice and none was lost
+     - 14.0
+
+All eleven cases pass.
+
+The specification does not fix some of what these cases check, so we chose
+the following:
+
+* A completion accepted on ``pcs_rx`` within 32 cycles before the
+  requester's link reset may still be in the receive path when the flush
+  runs, and the atomic may complete either way. The specification gives no
+  figure for that path. One atomic in each of the first two resets fell in
+  this window.
+* An atomic flushed with SLVERR after it was sent may have been executed or
+  not, so only the serial order of the words is checked for it.
+* Whether an atomic that holds a hazard entry at issue, or waits in REQ
+  ingress, still runs after a link reset is not given either.
+  ``full_table_at_link_reset`` accepts both but allows each word to change
+  once at most. In the run only the atomic whose read was held reached
+  memory.
+* ``CNT_ATOM_WAIT`` is checked against bounds: at least the cycles from the
+  waiting request's arrival plus 32 to the end of the atomic ahead of it,
+  at most the union of the waits from arrival to issue of the requests
+  behind the held row.
+* ``ATOM_STATUS`` may still count an atomic for 8 cycles after the B of its
+  write, and an entry in use from when its request arrives on ``pcs_rx``.
+* A write to another row issued in the same cycle as the locked read of an
+  earlier atomic counts as in arrival order, since the two handshakes are
+  on different channels.
+
+AXI port cases
+--------------
+
+We went through every rule that the specification gives for ``s_axi`` and
+``m_axi`` (Ports, Requester, Completer, Ordering) and matched each against
+the tests. The rules are in the transaction rules table above.
+``dv/top/test_rules_axi.py`` holds the cases for the rules that had no test
+and for those tested at one easy point only, such as one burst size, one
+memory response order or short stalls. It runs on the pair testbench at
+``LAYOUT=1`` unless marked full size, shares the builds of the other
+top-level tests, and every case ends with the checks of every test. In
+these cases an R beat with an error status must also be zero on all 128
+byte lanes.
+
+The memory behind ``m_axi`` in the reordering cases is the exclusive memory
+of the atomic tests with chosen rows answered SLVERR, DECERR or EXOKAY. Its
+read and write queues can hold their entries until a batch has gathered (or
+the oldest has waited a set time) and then serve the newest ID first, or
+send R beats of different IDs in turn. Entries of one ID keep their order.
+A watcher on both sides flags any ``s_axi`` B or R valid, or ``m_axi`` AW,
+W or AR valid, that falls or changes its payload before its handshake, and
+any AR that ``s_axi`` takes in the cycle ``ARVALID`` rises or in the cycle
+after another AR.
+
+The table gives the seconds of each case in one run of the file with two
+pytest workers on the shared 8-core machine, with its builds already made
+(161 seconds in all, 130 CPU seconds and 88 seconds of wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - s
+   * - ``incr_edges``
+     - INCR bursts of every ``AxSIZE`` in their own 4 KB page: the longest
+       that fits (256 beats up to 16 bytes a beat, 4 KB above), an
+       unaligned start, and one beat, each ending on the last byte of the
+       page, and two beats across a row boundary. A 4 KB burst ends at
+       address bit 39 and one at the top of the 54-bit space, and one starts
+       at bit 39. Each piece goes once in its form with its row strobes, no
+       request names a row outside the burst, and the data reads back by
+       shape and by page
+     - 16.4
+   * - ``wrap_edges``
+     - WRAP bursts of 2, 4, 8 and 16 beats at every ``AxSIZE``, each from two
+       first beats half a block apart, and six blocks of several rows whose
+       wrap returns to the first row. Pieces go in wrap order, a read splits
+       at a wrap point inside a row, and the data reads back. WRAP lengths of
+       1, 3, 5, 6, 7, 9, 15, 17, 31, 32 and 256 beats complete with SLVERR
+       and their full beat count, send nothing and leave ``CNT_REFUSED`` at 0
+     - 10.0
+   * - ``local_edges``
+     - FIXED and reserved bursts of 1 and 256 beats, atomics with ``AWLEN``
+       up to 255, with an ``AWSIZE`` their kind refuses (0, 1, 4, 5 and 7),
+       with a FIXED burst and with reserved ``0b11xxxx`` codes. All end with
+       SLVERR and zero data, AtomicCompare with ``(AWLEN+2)/2`` R beats and
+       the others of its group with ``AWLEN+1``, every W beat is taken,
+       nothing is sent, and later bursts on the same IDs get their own data
+     - 11.0
+   * - ``attributes_ignored``
+     - every ``AxCACHE`` and ``AxPROT`` value on AW and on AR, and
+       ``AxLOCK`` on full rows and on narrow, unaligned, wrapping, multi-row
+       and atomic requests. Full rows go as ``WR_S`` and ``RD_S``, every
+       burst ends OKAY (never EXOKAY), and ``m_axi`` plain writes have two W
+       beats with ``WLAST`` on the second and no lock
+     - 7.4
+   * - ``handshakes_held``
+     - B and R not ready on both ``s_axi`` ports for 400 cycles at a time,
+       ``m_axi`` ready and responses in 70% of cycles, with 26 reads queued
+       at once on each side, random traffic and atomics. Valids hold with
+       their payload, and the AR rules above hold
+     - 10.2
+   * - ``m_axi_held_low``
+     - B's ``m_axi`` with ``AWREADY`` low, ``WREADY`` low, ``ARREADY`` low,
+       no B and no R, 1,500 cycles each, then all five at once and released
+       one at a time 300 cycles apart, under writes, reads and atomics from A
+       and traffic from B. The held valid waits at least 1,300 cycles of each
+       stretch with its payload, every burst completes with its data, and
+       ``CNT_TIMEOUT`` stays 0. The issue figure is not checked at B here
+     - 20.8
+   * - ``reads_reordered``
+     - B's memory returns R bursts newest ID first in batches of eight, then
+       beat by beat in turn across IDs, with two-beat statuses mixing OKAY,
+       SLVERR, DECERR and EXOKAY, 4 KB and WRAP reads of many pieces and
+       atomics among them. At least 20 bursts come out of AR order and 20
+       beats interleave. Then random traffic both ways with both memories
+       reordering
+     - 11.7
+   * - ``writes_reordered``
+     - B's memory returns B newest ID first in batches of six, so the writes
+       of atomics (hazard entry IDs) and plain writes (source agent ID)
+       complete out of AW order, with rows answered SLVERR and DECERR and
+       atomics whose write fails. At least 8 B come out of AW order, atomic
+       IDs stay below 8, and a 4 KB write over an SLVERR and a DECERR row
+       ends with DECERR
+     - 12.4
+   * - ``reordered_mix``
+     - random traffic of up to 4 KB a burst and 24 atomics from each side,
+       with both memories interleaving R and returning R and B newest ID
+       first, 20% of exclusive writes failed and backpressure on ``s_axi``
+       and ``m_axi``. Valids hold with their payload
+     - 12.9
+   * - ``dead_responses_reordered``
+     - eight reads and two writes from A held in B's memory across a link
+       reset of A complete at A with SLVERR. Sixteen new reads from A reach
+       B's ``m_axi`` (on read slots other than the eight held), and the
+       memory then lets everything go newest ID first, beat by beat in
+       turn. B counts exactly ten dropped responses, A records no
+       ``UNEXP_CPL``, and the new reads get their own data
+     - 8.2
+   * - ``slots_fill``
+     - with B's memory holding every response, 64 reads from A, then 64
+       writes, then 32 of each, all reach B's ``m_axi`` (reads on 64
+       distinct slots below 64, 128 W beats), and complete once released
+     - 9.3
+   * - ``slots_full_size`` (full size)
+     - with B's memory holding every response, 160 reads from A put exactly
+       128 on B's ``m_axi``, and a write arriving behind them does not issue
+       in the next 400 cycles. The same with 160 writes and a read behind
+       them. Everything completes once released
+     - 13.3
+   * - ``w_beats_slow``
+     - W beats of four two-row writes taken one every 100 cycles, while
+       reads flow on A and traffic runs from B. Every piece leaves exactly
+       14 cycles after its last W beat
+     - 7.3
+   * - ``peer_runs_while_held``
+     - A holds all 64 tags with B and R not ready for 6,000 cycles, and 120
+       random requests from B to A complete meanwhile (within 1,178
+       cycles). Then A's bursts complete
+     - 10.6
+
+In the last run every case passed, and no case of this file is an expected
+failure. Outside ``make test`` we also ran ``reordered_mix``,
+``handshakes_held`` and ``m_axi_held_low`` at seeds 11 to 15, and all of
+them passed.
+
+These ``s_axi`` and ``m_axi`` rules are still not checked, for the reasons
+given:
+
+* Bursts that cross a 4 KB boundary, WRAP bursts with an unaligned start, and
+  an atomic on an ID in use by another transaction are not legal AXI, and
+  the specification gives no outcome for them, so no case sends one.
+  ``AxSIZE`` has no value wider than the 128-byte bus, and ``s_axi`` has no
+  ``AxQOS`` or ``AxREGION`` ports.
+* Plain writes from one source share one ``AWID`` on ``m_axi``, so the
+  memory returns their B in order. B is reordered only across the IDs of
+  atomics and the source agent.
+* The specification does not say whether ``m_axi`` may present W before its
+  AW, nor whether reads pass a write held at ``AWREADY``, so
+  ``m_axi_held_low`` requires neither.
+
+Peer rules
+----------
+
+A faulty or hostile peer can send flits that pass CRC and still break a
+receive rule. ``dv/top/test_rules_peer.py`` plays such a peer. The link model
+rewrites chosen flits of one instance, seals them with a good CRC, and the
+other instance must give the outcome that the specification states and keep
+working. The file runs on the pair testbench at ``LAYOUT=1``, shares the
+build of the other top-level tests, and every case ends with the checks of
+every test after more traffic both ways. Where a case takes a link reset,
+both sides come back to ``ACTIVE`` before that traffic.
+
+Messages are written into the sender's new protocol flits after their last
+message, in flits that leave room and stay within the per-flit caps unless
+the case breaks a cap on purpose. The receiver frees an ingress entry for
+every written message that its sender never paid for, so the link model takes
+those frees out of the receiver's credit units and credits stay conserved. A
+message longer than the room left runs on into the head of the sender's next
+protocol flit, whose own units move up to make room. A written message that
+is answered carries a tag from 64 up, or one with nothing outstanding, so its
+answer cannot complete a request of the testbench.
+
+The table lists the receive rules that a flit with a good CRC can break, the
+outcome the specification gives and the cases that check it. The cases of
+``test_rules_peer.py`` are described in the table after it, and the others in
+the sections above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule (interface specification)
+     - outcome
+     - checked by
+   * - reserved flit type, or header bits 31:28 set (Flit header)
+     - treated as a CRC error: dropped, ``BAD_FLIT``, ``CNT_CRC_ERR``, NAK
+     - ``reserved_header_fields`` (``test_rules_link.py``)
+   * - protocol flit numbered in the 2,048 below the expected one (Replay)
+     - dropped as a duplicate, ``CNT_DUP``, ack sent again
+     - ``dup_window_edges``, ``lost_acks_duplicates``, ``spurious_nak``
+   * - protocol flit with any other number, up to 2,047 ahead (Replay)
+     - discard and one NAK, repeated every ``NAK_TIMER``
+     - ``dup_window_edges``, ``nak_timer_repeat``
+   * - gap or duplicate during discard (Replay)
+     - no further NAK, a duplicate still counted, discard ends with the
+       expected number
+     - ``discard_and_duplicates``
+   * - ack, NAK and credit unit of a good flit that is not accepted (Replay)
+     - used
+     - ``nak_in_discarded_flit`` (discarded), ``discard_and_duplicates``
+       (duplicate)
+   * - protocol flit received in ``DOWN`` or ``INIT`` (Link state)
+     - dropped, its number and ack not taken
+     - ``framing_and_rx_err`` (``DOWN``), ``flits_in_init``
+   * - ack, NAK or credit unit of an idle flit received in ``INIT`` (Replay,
+       Channels and credits)
+     - not used
+     - ``flits_in_init``
+   * - NAK or ack in an init flit (Replay)
+     - never used
+     - ``init_flit_link_fields``
+   * - init flit with ``seen`` set after the peer's first idle or protocol
+       flit (Link state)
+     - ignored, not answered
+     - ``init_seen_in_active``, ``init_flit_link_fields``
+   * - init flit with ``seen`` clear after ``INIT`` was left (Link state)
+     - link reset with ``PEER_RESET``
+     - ``init_seen_in_active``
+   * - idle flit with messages in units 1 to 30, or with a sequence number
+       (Init and idle flits, Messages)
+     - not part of the unit stream, nothing taken
+     - ``units_outside_messages``
+   * - replayed bit on a flit with the expected number (Replay)
+     - accepted and passed on
+     - ``replayed_bit_on_new_flits``
+   * - NAK with nothing unacknowledged after its own ack (Replay)
+     - ignored, no replay and no ``REPLAY``
+     - ``ignored_nak_records_nothing`` (``test_rules_regs.py``)
+   * - NAK from a peer that is not discarding (Replay)
+     - replay from the oldest unacknowledged flit. The peer drops the flits it
+       already has as duplicates
+     - ``spurious_nak``
+   * - ack of a flit never sent, or behind the last ack (Replay)
+     - not given
+     - ``ack_beyond_sent``
+   * - credit unit returning more credits than were taken, on any channel, and
+       SNP credits in the memory build (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_overreturn`` (``test_top.py``), ``credit_overreturn_channels``
+   * - a count below the last one seen, whose modular difference returns
+       4,095 credits (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_count_back``
+   * - credits returned in the flit of the endpoint's ``GRANT``, before any
+       message was sent (Channels and credits)
+     - ``PROTOCOL`` link reset
+     - ``credit_return_in_grant_flit``
+   * - bits 63:60 of the credit unit set (Credit unit)
+     - ignored
+     - ``credit_overreturn_channels``
+   * - a request that finds REQ ingress full, or a write or atomic that finds
+       DAT ingress full (Per-flit caps)
+     - ``PROTOCOL`` link reset, none of the flit's requests taken
+     - ``req_ingress_overflow``, ``atomic_without_dat_credit``
+   * - NOP unit with bits 63:4 set (Messages)
+     - carries nothing
+     - ``units_outside_messages``
+   * - reserved opcode 14 or 15 (Messages)
+     - ``PROTOCOL`` link reset
+     - ``protocol_errors`` (14), ``coherence_opcodes`` (15)
+   * - ``SNP``, ``SRSP`` or ``GO`` in the memory build (Messages)
+     - ``PROTOCOL`` link reset
+     - ``coherence_opcodes``
+   * - ``GRANT`` outside the credit bootstrap (Messages)
+     - ``PROTOCOL`` link reset
+     - ``protocol_errors`` (``ACTIVE``), ``grant_in_cap``,
+       ``grant_in_rstprep``
+   * - unused fields set: long request headers, atomic fields of the kinds
+       that do not use them, the high half of a 32-bit operand, completion
+       headers, ``MGT`` headers, both ``GRANT`` messages and the agent ID of
+       the endpoint's (Messages)
+     - ignored
+     - ``unused_fields_ignored``, ``grant_fields_ignored``
+   * - address bits 7:0 of ``RD_L`` or ``WR_L`` set (Request headers,
+       Completer)
+     - the row of the address with bits 7:0 cleared
+     - ``row_address_low_bits``
+   * - two ``MGT`` or ``GRANT`` in one flit, or two reads, two writes or
+       atomics, or two ``CPL_D`` or ``CPL_A`` ending in one flit (Per-flit
+       caps)
+     - ``PROTOCOL`` link reset, none of the flit's requests taken
+     - ``protocol_errors`` (``MGT``, reads), ``two_ends_per_flit``
+   * - the payload count of an ``MGT`` header (Management messages)
+     - sets the message length, whatever the type
+     - ``mgt_payload_count``
+   * - a message without row data that continues into the next flit
+       (Messages)
+     - not given for the receiver (see below)
+     - ``mgt_continues``
+   * - poisoned ``MGT``, unknown ``MGT`` type (Errors)
+     - dropped and counted, ``MGT_POISON`` for a poisoned one
+     - ``mgt_poison_every_type`` (``test_errors.py``)
+   * - ``TSYNC_REQ`` at the endpoint, ``TSYNC_RSP`` at the root, with no
+       exchange open, or with another number than the open one (Lost and
+       stale messages)
+     - ignored, ``CNT_TSYNC_STALE``
+     - ``tsync_stale`` (``test_errors.py``), ``tsync_wrong_number``
+   * - known ``MGT`` type with another payload count than its own, and
+       ``RSTPREP_RSP`` with no request sent
+     - not given
+     - ``mgt_payload_count``
+   * - completion for a tag neither outstanding nor quarantined: ``CPL``,
+       ``CPL_A``, ``CPL_D``, a second completion, a tag above the build's
+       tags (Requester)
+     - dropped, ``UNEXP_CPL``
+     - ``unexpected_completion`` (``test_errors.py``),
+       ``unexpected_completion_kinds``
+   * - completion for a quarantined tag (Requester)
+     - dropped as late, ``LATE_RSP``, tag released
+     - ``write_timeout_late``, ``timeout_pulses``
+   * - completion of the wrong kind for an outstanding tag
+     - not given
+     - ``completion_wrong_kind``
+   * - completion with status 1, which is not used (Completion headers)
+     - taken as SLVERR
+     - ``completion_unused_status``
+   * - ``CPL_D`` or ``CPL_A`` with a status other than OKAY (Completion
+       headers, Requester)
+     - the piece ends with that status and zero data
+     - ``data_completion_error_status``
+   * - completion whose source agent is not the completer
+     - not given
+     - ``completion_wrong_source``
+   * - more than four RSP headers in one flit (Per-flit caps)
+     - not given at the receiver
+     - ``five_completions_in_flit``
+   * - ``ATOM`` whose address is not aligned to its size (Completer)
+     - SLVERR as a ``CPL``, no access on ``m_axi``
+     - ``misaligned_atomic``
+   * - request whose destination agent is not the receiver's
+     - not given
+     - ``request_foreign_destination``
+
+The cases, with the CPU seconds of each in one run of the file with two
+pytest workers on the shared 8-core machine at a load average of about 17
+(180 CPU seconds in all, 148 seconds of simulation and 137 seconds of wall
+time, the build already made):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``units_outside_messages``
+     - three idle flits of A carrying a read, an atomic, a completion and a
+       ``CAP_REQ`` in units 1 to 30 and the sequence number B expects. B issues
+       nothing, answers nothing and counts nothing. Then NOP units with bits
+       63:4 set fill every free unit after the last message of A's protocol
+       flits under traffic both ways
+     - 7.4
+   * - ``init_flit_link_fields``
+     - three idle flits of A rewritten in ``ACTIVE`` as init flits with
+       ``seen`` and NAK set and an ack three flits back, while B has flits
+       unacknowledged under writes. B replays nothing, sends no init flit and
+       records nothing
+     - 6.0
+   * - ``flits_in_init``
+     - B's first init flit rewritten as protocol flit 0 with a read and a
+       credit unit, and its second as an idle flit with NAK, an ack and credit
+       counts, both reaching A in ``INIT``. The bring-up ends with no link
+       reset, no replay, no error and no read on A's ``m_axi``
+     - 5.4
+   * - ``spurious_nak``
+     - NAK set in three flits of B while A writes and at least four of A's
+       flits are unacknowledged. Each NAK that leaves flits to replay is
+       followed by a replay from the oldest one at ``T_REPLAY``, ``CNT_REPLAY``
+       counts the replays on the wire (at least two), B's ``CNT_DUP`` counts
+       exactly the replayed flits it already had, and B sends no NAK
+     - 8.8
+   * - ``discard_and_duplicates``
+     - idle flits of A at rest rewritten as empty protocol flits 5 and 9 ahead
+       of the number B expects and one behind it. B sends one NAK, counts one
+       duplicate and accepts A's next real flit. Then a duplicate flit of B
+       with NAK set under A's writes: A counts it and replays once
+     - 6.6
+   * - ``replayed_bit_on_new_flits``
+     - every new protocol flit of A sent with the replayed bit set under
+       traffic both ways. B accepts each once, with no duplicate, NAK or error
+     - 6.3
+   * - ``ack_beyond_sent``
+     - an idle flit of B at rest with an ack 100 flits ahead of A's newest, and
+       one 100 flits behind, then traffic with two corrupted flits of A
+     - 7.4
+   * - ``grant_fields_ignored``
+     - both ``GRANT`` messages with bits 63:15 of unit 0 and 63:40 of unit 1
+       set, and the endpoint's with agent ID 0x2AA. Both sides reach ``ACTIVE``
+       with their own agent IDs and carry 120 writes and 60 random requests
+       within the granted credits
+     - 5.4
+   * - ``credit_return_in_grant_flit``
+     - one REQ credit returned in the credit unit of the flit that carries B's
+       ``GRANT``. One ``PROTOCOL`` link reset at A, ``PEER_RESET`` at B, and
+       the next bring-up works
+     - 5.3
+   * - ``credit_count_back``
+     - an idle flit of B at rest with the REQ count, then the RSP count, one
+       below the last one sent. One ``PROTOCOL`` link reset at A each
+     - 7.4
+   * - ``grant_in_cap``
+     - B's first ``CAP_REQ`` replaced by a ``GRANT``, so that it reaches A in
+       ``CAP``. One ``PROTOCOL`` link reset at A
+     - 5.6
+   * - ``grant_in_rstprep``
+     - both sides held in ``RSTPREP`` by a read at B's memory, and an idle
+       flit of A rewritten as the protocol flit B expects next, holding a
+       ``GRANT``. One ``PROTOCOL`` link reset at B
+     - 6.1
+   * - ``coherence_opcodes``
+     - ``SNP``, ``SRSP``, ``GO`` and opcode 15 written into flits of A. One
+       ``PROTOCOL`` link reset at B each, ``PEER_RESET`` at A
+     - 9.5
+   * - ``two_ends_per_flit``
+     - two ``ATOM`` written into a flit of A that ends a read: one ``PROTOCOL``
+       link reset at B, which issues neither atomic nor the read. Two ``CPL_A``
+       written into a flit of B: one ``PROTOCOL`` link reset at A, with
+       ``UNEXP_CPL`` beside it accepted
+     - 6.3
+   * - ``unused_fields_ignored``
+     - ones in the unused fields of every long request header of A (223 in the
+       last run) and every completion header of B (406), 80 random requests
+       above and below address bit 39 with sparse strobes, seven atomics of
+       every kind and both sizes, and a ``CAP_REQ``. Every request completes as
+       the model gives, and the ``CAP_REQ`` gets vector 1 with the last flag
+     - 7.2
+   * - ``row_address_low_bits``
+     - address bits 7:0 set in every ``RD_L`` and ``WR_L`` of A under 60 random
+       requests above address bit 39. Every request completes as the model
+       gives and B's ``m_axi`` sees only row-aligned addresses
+     - 5.5
+   * - ``req_ingress_overflow``
+     - every read slot of B held by 64 reads of A at B's memory, then 33 reads
+       written one per flit into A's completion flits. B takes one ``PROTOCOL``
+       link reset within 50 cycles after the 33rd arrives (10 seen) and none
+       before it, and issues none of them
+     - 8.5
+   * - ``mgt_continues``
+     - an ``MGT`` of unknown type with three payload units written at unit 29,
+       so its last two payload units, which look like ``CPL`` headers, run on
+       into the next protocol flit. B counts one unknown message and records no
+       ``UNEXP_CPL``
+     - 4.8
+   * - ``mgt_payload_count``
+     - a ``CAP_REQ`` with three payload units that look like ``CPL`` headers,
+       then one ``CPL`` in the same flit for a tag B never issued: exactly one
+       ``UNEXP_CPL`` pulse. Then an ``RSTPREP_RSP`` that B never asked for
+     - 5.5
+   * - ``unexpected_completion_kinds``
+     - a ``CPL_A`` and a ``CPL_D`` for tags A never issued, a second ``CPL``
+       for a write just completed, and a ``CPL`` for a held read's tag plus 64,
+       written into B's flits. One ``UNEXP_CPL`` pulse each, ``FIRST_ERR``
+       ``UNEXP_CPL``, no link reset, and the held read then completes with its
+       data
+     - 6.4
+   * - ``completion_wrong_kind``
+     - a ``CPL_A`` and an OKAY ``CPL`` for two reads of A held at B's memory,
+       and a ``CPL_D`` for a held write. Then the reads and the write are
+       released
+     - 6.1
+   * - ``completion_unused_status``
+     - a ``CPL`` with status 1 for a read of A held at B's memory. The read
+       must complete once with OKAY, SLVERR or DECERR, with any data
+     - 5.7
+   * - ``completion_wrong_source``
+     - a ``CPL_D`` from source agent 0x3FF for a read of A held at B's memory
+     - 5.6
+   * - ``data_completion_error_status``
+     - a ``CPL_D`` with SLVERR and random data for a read of A held at B's
+       memory, and a ``CPL_A`` with DECERR and a nonzero value for a held
+       AtomicLoad. The read ends with SLVERR and the atomic's R beat and B
+       with DECERR, all with zero data
+     - 5.5
+   * - ``five_completions_in_flit``
+     - five ``CPL`` headers in one flit of B for tags A never issued
+     - 6.0
+   * - ``misaligned_atomic``
+     - three ``ATOM`` of A's agent whose addresses are not aligned to their
+       size (a 64-bit load, a 32-bit swap and a 64-bit compare). B answers each
+       with an SLVERR ``CPL`` and touches neither ``m_axi`` nor the row, and A
+       records ``UNEXP_CPL`` for the three tags it never issued
+     - 5.5
+   * - ``request_foreign_destination``
+     - two ``ATOM`` with destination agents 0x3FF and 0x000 written into A's
+       flits
+     - 5.4
+   * - ``tsync_wrong_number``
+     - a ``TSYNC_RSP`` numbered one past the open exchange, written into a flit
+       of A at 100 cycles of wire delay before A's real answer, twice. B counts
+       each stale, and every exchange completes, none lost
+     - 8.4
+
+Every case passes. ``completion_unused_status`` first failed on a fault of
+the design, described below and since fixed. Outside ``make test`` we also
+ran every case at seeds 11 and 12 before the fix, with the same results. Three cases
+first failed on faults of the testbench, not of the design. In
+``misaligned_atomic`` the written tags were in use by A's own reads, so B's
+SLVERR answers completed those reads. In ``request_foreign_destination`` every
+flit of A already ended a read, so the written read never found a flit. In
+``spurious_nak`` a NAK near the end of the writes found every flit acknowledged
+before the replay set was fixed, which the specification allows. The written
+tags now start at 64, ``request_foreign_destination`` writes atomics, and
+``spurious_nak`` counts the replays on the wire.
+
+The fault: a ``CPL`` whose status field is 1, written into a flit of B for
+the tag of a plain two-beat read that A holds outstanding at B's memory,
+ended the read with ``RRESP`` 1 (EXOKAY) on both beats, although ``s_axi``
+never answers EXOKAY. ``gsl_cpl`` passed the status field to ``s_axi``
+unchanged. It now takes status 1 as SLVERR, which the specification
+(Completion headers) states, and the real ``CPL_D`` that follows is still
+recorded as ``UNEXP_CPL``.
+
+Where the specification gives no outcome, the case checks only that the
+victim does not hang and that later traffic both ways completes as the model
+gives, through a link reset if one is taken. What we saw in the last run:
+
+* ``ack_beyond_sent``: A took no link reset and recorded nothing beyond the
+  two replays of the corrupted flits.
+* ``completion_wrong_kind``: A applied each written completion to its
+  request, which completed once with OKAY, and recorded ``UNEXP_CPL`` for
+  each real completion that followed (three pulses), with no link reset.
+  Which data the reads returned is not checked.
+* ``completion_wrong_source``: the same. The read completed with OKAY from
+  the ``CPL_D`` of agent 0x3FF, and the real completion was unexpected.
+* ``five_completions_in_flit``: A took a ``PROTOCOL`` link reset, with
+  ``UNEXP_CPL`` beside it and ``FIRST_ERR`` ``PROTOCOL``, although the
+  specification names no protocol error at the receiver for a fifth RSP
+  header.
+* ``request_foreign_destination``: B executed both atomics on ``m_axi`` and
+  answered them with OKAY completions, which A, having issued neither tag,
+  records as ``UNEXP_CPL``.
+* ``mgt_payload_count``: B answered the ``CAP_REQ`` with three payload units
+  with vector 0, and after the ``RSTPREP_RSP`` it stayed in ``ACTIVE`` with no
+  error.
+
+``mgt_continues`` is the one case that requires an outcome the specification
+does not spell out for the receiver. The Messages section lets a message
+continue into the next protocol flit, while the slot calendar keeps a message
+without row data in one flit. The case follows the message rule, and B kept
+to it.
+
+These receive rules are not checked, for the reasons given:
+
+* More than four REQ headers in one flit, which cannot happen without
+  breaking a cap on messages ending in the flit, and two ``SNP`` headers,
+  which belong to the coherent build.
+* RSP and MGT ingress full. The specification gives no condition under which
+  the victim holds their entries, so written messages cannot be made to find
+  them full. SNP ingress and an ``SNP`` that continues into the next flit
+  belong to the coherent build, which this file does not run.
+* A continuation without a start, a row message whose length disagrees with
+  its units, and a completion with too many or too few data units. The length
+  of a message follows from its header alone and the format has no
+  continuation marker, so such a flit is read as other messages. What those
+  turn into (reserved opcodes, broken caps, unexpected completions) is
+  covered above.
+* A 32-bit ``CPL_A`` whose two halves differ, for which the specification
+  gives no outcome.
+* A NAK in every flit of the peer. The retry count then depends on how the
+  acks progress, which the specification leaves to timing.
+
 Random soak
 -----------
 
@@ -1310,8 +2271,38 @@ and reference models of the tests above. Each seed picks the wire delay (2,
 100 ppm apart with a two-beat elastic buffer. A run is a chain of epochs
 (``SOAK_EPOCHS``, 10 by default), each of one kind with its own random
 backpressure on every ``s_axi`` and ``m_axi`` channel, failed exclusive
-writes, spread memory latency, CRC errors, ``pcs_rx_err``, dropped flits and
-``pcs_rx`` gaps:
+writes, spread memory latency, CRC errors (up to 3% of flits each way),
+``pcs_rx_err`` on either beat, dropped flits (up to 1% each way) and
+``pcs_rx`` gaps.
+
+Each epoch also sets the link on a quiet wire before its traffic starts:
+
+* The wire delay is the seed's, or in a fifth of the epochs other than
+  timeout 400 cycles each way, about the full-size replay loop. Those
+  epochs carry a quarter of the traffic with bursts of at most 16 beats,
+  because the 32-flit replay buffer then allows about one flit in 30
+  cycles. Runs with the elastic buffer keep the seed's delay, because
+  beats sent after a cut in delay would reach the buffer back to back.
+* ``REPLAY_TIMER``, ``NAK_TIMER``, ``ACK_CFG`` and ``LINK_HOLD`` are written
+  on both sides, in three epochs out of ten with their reset values and
+  otherwise close to the specification's limits. We take the round trip
+  as twice the delay plus 150 cycles. ``REPLAY_TIMER`` is the round trip
+  plus ``ACK_CFG.T`` plus 100, 400 or 2,048, ``NAK_TIMER`` the round trip
+  plus 100, 400 or 1,024, and ``LINK_HOLD`` the round trip plus 64 to
+  1,064. ``ACK_CFG.N`` is 0, 1, 8 or 32 and ``ACK_CFG.T`` 1, 32 or 100.
+  With ``pcs_rx`` gaps or the elastic buffer both timers get 2,048 more,
+  since a wire that delivers below line rate stretches the round trip. A
+  side brought back after ``rst`` gets the same values.
+* In half of the mixed and race epochs ``REPLAY_TIMER`` and then
+  ``ACK_CFG`` are written again under traffic, with the timer covering the
+  old and the new ``ACK_CFG.T``. ``NAK_TIMER`` is written only on a quiet
+  link, because lowering it during a discard is a known issue
+  (``nak_timer_written``).
+* In 40% of the mixed and race epochs the endpoint runs time-sync
+  exchanges every 2^10 cycles under the traffic, which is above the round
+  trip at the long delay.
+
+The epoch kinds are:
 
 * mixed: random bursts of every size, alignment, length and burst type over
   every window kind (misses, each permission, the non-coherent window),
@@ -1320,10 +2311,15 @@ writes, spread memory latency, CRC errors, ``pcs_rx_err``, dropped flits and
 * race: atomics, several compare-and-swaps on one word expecting its
   current value, and reads and writes over six shared rows, scored in arrival
   order at each completer;
-* link reset and rst: ``CTRL.LINK_RESET`` or ``rst`` of one side in
-  mid-traffic, with a read and a write offered in the first cycle after it,
-  which must be taken then (the AR also one cycle later) and complete with
-  SLVERR;
+* link reset: one side's link reset in mid-traffic, by ``CTRL.LINK_RESET``
+  or, in a third of the epochs, by ``pcs_link_up`` held low for 16 to 400
+  cycles. In 60% of them the side's requester is first held idle, and a
+  read and a write are offered in the first cycle after the reset, which
+  must be taken then (the AR also one cycle later) and complete with
+  SLVERR. In the others the reset meets open bursts and W beats on
+  ``s_axi``;
+* rst: ``rst`` of one side alone in mid-traffic, with the first-cycle read
+  and write as above;
 * timeout: reads of rows the memory answers after ``TAG_TIMEOUT`` plus
   ``TAGS``, with ``CNT_TIMEOUT`` and ``CNT_LATE_RSP`` equal to their count and
   no tag left quarantined;
@@ -1333,21 +2329,109 @@ writes, spread memory latency, CRC errors, ``pcs_rx_err``, dropped flits and
 The coherent build adds GO, snoop and snoop-response traffic to a few lines
 with port backpressure and held ``coh_*_rx`` channels, stopped across each
 reset. Every check of every test applies, and the coherence send and
-delivery latencies must never fall below their figures. An epoch that does
-not finish in 100,000 cycles fails the run. Two agents racing on one address
-need the switch testbench, so ``make soak`` also runs ``cas_race`` at the same
-seeds.
+delivery latencies must never fall below their figures. An epoch fails the
+run when no burst completes on either side for 30,000 cycles, or when it runs
+past 400,000 cycles. Losses of a few percent at a long delay keep the
+32-flit replay buffer in recovery most of the time and can stretch an epoch
+several times over. Two agents racing on one address need the switch
+testbench, so ``make soak`` also runs ``cas_race`` at the same seeds.
 
-We ran the soak with six epochs a run (``SOAK_EPOCHS=6``, two runs at a
-time): seeds 2 to 13 of the memory build (962,620 cycles of A, 72 epochs)
+Besides the scoreboard of the pair tests, the soak ties every request on
+``pcs_tx`` to its tag and every completion on ``pcs_rx`` to that request:
+
+* A tag is never sent while a request with that tag waits for its
+  completion, timed-out tags included, nor within ``RESET_QUAR`` x 256
+  cycles of a link reset that found it outstanding.
+* Every completion answers an outstanding tag, with ``CPL_D`` for a read,
+  ``CPL_A`` for an atomic that returns data and ``CPL`` otherwise or for
+  any status other than OKAY. A completer sends at most one completion for
+  each request it took.
+* Every R beat and every B comes after the completions of its pieces on
+  ``pcs_rx``, and carries its piece's status (a B the worst of its pieces),
+  so responses that leave their ID's order are caught even with equal
+  status. The beats of one read piece carry one status. Around a link
+  reset a piece without a completion must answer SLVERR, and one with a
+  completion its status or SLVERR. In timeout epochs a piece may answer
+  SLVERR before its completion.
+* A read taken around a link reset that still goes over the link and
+  returns OKAY must return the memory's data.
+
+Pieces of one row and kind from two bursts that wait at once can swap
+tags without being told apart, so those bursts skip the completion checks.
+
+A register audit closes every epoch. It clears both error status registers
+before the epoch and reads every counter, the status registers and
+``FIRST_ERR`` of both sides before and after it:
+
+* In epochs without a reset, ``CNT_FLIT_TX``, ``CNT_FLIT_RX``,
+  ``CNT_CRC_ERR``, ``CNT_NAK_TX``, ``CNT_REPLAY`` and ``CNT_DUP`` rise by
+  the events on the wire, within 20 cycles of each register read. A replay
+  that a NAK restarts may continue the sequence on the wire, so
+  ``CNT_REPLAY`` may exceed the replays seen there by at most the NAKs
+  received. ``CNT_REFUSED``
+  equals the requests that the window table refuses, ``CNT_ATOM_DONE`` and
+  ``CNT_ATOM_ERR`` the atomics completed OKAY and with a memory error, and
+  ``CNT_ATOM_RETRY`` the exclusive writes the memory failed.
+  ``CNT_RSP_DROP``, ``CNT_LINK_RESET``, ``CNT_MGT_POISON`` and
+  ``CNT_MGT_UNKNOWN`` stay, and so do ``CNT_TIMEOUT`` and
+  ``CNT_LATE_RSP`` outside timeout epochs. ``ERR_UNCOR_STATUS`` stays zero
+  and ``ERR_COR_STATUS`` has exactly the bits whose counters rose.
+* In reset epochs each side that was not itself in ``rst`` takes one or
+  two link resets, as many as ``CNT_LINK_RESET`` counts. The peer of the
+  reset side records ``PEER_RESET`` or, when its replay timer runs out of
+  retries first, ``RETRY_LIMIT``. A reset by ``pcs_link_up`` records
+  ``LINK_DOWN``, and no other uncorrectable error is allowed. The side in
+  ``rst`` must show no uncorrectable error after it comes back.
+* ``FIRST_ERR`` is valid exactly when a status bit is set, and names a set
+  bit. With both bad flits and replays in an epoch, it names the one seen
+  first on the wire, unless they are too close for the wire to tell.
+
+The audit does not check ``CNT_CREDIT_STALL``, ``CNT_ATOM_WAIT``, the
+time-sync and coherence counters, or the flit counters across a link
+reset, where the specification leaves counting in ``INIT`` open.
+
+With the checks and knobs above we ran the ``test_soak`` cases of ``make
+soak`` with six epochs a run, two runs at a time: seeds 14 to 23 of the
+memory build (868,244 cycles of A, 60 epochs) and seeds 7 to 16 of the
+coherent build (1,231,099 cycles, 60 epochs) passed. Among their epochs were
+24 link resets (11 by ``pcs_link_up``, 12 with the requester running), 6
+``rst``, 11 timeout, 17 epochs at the 400-cycle delay and 27 rewrites of the
+timers under traffic. Coherent seed 11 passed before the last scoreboard fix
+below and was not run again. ``cas_race`` was not run at these seeds. A run
+took 2 to 13 minutes on the shared machine.
+
+These runs found three testbench faults and no design fault:
+
+* Memory seed 14, epoch 2. The first soak with the long delay cut the delay
+  from 400 cycles back to 150 in a run with the elastic buffer. The beats
+  sent after the cut waited behind the slower ones and reached the buffer
+  back to back, which overflowed it (53 beats). Such runs now keep their
+  delay.
+* Coherent seed 8, epoch 4, a link reset of B met by a running requester.
+  A write taken after B was ACTIVE again, but before the testbench read
+  that from ``STATUS``, was scored as refused, and its pieces on ``pcs_tx``
+  matched no accepted request. Requests taken in that window now keep both
+  outcomes, and their pieces are awaited on the wire.
+* Memory seed 20, epoch 4, ``rst`` of A. The scoreboard cleared A's
+  completer issue queue one cycle before ``rst``, so the ``m_axi`` AR of row
+  0xa7, issued 16 cycles after its flit, was compared with the request of
+  row 0xae that arrived in that cycle. ``rst`` itself now clears the queue.
+
+Coherent seed 13 also stopped at the old epoch limit of 100,000 cycles in
+its mixed epoch 4 (3% corruption and 1% ``pcs_rx_err`` from B, 1% drops and
+1% ``pcs_rx_err`` from A, 150 cycles of delay), still completing about one
+burst in 1,000 cycles. With the stall limit it finished the epoch after
+133,117 cycles and passed.
+
+Earlier, with the soak before these checks and knobs, seeds 2 to 13 of the
+memory build (962,620 cycles of A, 72 epochs)
 and seeds 2 to 6 of the coherent build (596,784 cycles, 30 epochs) passed,
 and ``cas_race`` passed at seeds 201, 202, 204, 205 and 206. At seed 203 its
 compare-and-swap results matched the arrival order, but the case failed its
 own stimulus check, because no exclusive write drew a forced failure. The
 stimulus now forces one (see the switch tests), and ``cas_race`` passed again
-at seeds 201, 203 and 207 with 2, 1 and 6 forced failures. Seeds 1
-and 7 onwards of the coherent build and 1 and 14 onwards of the memory build
-were not run to the end.
+at seeds 201, 203 and 207 with 2, 1 and 6 forced failures. Seed 1 of both
+builds was not run to the end.
 
 The soak also found that ``RESET_QUAR`` and ``RESP_LIFETIME`` at their reset
 values keep every tag out at a link reset unused for 524,288 cycles, which
@@ -1378,10 +2462,68 @@ arrival order. The wire between every instance and its switch port is the
 link model of the pair tests. Each instance has its own exclusive-capable
 memory.
 
-The switch frees its ingress entries as soon as a message is routed and
-its queues have no bound, so credit starvation at the switch is not
-exercised. A request for a destination that is down is dropped, and its
+Each switch port has its own ingress per channel, and its ``GRANT`` offers
+exactly those sizes (256 REQ, RSP and DAT entries and 4 MGT entries unless a
+test sets others). A routed message holds its entries at its source port
+until the destination port schedules it into a flit, so a source gets its
+credits back only as the switch's egress toward the destination drains.
+Management messages, messages for a destination that is down and messages
+dropped at a link reset free their entries at once. The egress toward each
+endpoint keeps a completion queue and a request queue, each in arrival
+order, and schedules a message only while it holds the endpoint's credits
+for it, so a blocked request never holds back a completion. Requests of one
+source to one destination are forwarded in arrival order. A ``LAYOUT=1``
+endpoint, with 64 tags and 64 completer slots of each kind, never fills the
+default sizes, so only the cases with small grants below starve the switch.
+Credits belong to a link and a channel, not to a destination, so a source
+whose REQ or DAT credits are all held by requests for a blocked destination
+reaches no other destination until they drain. The cases require traffic
+toward idle destinations to flow only from sources that still hold credits.
+
+A test can set, per port:
+
+* the grant, down to one credit per channel (``LEAST`` in
+  ``switch_model.py``). The specification gives no lower bound for the
+  grant, and one credit is the least with which every message can still be
+  sent;
+* a delay from an entry leaving ingress to its credit being counted in the
+  credit unit;
+* a delay of the ``GRANT`` after the endpoint's first flit;
+* stretches in which no message is scheduled toward the endpoint (idle
+  flits with acks and credit units still go), and stretches in which nothing
+  at all is driven on its ``pcs_rx``.
+
+A link reset of a port drops the messages queued toward it and the messages
+it sent that are still queued at other ports. The latter are its unissued
+ingress entries, as they would be in an endpoint. Their sources get the
+credits back, and the port sends its new ``GRANT`` only once its own ingress
+is empty. A request for a destination that is down is dropped, and its
 requester completes it by tag timeout. Time-sync requests are not answered.
+
+Credits are checked on every port's wire by the credit audit of the pair
+tests. For each direction and channel it counts the messages sent against
+the grant received, less the credits returned in the credit units
+received, and flags a side that sends past its grant or returns more
+credits than it was sent. The switch port also flags a message that arrives
+with its ingress full, a protocol flit from the endpoint before the
+switch's ``GRANT``, and any message ahead of the endpoint's own ``GRANT``.
+The starvation cases require every credit back at rest, waiting up to 640
+cycles for it because a credit unit lost on a quiet link is sent again only
+after 255 quiet cycles, and check that the sources really ran dry: the audit's count of messages outstanding must
+reach the grant of REQ or DAT (of RSP in ``starve_responses``, of DAT in
+``dat_starved_reads``). Each case draws its link delays (4 to 32 cycles per
+direction) and its memories' ready and response gaps (up to 20%) from its
+seed, so that other seeds meet the limits at other times. With grants of
+one and two MGT credits the endpoints also used every MGT credit they held.
+
+The ten starvation cases below take about 175 CPU-seconds in all, the
+longest ``starve_random`` and ``starve_held_egress`` at 36 and 35, measured
+per case by ``pytest dv/switch/test_switch.py -n 2`` while three layouts
+ran. Each also passed at
+seeds 201 to 206, and ``starve_random`` at seeds 301 to 332 and 401 to
+432, run by hand outside ``make test``. With one DAT credit too
+many returned to A on purpose in a local copy of the model,
+``starve_slow_destination`` failed on A's first write without a credit.
 
 We do not check the endpoint's init echo count through the switch. The link
 model dates the endpoint's exit from ``INIT`` by its own count, a few cycles
@@ -1425,6 +2567,69 @@ arriving in between is wrongly taken as closing the echo window.
      - one ARID and one AWID spread over a slow B (with a row that answers
        SLVERR) and a fast C. R bursts and B responses come back in request
        order
+   * - ``starve_slow_destination``
+     - grants of 6 REQ, 6 RSP, 4 DAT and 2 MGT credits. A and C each send 48
+       full-row writes (three versions of 16 rows, one AWID per row) and 8
+       reads to B while B's ``m_axi`` takes nothing, until both hold no REQ
+       or DAT credit. B then reads 16 rows from each and writes 8. These
+       must complete while A and C are still dry, and A and C must still be
+       dry 3,000 cycles later. After B's memory is released every response
+       is OKAY with its data, every row holds the last version of its AWID,
+       and each row was written and read on B's ``m_axi`` exactly as often
+       as it was requested
+   * - ``starve_held_egress``
+     - the same grants, every credit counted 150 cycles late, and for 15,000
+       cycles the switch schedules nothing toward B for 2,000 of every 3,000
+       cycles and drives nothing on B's ``pcs_rx`` for 600 of every 5,000.
+       A and C write and read B while B writes and reads A and C, with the
+       checks above. Then B's ``pcs_rx`` is held for 2,600 cycles while A
+       writes B and B reads and writes C, so B's replay timer runs out and
+       the switch must see B's replayed flits as duplicates
+   * - ``least_credits``
+     - one credit per channel on every port. Every instance sends 40
+       requests to each other one: writes of 128, 256 and 512 bytes, some
+       with random strobes, reads of 128, 256 and 512 bytes, and atomic
+       store, load, swap and compare on a 64-bit and a 32-bit word. Data,
+       final memory and atomic results follow the arrival order, and no
+       endpoint had more than one REQ or DAT message outstanding
+   * - ``starve_replay``
+     - ``starve_slow_destination``'s flood with B's memory ready one cycle
+       in ten, and 2% of flits corrupted and 1% dropped both ways on A's and
+       C's ports, credit units included. Both link layers of both ports
+       replay while dry, nothing is lost or repeated, and no link resets
+   * - ``starve_link_reset``
+     - A and C flood B, whose ``m_axi`` is held, and A's link is reset while
+       it is dry. The switch drops A's requests still queued toward B and
+       holds its new ``GRANT`` 600 cycles, before which A sends no protocol
+       flit. Some of A's requests must still be queued at the switch at
+       the reset and some of its writes must complete with SLVERR. The new
+       grant equals the old one, and after it A's new traffic and all of C's
+       complete OKAY
+   * - ``starve_responses``
+     - for 6,000 cycles the switch schedules nothing toward A while A reads
+       56 rows from B, so B holds no RSP credit. B's 16 reads and 16 writes
+       to C must complete within the stretch, with B still dry at its end
+   * - ``dat_starved_reads``
+     - A has 16 REQ and RSP credits and one DAT credit, each counted 400
+       cycles late, and writes 16 rows to B. Its 16 reads of C must finish
+       within 3,000 cycles with at least four of the writes still waiting
+       for DAT, because a source is considered only while it holds its own
+       credits
+   * - ``starve_random``
+     - ``least_credits``' traffic, 30 requests per pair, with everything
+       else drawn from the seed: grants of 1 to 8 REQ and RSP, 1 to 6 DAT
+       and 1 to 4 MGT credits per port, credit return delays of 0, 40 or
+       200 cycles, memory latencies of 10, 60 or 200 cycles, one memory's
+       ``m_axi`` held for 500 to 3,000 cycles, and on each port by chance
+       held egress, a held wire and 1% of flits corrupted both ways. No
+       link resets
+   * - ``starve_destination_reset``, ``starve_destination_rst``
+     - B's link is reset, or its ``rst`` pulsed, while A and C are dry on
+       it, with ``TAG_TIMEOUT`` at 4,000 and B's new ``GRANT`` held 600
+       cycles. For the link reset B's memory is released 1,500 cycles into
+       the reset, because B grants only once the writes it issued have
+       their data. All 72 requests end, at least one with SLVERR, every
+       credit comes back, and new traffic from A and C to B completes OKAY
 
 Coherent-attach build
 ---------------------
@@ -1589,6 +2794,334 @@ Measured with ``pytest dv/coh``:
      - RSP credits, tracker entries and the output stage of two: 50 at
        ``LAYOUT=1``, 322 at full size
      - 50 and 322, the credits and tracker plus the output stage of two
+   * - GO and SRSP send latency, bursts of ten under writes
+     - exactly 17
+     - 17 in all 60 and 60 messages of ``go_snoop_interleaved_full_rate``
+   * - SNP send latency, the same run
+     - exactly 18
+     - 18 in all 60 messages, one of each kind taken per flit
+   * - send latency one message at a time up to the last credit
+     - exactly 17 and 18
+     - 17 for all 28 GOs and 36 SRSPs, 18 for all 22 snoops of
+       ``rx_held_each_channel``
+   * - GO delivery latency, the same run
+     - exactly 10
+     - 10 in all 78 GOs. An SRSP behind the GO of its flit took 11, a snoop
+       in the flit of a GO 13, where the figure does not apply
+   * - snoops taken with ``coh_snp_rx`` held
+     - SNP credits, stage and pool: 22
+     - 22
+   * - SRSPs taken with ``coh_srsp_rx`` held and two read completions in RSP
+       ingress
+     - stage, 30 credits and the queue: 34
+     - 34
+   * - GOs taken with ``coh_go_rx`` held and seven other entries in RSP
+       ingress
+     - stage, 26 credits and the tracker: 44
+     - 44
+
+Coherent-attach rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The table lists every rule that the interface specification gives for the
+coherent-attach build, with the tests that check it. Where it says every
+test, the coherence model and the wire monitor do the check in every test of
+``dv/coh``. The cases in ``dv/coh/test_rules_coh2.py`` were written for the
+rules that no test checked, or checked at one easy point only. They run at
+``LAYOUT=1`` on the builds of ``test_coh.py``, with ``COHERENT_B=0`` for the
+two cases with a memory-build peer, and every case ends with the checks of
+every test. Each new case also fails if a GO and a snoop are ever taken in
+the same cycle on either side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - tests
+   * - memory build: coherence outputs held at zero, inputs ignored, zero
+       SNP credits granted, coherence registers absent
+     - ``memory_build_port``
+   * - every header carries this side's agent ID as source and the port's
+       ``agent`` as destination, ``agent`` on receipt is the source, ``txn``,
+       ``type`` and ``line`` carried unchanged, unused bits zero
+     - every test, ``coh_fields_at_limits`` (every field at its extremes,
+       destinations other than the peer's own ID), ``coh_agent_id_regrant``
+       (a new agent ID granted at a link reset)
+   * - tracker of 16 (64 at full size), ``coh_go_tx_ready`` low while it is
+       full, GOs sent and delivered in acceptance order
+     - every test, ``go_tracker_full`` (both sizes),
+       ``rx_held_each_channel``, ``link_reset_every_stage``
+   * - a snoop is not offered while the tracker holds an earlier GO to its
+       line, or one of the same cycle
+     - ``snoop_behind_go_no_credit``, ``ce8_snoop_overtakes_go``,
+       ``dr04_snoop_behind_70_gos``, ``snoop_behind_gos_many_lines`` (two
+       GOs to the line among GOs to others, sent one credit at a time)
+   * - pool of 4 (8 at full size), ``coh_snp_tx_ready`` low while it is full
+     - ``go_tracker_full`` (pool full of held snoops, both sizes),
+       ``snoops_taken_snp_held`` (pool full for want of SNP credits, both
+       sizes), ``rx_held_each_channel``, ``snoop_pool_order``
+   * - the oldest snoop that no GO holds back goes first, snoops to one line
+       keep their order
+     - every test (order per line), ``snoop_pool_order``,
+       ``snoop_behind_gos_many_lines``
+   * - SRSP queue of two, SRSPs in acceptance order
+     - every test (order), ``rx_held_each_channel``,
+       ``link_reset_every_stage``
+   * - GO and SRSP taken only where a flit can start at ``t+17``, a snoop at
+       ``t+18``, so under back-to-back flits one of each per flit on
+       alternate cycles
+     - ``coh_latency_under_writes``, ``go_snoop_interleaved_full_rate``
+   * - a GO or SRSP waiting on a quiet link is taken in the next cycle
+     - ``coh_quiet_link_edges``
+   * - a GO and a snoop are never taken in one cycle, and a GO presented no
+       later than a snoop to its line is taken first
+     - every new case, ``go_snoop_interleaved_full_rate`` (pairs presented
+       together), ``snoop_behind_waiting_go`` (the GO waits on a full
+       tracker), ``go_snoop_one_cycle_link_down`` (link not ``ACTIVE``)
+   * - at most one ``GO``, ``SNP`` and ``SRSP`` of the port per flit, in that
+       order
+     - every test
+   * - each coherence message leaves as its own credits allow
+     - ``snoop_behind_go_no_credit``, ``rx_held_each_channel``
+   * - full rate of one of each kind per flit
+     - ``coh_full_rate``, ``go_snoop_interleaved_full_rate`` (under writes)
+   * - a snoop counts the GOs unpacked before it, one earlier in its own flit
+       included, and is delivered only after them
+     - every test, ``dr04_snoop_behind_70_gos``,
+       ``snoop_counts_go_in_its_flit``, ``go_counts_across_replay``
+       (duplicate flits from a replay)
+   * - snoops delivered in arrival order, GOs and SRSPs in the order of RSP
+       ingress, where one at the head holds back the completions behind it
+     - every test (order), ``rx_held_each_channel``
+   * - an output stage of two per ``coh_*_rx`` channel, its credit freed on
+       entry, ``COH_SNP_CREDIT`` counting GOs in the stage
+     - ``go_tracker_full``, ``rstprep_coh_held``, ``rx_held_each_channel``
+       (exact counts on each channel), ``link_reset_every_stage``
+   * - ``COH_STATUS`` and ``COH_SNP_CREDIT`` fields
+     - ``go_tracker_full``, ``coh_mixed_backpressure`` (bounds),
+       ``rx_held_each_channel``, ``link_reset_every_stage``,
+       ``snoop_pool_order``, and at rest in every case that calls the
+       register check
+   * - ``CNT_GO_TX`` and ``CNT_SNP_HELD``
+     - the register check of ``coh_random`` and others,
+       ``go_tracker_full``, ``snoop_behind_gos_many_lines``,
+       ``go_snoop_interleaved_full_rate`` (exact counts),
+       ``link_reset_at_grant`` (a GO granted and lost at a link reset is
+       counted)
+   * - send latencies of 17 and 18 and the delivery latency of 10
+     - ``coh_latency``, ``coh_latency_under_writes``,
+       ``go_snoop_interleaved_full_rate``, ``rx_held_each_channel`` (up to
+       the last credit), ``coh_quiet_link_edges`` (a snoop right after the
+       grant of a GO to its line)
+   * - ready low in ``rst`` and in the link reset cycle, valid low from the
+       second cycle of ``rst`` and in the link reset cycle
+     - ``rst_root_held``, ``rstprep_coh_held``, ``rst_endpoint_inflight``,
+       ``rst_first_cycle_coh`` (ready in the first cycle of ``rst``)
+   * - a message presented in the first cycle after a reset is taken,
+       dropped and counted
+     - ``link_reset_coh``, ``rst_one_side_coh`` (GO),
+       ``link_reset_every_stage`` (GO, SRSP and snoop),
+       ``link_reset_at_grant``
+   * - messages sent only in ``ACTIVE`` and ``RSTPREP`` to a peer with a snoop
+       channel, others taken, dropped and counted
+     - ``coh_drop_down`` (``DOWN``), ``coh_drop_during_bringup`` (``INIT``,
+       ``BOOT`` and ``CAP``), ``memory_build_peer``, ``rstprep_coh_held``
+   * - a link reset drops and counts every message this side holds, and
+       loses uncounted those granted or on the wire
+     - ``link_reset_every_stage`` (exact counts with every place full),
+       ``link_reset_at_grant`` (a GO and a snoop in each place at the
+       calendar), ``link_reset_coh``, ``rst_root_held``,
+       ``rst_endpoint_inflight`` (bounds)
+   * - nothing is delivered across a link reset, GO counts start again at
+       zero
+     - every test, ``link_reset_every_stage``, ``link_reset_coh``
+   * - ``rst`` clears all of it, counters included
+     - ``rst_root_held``
+   * - ``AxUSER`` requests complete with SLVERR in the memory build, without
+       a message
+     - ``memory_build_port``, ``memory_peer_coherent_requests``
+   * - a coherent request to a non-coherent window gets SLVERR in both
+       builds, and the coherent build logs and counts it
+     - ``coh_refuse_log``, ``coherent_to_noncoh_window``,
+       ``coherent_window_edges`` (pieces on both sides of a window edge,
+       atomics), ``memory_peer_coherent_requests`` (memory-build completer)
+   * - a coherence opcode at a memory build, and a ``SNP`` continuing into the
+       next flit, are protocol errors
+     - ``coh_opcode_at_memory_build``, ``coh_snoop_split``
+   * - SNP credits conserved, the ``GRANT`` carrying the SNP ingress size
+     - every test, ``snoops_taken_snp_held`` (both sizes)
+
+The new cases, with the CPU seconds of one run of ``pytest -n 2
+dv/coh/test_rules_coh2.py`` on the shared 8-core machine with the builds in
+place (190 seconds in all, 163 seconds of wall time). ``make test`` runs
+the same cases. ``snoops_taken_snp_held`` runs at both sizes, the layout size
+first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``snoop_behind_gos_many_lines``
+     - GO(X), GO(Y), GO(X) and GO(V) in the tracker without RSP credits,
+       then snoops to X, Z, Y and W. Z and W leave at once and X and Y stay
+       (tracker 4, pool 2). With credits released one at a time, SNP(Y)
+       leaves after GO(Y) and SNP(X) only after the second GO(X). Z and W
+       are delivered after the GOs ahead of them, and ``CNT_SNP_HELD`` rises
+       by exactly 2
+     - 7.2
+   * - ``go_snoop_interleaved_full_rate``
+     - six bursts of ten GOs, ten snoops and ten SRSPs offered at once while
+       A's flits run back to back under 256-byte writes, and 18 pairs of a
+       GO and a snoop to one line presented in the same cycle. Every GO and
+       SRSP leaves at 17 and every snoop at 18, each burst is taken one per
+       flit, the GO of a pair first, every GO is delivered at 10 and
+       ``CNT_SNP_HELD`` rises by one per pair
+     - 10.6
+   * - ``coh_quiet_link_edges``
+     - GOs and SRSPs on a quiet link are taken one cycle after they are
+       presented. A snoop presented one to eight cycles after a GO to its
+       line leaves at 18 and is not counted held once the GO is granted
+     - 8.4
+   * - ``rx_held_each_channel``
+     - B holds ``coh_snp_rx``, then ``coh_srsp_rx``, then ``coh_go_rx``. With
+       the snoops held, A takes exactly 22 (16 SNP credits, the stage and the
+       pool), ``COH_STATUS`` and ``COH_SNP_CREDIT`` show them, and 40 GOs and
+       40 SRSPs are delivered and B's reads complete meanwhile. With an SRSP
+       at the head of RSP ingress, B's reads behind it wait, snoops are still
+       delivered, and A takes exactly 34 SRSPs. With a GO at the head, SRSPs,
+       reads and snoops behind it wait and A takes exactly 44 GOs. Every
+       message sent one at a time leaves at its figure, the last credit
+       included
+     - 12.4
+   * - ``link_reset_every_stage``
+     - 18 snoops in B's SNP ingress and stage, 20 GOs and 14 SRSPs in its RSP
+       ingress and GO stage, and at A a full tracker, a full pool (two
+       snoops held by GOs, two by credits) and a full SRSP queue. A's link
+       reset counts exactly 24 (with a GO and an SRSP taken in its first
+       cycle) and B's peer reset 50 to 52. A link reset at rest counts only
+       the snoop taken in its first cycle, and new GOs and snoops flow after
+     - 11.8
+   * - ``link_reset_at_grant``
+     - a GO and then a snoop offered from 25 cycles before a written link
+       reset to just after it, 13 times. Each one still in the tracker or
+       pool is counted, each one granted and not yet on ``pcs_tx`` is lost
+       uncounted, and each whose flit had begun is delivered.
+       ``CNT_GO_TX`` counts every GO granted, the lost ones included
+     - 46.4
+   * - ``coh_fields_at_limits``
+     - ``txn``, ``type``, ``line`` and destination at their extremes both
+       ways, with destinations other than the peer's ID
+     - 6.2
+   * - ``snoops_taken_snp_held`` (both sizes)
+     - each ``GRANT`` carries the SNP ingress size. With B holding
+       ``coh_snp_rx`` A takes exactly 22 snoops at the layout size and 74 at
+       full size (SNP credits, stage and pool), and ``COH_STATUS`` and
+       ``COH_SNP_CREDIT`` show them
+     - 4.9 and 7.9
+   * - ``snoop_counts_go_in_its_flit``
+     - a snoop and then a GO to another line, zero to three cycles apart,
+       with B holding ``coh_go_rx``. Where the two share a flit the snoop
+       waits for the GO
+     - 5.3
+   * - ``snoop_behind_waiting_go``
+     - GO(X) waits on a full tracker, and SNP(X) presented after it is not
+       taken before it and is delivered after it
+     - 5.5
+   * - ``snoop_pool_order``
+     - SNP and RSP credits out, the pool holding S1 to P, S2 to Q behind
+       GO(Q), S3 to P and S4 to R. With one SNP credit at a time they leave
+       as S1, S3, S4, and S2 only after GO(Q)
+     - 7.3
+   * - ``rst_first_cycle_coh``
+     - B's agent keeps a GO, a snoop and an SRSP valid as ``rst`` of B rises.
+       Every ``coh_*_tx_ready`` is low in the first cycle of ``rst``, and the
+       link comes back after A's peer reset. It uses
+       ``GslCohModelOwnReset``, as the cases of ``test_coh_mixed.py`` do
+     - 7.2
+   * - ``go_snoop_one_cycle_link_down``
+     - a GO and a snoop presented in the same cycle on a ``DOWN`` link,
+       before the link is enabled and after a written link reset, to another
+       line and to the GO's own line. Both must be taken and dropped in
+       different cycles, the GO first
+     - 7.1
+   * - ``coh_drop_during_bringup``
+     - messages offered on both sides from ``LINK_EN`` through ``INIT``,
+       ``BOOT`` and into ``CAP`` are all counted in ``CNT_COH_DROP`` and never
+       delivered
+     - 4.5
+   * - ``go_counts_across_replay``
+     - 12 GOs and 12 snoops to other lines with B holding ``coh_go_rx`` and
+       every flit from B to A dropped for 700 cycles, so A's replay timer
+       (300 cycles) sends again flits that B has taken (``CNT_DUP`` rose by
+       24 in two replays). No snoop is delivered while the GOs are held, all
+       arrive once after, and ``CNT_GO_TX`` counts each GO once
+     - 5.5
+   * - ``coh_agent_id_regrant``
+     - the root grants the endpoint a new agent ID (0x2C7) at a written link
+       reset. ``STATUS.AGENT_ID`` shows it, and every coherence message after
+       it carries it as source on the wire and on delivery
+     - 7.3
+   * - ``coherent_window_edges``
+     - four-row coherent reads and writes across the edge of a non-coherent
+       window into a coherent one, plain bursts over the same rows, and
+       coherent atomics to the non-coherent window. Refused pieces get
+       SLVERR and the others OKAY, ``CNT_COH_REFUSED`` and ``CNT_REFUSED``
+       count three pieces and the atomic, and ``COH_REFUSE_LOG`` logs the
+       first piece, after a clear the atomic, and after another a read with
+       address bit 41 set, with bits 39 to 8 in ``COH_REFUSE_ADDR``
+     - 5.5
+   * - ``memory_peer_coherent_requests`` (``COHERENT_B=0``)
+     - A's coherent reads, writes and atomics run at a memory-build B with
+       ``AxUSER`` set on its ``m_axi``, those to its non-coherent window are
+       refused and counted in ``CNT_REFUSED``, and B's own ``AxUSER``
+       requests complete with SLVERR without a message
+     - 6.2
+   * - ``coh_opcode_at_memory_build`` (``COHERENT_B=0``)
+     - a ``GO``, an ``SRSP`` and a ``SNP`` written into A's flits to a
+       memory-build B. Each gives a link reset with ``PROTOCOL`` at B and
+       ``PEER_RESET`` at A
+     - 12.9
+
+Every new case passes. ``go_snoop_one_cycle_link_down`` first failed: on a
+link that is not ``ACTIVE`` port A took the GO and the snoop of each pair in
+the same cycle (cycles 31, 72, 1,740 and 1,781 of A), where the
+specification says a GO and a snoop are never taken in one cycle. Both
+messages were dropped and counted, so nothing reached the peer out of
+order. The drop path of ``gsl_coh`` now keeps ``coh_snp_tx_ready`` low while
+any GO is valid outside ``ACTIVE``. The ordering table of the specification
+had also given an outcome for a GO and a snoop to one line accepted in the
+same cycle, and now gives the GO first, as the port rules do.
+
+Where the specification gives no figure, the cases saw the following:
+
+* On a quiet link a snoop presented in the first cycles after a GO to its
+  line was taken three cycles after the GO, in the cycle of the GO's grant,
+  and was not counted in ``CNT_SNP_HELD``. The next-cycle handshake is
+  stated for GOs and SRSPs only. With A's flits back to back every snoop
+  presented together with a GO to its line was counted.
+* B's peer reset counted the two snoops of its ``coh_snp_rx`` stage (52),
+  which the specification leaves open.
+* An SRSP behind a GO of the same flit was delivered 11 cycles after the
+  flit, and a snoop sharing a flit with a GO 13 cycles after it. The
+  figure of 10 covers neither.
+* A snoop taken four cycles before a link reset, whose grant would fall in
+  the link reset cycle, was dropped and counted. ``link_reset_at_grant``
+  accepts either at that cycle.
+
+Not checked:
+
+* the cycle in which ``CNT_COH_DROP`` rises (one after the link reset),
+  since an APB read sees it four cycles later at the earliest;
+* the new cases at full size, other than ``snoops_taken_snp_held``. Of the
+  older cases ``go_tracker_full`` and ``dr04_snoop_behind_70_gos`` run
+  there;
+* what a receiver does with a message whose destination is not its own
+  agent ID. The specification gives no rule, and ``coh_fields_at_limits``
+  requires such messages to be delivered like any other;
+* the duty of the local agent to take ``coh_go_rx`` and ``coh_srsp_rx``
+  without waiting, which the held cases break on purpose.
 
 Unit testbench for gsl_xfr
 --------------------------
@@ -1780,6 +3313,214 @@ only in the third way, through the offset.
 In every exchange of these runs ``t1`` to ``t4`` equal the timebase at the
 pins the specification names, and the offset first shows on ``tb_ns`` 44
 cycles after the last beat of the response.
+
+Timebase and time-sync rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_rules_time.py`` checks the timebase and time-sync rules that
+the tests above reach only at one easy point or not at all. It runs on the
+testbench of ``test_time.py`` (A the root, B the endpoint, the event-driven
+link with a fixed delay) and shares the ``top_layout1`` build. In every case
+with a link, each exchange is followed through the sync model as in
+``test_time.py``, so the stamps, the number, the offset, the step 44 cycles
+after the response, the increment before and after and ``tb_locked`` are
+compared exactly. The table gives the CPU seconds of one run with two pytest
+workers on the shared machine (176 seconds in all, 121 seconds of
+wall time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - CPU s
+   * - ``tb_incr_extremes``
+     - without a link, increments of 0, 2^-32 ns, 0xFFFFFFFF, 1 ns, 255 ns,
+       the largest value and 128 ns plus 2^-32 at both sides. The timebase
+       adds exactly the written value in every cycle, ``TSYNC_INCR`` reads
+       it, and each register write changes the step once, from the old
+       value straight to the new one
+     - 2.7
+   * - ``incr_written_mid_exchange``
+     - ``TB_INCR_FRAC`` changed at the locked endpoint with its request on
+       the wire, in the middle of a rate window. ``TSYNC_INCR`` reads the
+       new value at once, and the exchange steps by its exact offset on top
+       of it. Then the root's ``TB_INCR_FRAC`` is changed with a request on
+       the wire: the root adds the new value in every cycle while it
+       answers, and ``t2`` and ``t3`` still equal its timebase at the pins
+     - 11.6
+   * - ``link_reset_before_step``
+     - a link reset of the endpoint written after the last beat of a
+       response, so that it lands 5, 24 and 43 cycles after the beat. The
+       timebase must either step by the exact offset 44 cycles after the
+       beat or add its increment throughout, ``tb_locked`` falls,
+       ``TSYNC_INCR`` is kept, and the first request after it is number 1.
+       The exchange was dropped at 5 and 24 cycles and applied at 43
+     - 29.3
+   * - ``link_reset_mid_turnaround``
+     - a link reset of the root a few cycles after a request reaches it,
+       before its answer can leave, and then one of the endpoint with the
+       response on the wire. The root sends no response after its link
+       reset and adds its increment in every cycle. The endpoint, in
+       ``DOWN`` when the response arrives, never steps. Each time
+       ``tb_locked`` falls and the next request is number 1
+     - 21.6
+   * - ``window_loss_positions``
+     - one flit lost by corruption at four points of the rate windows: the
+       response of the second exchange after the start (the last of the
+       first start-up window), the request of the fourth exchange of a full
+       window, the response of the last one and at once the response of the
+       exchange that would open the next window. Every later exchange gives
+       the model's increment, and B locks again with the counters equal to
+       the model's
+     - 19.5
+   * - ``root_role_both_or_neither``
+     - ``TSYNC_CFG.EN`` set on both sides with neither side root (the link
+       was in ``BOOT`` when read), then with both root (in ``DOWN``). No
+       time-sync message is sent, ``tb_locked``, ``STATUS.TB_LOCKED`` and
+       ``TSYNC_STATUS`` bits 9:8 stay clear, and each timebase adds its own
+       increment in every cycle
+     - 9.0
+   * - ``first_request_at_start``
+     - starts made by setting ``TSYNC_CFG.EN`` and by clearing
+       ``CTRL.ROOT`` on a quiet link, twice each. The first request's first
+       beat must follow the end of the register write by 14 to 18 cycles:
+       the calendar's 14, up to two cycles for the write to take effect and
+       one flit already placed. It came 17 cycles after every write
+     - 7.7
+   * - ``tb_frac_read_across_step``
+     - ``TB_FRAC``, ``TB_NS_LO`` and ``TB_NS_HI`` read at the endpoint
+       throughout the 72 cycles after three responses, so that reads fall
+       on the cycle of the step. Every time read equals the pins in one
+       cycle of the ``TB_FRAC`` access
+     - 9.7
+   * - ``rate_window_j_edges`` (J = 0 and 7)
+     - K = 7 over an 8-cycle wire, 2^K just above the round trip, through
+       both start-up windows and into the next. At J = 7 the start-up
+       intervals are 2^14 cycles and the next rate update follows 128
+       exchanges after the second. At J = 0 every exchange updates the
+       rate, and the increment moves when the stamps slip by a cycle. The
+       agreement check is off in this case, since the specification states
+       it only at K = 14 and J = 3, and at J = 0 the rate overshoots after
+       a slip
+     - 9.8 and 34.5
+   * - ``lock_offset_edges``
+     - both clocks on one period and in phase, so that ``t4`` is known when
+       the root's flit leaves. Responses rewritten to give offsets of
+       exactly the increment, one 2^-32 ns less, and the same negative. One
+       2^-32 ns inside the increment the lock holds. At the increment it
+       falls and ``CNT_TSYNC_UNLOCK`` counts one
+     - 9.4
+   * - ``lock_run_across_loss``
+     - the lock cleared by a response with ``t2`` 20 ns late, then one good
+       exchange, one lost by a corrupted response and two more good ones.
+       ``tb_locked`` is clear after the first of these and set after the
+       second, so the loss neither ends the run of three nor counts in it
+     - 11.6
+
+Every case passed in the last run.
+
+The rules of the timebase and time sync (interface specification, Timebase,
+and the time-sync registers) and the tests that check them. "Every time
+test" means the exchange checks of ``test_time.py``, which this file
+shares.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - checked by
+   * - ``rst`` clears the timebase, three edges at zero, then the increment
+     - ``test_time.py`` ``rst_one_side``, ``free_run``
+   * - the root adds ``{TB_INCR_NS, TB_INCR_FRAC}`` in every cycle, at any
+       value
+     - ``free_run``, ``tb_frac_read_one_time``, ``tb_incr_extremes``,
+       ``incr_written_mid_exchange``
+   * - ``TB_FRAC`` latches ``TB_NS_*``, one time of the pins
+     - ``tb_frac_read_one_time``, ``tb_frac_read_across_step``
+   * - a link reset keeps the time and the corrected increment
+     - ``registers_across_link_reset``, ``timebase_kept_across_link_reset``,
+       ``link_reset_before_step``
+   * - the increment is reloaded only on a changed value, also with an
+       exchange open
+     - ``tb_incr_same_value``, ``tb_incr_extremes``,
+       ``incr_written_mid_exchange``
+   * - exchanges only with ``EN`` set, ``ROOT`` clear and the link
+       ``ACTIVE``, the first request offered at the start
+     - ``first_request_at_start``, ``lock_set_clear``, ``tsync_stops_in_rstprep``,
+       ``timebase_kept_across_link_reset``, ``tsync_number_wrap``,
+       ``root_role_both_or_neither``
+   * - intervals of 2^(K+J) until two rate updates, then 2^K
+     - every time test (16 cycles of slack), ``tsync_j_limit``,
+       ``tsync_k_written_down``, ``rate_window_j_edges``
+   * - exchange numbers, wrapping, 1 after a link reset or ``rst``
+     - ``tsync_number_wrap``, ``timebase_kept_across_link_reset``,
+       ``rst_one_side``, ``link_reset_before_step``
+   * - ``t1`` to ``t4`` at the pins named
+     - every time test, ``dv/time``
+   * - the root answers with the request's number and never moves its own
+       time, a busy root drops the request
+     - every time test, ``tsync_stale``, ``incr_written_mid_exchange``,
+       ``link_reset_mid_turnaround``
+   * - the offset, rounded down, and its step 44 cycles after the response
+     - every time test, ``lock_offset_edges`` (exact offsets of either sign)
+   * - rate windows, a window whose last exchange is lost closes
+     - every time test, ``window_loss_positions``, ``rate_window_j_edges``
+   * - ``tb_locked`` after three offsets strictly inside the increment,
+       cleared by a larger one
+     - ``lock_set_clear``, ``lock_offset_edges``, ``lock_run_across_loss``
+   * - ``tb_locked`` cleared by a link reset, ``rst`` or the end of the
+       conditions
+     - ``link_reset_mid_exchange``, ``rst_one_side``, ``lock_set_clear``,
+       ``timebase_kept_across_link_reset``, ``link_reset_before_step``
+   * - replayed time-sync messages ignored, an open exchange lost at the next
+       tick, stale responses
+     - ``tsync_crc_replay``, ``tsync_nak_scheduled``,
+       ``tsync_replayed_credits``, ``tsync_lost_every_exchange``,
+       ``tsync_stale``, ``tsync_wrong_number``, ``window_loss_positions``
+   * - a link reset or ``rst`` abandons the open exchange and starts again
+     - ``link_reset_mid_exchange`` (request on the wire),
+       ``link_reset_mid_turnaround`` (request at the root, response on the
+       wire), ``link_reset_before_step`` (response received),
+       ``rst_one_side``
+   * - K above 24 acts as 24, J above 7 as 7
+     - ``tsync_j_limit``
+   * - agreement within one cycle, delays 100 to 5,000 cycles, 100 ppm
+     - ``sync_agreement``, ``dv/model/test_timemodel.py``
+   * - ``TSYNC_OFFSET``, ``TSYNC_STATUS``, ``CNT_TSYNC_*``
+     - ``tsync_offset_register``, ``tsync_number_wrap``, the counter check of
+       every time test, ``lock_offset_edges``
+
+The specification leaves three outcomes open here, and the cases accept what
+a user of the block would expect:
+
+* It does not say whether a link reset between the last beat of a response
+  and the step of its offset drops the exchange or applies it.
+  ``link_reset_before_step`` accepts either but nothing in between, and logs
+  which.
+* It does not say whether an exchange lost between two good ones ends the
+  run of three that sets ``tb_locked``. The run counts completed exchanges,
+  so we read it as going on, and ``lock_run_across_loss`` checks that.
+* It does not say whether a reload of the increment restarts the rate
+  window. The sync model keeps the window, and in
+  ``incr_written_mid_exchange`` the design agrees with it on every later
+  exchange.
+
+These rules are not checked:
+
+* K of 24 and more, beyond the first request, since 2^24 cycles is beyond a
+  simulation.
+* K below 5, where the ticks may come faster than the request flits can
+  leave. The specification gives no outcome for that.
+* The exact cycle of the first request after a start. The specification
+  gives no figure from a register write to the start, so
+  ``first_request_at_start`` allows 14 to 18 cycles. A start by the link
+  entering ``ACTIVE`` is not timed, because only a read of ``STATUS`` shows
+  that cycle.
+* A request dropped by a busy root, which ``tsync_stale`` checks only as
+  answered or counted stale.
+* The agreement target at other K and J than the chosen ones, which the
+  specification does not claim.
 
 Cover points
 ------------
@@ -2263,6 +4004,14 @@ The proofs assume these rules on the inputs:
    * - the packer schedules only as above (built into the model)
      - scheduling against ``lt_stop`` and ``REPLAY_DEPTH``, and the 14-cycle
        calendar (Replay, Slot calendar and latencies)
+   * - in ``credit_cadence``, the link state takes its states in order, and
+       only a link reset returns it to ``DOWN``
+     - the states and their changes (Link state and link reset)
+   * - in ``credit_cadence``, nothing is scheduled before ``BOOT``, and a
+       protocol flit is marked for a credit unit (``xt_flit_cu``) exactly
+       when its number is a multiple of 8
+     - ``INIT`` sends init flits only (Link state and link reset), and the
+       flits that carry a credit unit (Credit unit)
 
 The replay start is proved from ``lr_peer_nak`` to the first replayed beat on
 ``pcs_tx`` (21 cycles) and the link fields from the last beat on ``pcs_rx`` to
@@ -2338,6 +4087,66 @@ a time under a load of about 15, in which the other five passed as well
 (``delivery`` 28 s, ``replay_time`` 20 s, ``buffer`` 12 s, ``retry_limit``
 10 s, ``restart`` 10 s).
 
+The credit unit cadence is proved on ``gsl_link_tx`` alone, with its own
+harness ``link_tx_cadence.sv`` (``credit_cadence``). A credit unit header is
+a flit in stage A of the transmitter that takes ``cr_cu`` into its credit
+unit, which is an idle flit or a protocol flit numbered a multiple of 8. We
+call the link quiet while it is past ``INIT``, no replay is under way and no
+init flit is owed to the peer. A replay is under way from the NAK or timer
+trigger until its last flit is launched (``replay_busy``), and an init flit
+is owed from ``mg_init_echo`` until it is launched. The proof asserts two
+properties:
+
+* While the link is quiet, a count on ``cr_cu`` that differs from the count
+  in the last credit unit header gets a credit unit header within 29 cycles.
+  The count of cycles starts again whenever the link is not quiet.
+* Every credit unit header puts its first beat on ``pcs_tx`` three cycles
+  later with the count it took, unless a link reset comes first, and no
+  other flit on ``pcs_tx`` carries a credit unit.
+
+These are the assumption and the transmitter model of the ``credit_return``
+proof, with its ``cu_fix`` taken as a credit unit header in stage A, so the
+two proofs compose (Credits and completion tracker).
+
+The harness differs from ``link_pair.sv`` in these ways:
+
+* The link state moves from ``DOWN`` through ``INIT``, ``BOOT``, ``CAP`` and
+  ``ACTIVE`` to ``RSTPREP`` at a pace set by a free input, and a link reset
+  from a free input returns it to ``DOWN``. The transmitter treats every
+  state from ``BOOT`` on alike, so the cadence is asserted in all of them.
+* The packer model schedules only from ``BOOT`` on and ignores
+  ``lt_gap_req``, so the empty slot in 4,096 may never come.
+* ``mg_init_echo``, ``lr_ack_due``, ``lr_nak_pend`` and the credit counts are
+  free in every cycle. Two bits of count stand for the credit unit, because
+  the transmitter only compares ``cr_cu`` with the count it last sent and
+  copies it.
+* The replay timer's expiry is a cut point (``timer_expired``), so a timer
+  replay may start in any cycle.
+* Inputs that only fill flit fields no property reads (the units, the ack
+  number and the init unit's bits) are held constant.
+
+These inputs allow more than the specification does, so the proof covers
+every run its rules allow. It is unbounded (``abc pdr``) and asserts one
+invariant with the properties: the count the transmitter last sent
+(``cu_sent_reg``) is that of the last credit unit header. Its harness
+carries a cover of a count that has waited 24 quiet cycles without a header,
+which was reached at step 40 with the cover turned into an assertion (``-D
+REACH``). There the count changes in the cycle after an echoed init flit,
+and the next eight protocol flits leave three cycles apart, which leaves no
+free slot for an idle flit, so the eighth carries the header. Its time in
+the table is from ``make formal`` with ``FORMAL_SBY`` set to this proof
+alone (one job, 18 s of processor time) under a load of about 20.
+
+The longest wait lies deeper. In a copy of the RTL with the empty slot due
+after 24 cycles without one in place of 7,168, ``abc bmc3`` reaches a count
+that has waited 25 cycles at step 40. There the empty slot stretches one gap
+between protocol flits to five cycles, which is the 26 cycles of the
+specification's rules. With the shipped period the same state lies more than
+7,000 cycles from reset. We did not prove a bound below 29. With 26, ``abc
+pdr`` was stopped undecided after about six minutes, also with invariants on
+the gap counter added, and a k-induction at depth 30 fails on replay buffer
+contents that no run reaches.
+
 The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
 ``mgmt_reset.sv``), at full size and with every input free. The only
 assumption is ``rst`` high in the first cycle. The harness computes the
@@ -2389,6 +4198,10 @@ Each proof was also run once by hand against a planted fault, outside
 * ``rx_fields`` expecting the link fields one cycle early fails;
 * ``link_reset`` with the retry limit taken only in ``ACTIVE`` fails at step
   3, where ``lt_retry_limit`` rises in ``INIT`` and no link reset follows.
+* ``credit_cadence`` with idle flits no longer asked for by a changed credit
+  count fails at step 36 on the cadence, and with the credit unit taking the
+  count last sent in place of ``cr_cu`` it fails at step 10 on the count on
+  ``pcs_tx``.
 
 .. list-table::
    :header-rows: 1
@@ -2452,6 +4265,17 @@ Each proof was also run once by hand against a planted fault, outside
      - smtbmc yices, k-induction
      - unbounded (induction depth 10)
      - pass, 26 s
+   * - ``gsl_link_tx``
+     - ``REPLAY_DEPTH=8``, ``SEQ_W=4``, any link states, link resets,
+       replays and init echoes
+     - while the link is quiet, a credit count that differs from the one in
+       the last credit unit header gets a header within 29 cycles, and every
+       such header starts on ``pcs_tx`` three cycles later with its count,
+       the only flits there with a credit unit (``credit_cadence``, with
+       ``credit_unit_cadence``)
+     - abc pdr
+     - unbounded
+     - pass, 21 s
    * - ``gsl_link_rx``
      - ``SEQ_W=4``
      - ack and NAK of a good idle or protocol flit come exactly three cycles
@@ -2534,28 +4358,41 @@ counts differ, and every protocol flit numbered a multiple of 8 carries a
 credit unit (Credit unit, Replay), so at most seven protocol flits, each
 within three cycles of the last, and one gap stretched by two cycles by the
 empty slot in 4,096 (Slot calendar and latencies) come before the next
-header. A counterexample to an induction on the ``link_pair.sv`` harness,
-not checked for reachability, waits 24 cycles right after a replay, with the
-empty slot among them. An init flit
-echoed to a peer still closing ``INIT`` takes a free slot without a credit
-unit, so the cadence is not claimed while one is owed. The proof assumes
-29, the most for which the return bound holds. With 30 ``smtbmc`` finds a
-return of 33 cycles at step 33 of a bounded run.
+header. On ``gsl_link_tx`` the ``credit_cadence`` proof reaches a wait of 24
+cycles (Link layer). An init flit echoed to a peer still closing ``INIT``
+takes a free slot without a credit unit, so the cadence is not claimed while
+one is owed. The proof assumes 29, the most for which the return bound
+holds. With 30 ``smtbmc`` finds a return of 33 cycles at step 33 of a
+bounded run.
 
 The bound is not claimed while the link is down or a replay is under way.
 After a link reset the counts start again from zero (Channels and credits),
 so credits freed before it are not returned. Against a ``gsl_credit`` that
 counts only one of two ``REQ`` frees in a cycle, the proof fails at step 2.
 
-The cadence itself is not proved on ``gsl_link_tx``. An ``abc pdr`` run of
-it on the ``link_pair.sv`` harness, with the packer free, was stopped
-undecided after 7 minutes, and a k-induction at depth 28 does not close
-without invariants we have not written. ``gsl_link_tx_sva`` checks the
-cadence of 29 cycles (``credit_unit_cadence``) and the return from ``cr_cu``
-to ``pcs_tx`` within 31 cycles (``credit_unit_in_time``) on the real
-transmitter in every test, outside replays, owed init flits and the 31
-cycles after them, and ``credit_unit_forward`` in every cycle. The top-level
-tests measure the return at every freed credit, replays included (Results).
+The ``credit_cadence`` proof (Link layer) proves this cadence on
+``gsl_link_tx``, and that a header fixed in stage A starts on ``pcs_tx`` three
+cycles later with its count, as modelled here. Its count of cycles also
+starts again whenever the link is not quiet, so the two counts agree
+whenever the link has been quiet in every cycle of the wait. On every run in
+which no replay is under way and no init flit is owed while a count waits for
+its header, ``gsl_link_tx`` therefore meets the assumption of
+``credit_return`` and puts on ``pcs_tx`` exactly the credit units of its
+transmitter model. For ``gsl_credit`` in ``ACTIVE`` and ``gsl_link_tx``
+together, such runs have the 32-cycle return and every freed credit counted
+once. A count that waits across a replay or an owed init flit is covered by
+neither proof.
+
+In simulation ``gsl_link_tx_sva`` checks the cadence of 29 cycles
+(``credit_unit_cadence``) and the return from ``cr_cu`` to ``pcs_tx`` within
+31 cycles (``credit_unit_in_time``) on the real transmitter in every test,
+outside replays, owed init flits and the 31 cycles after them, and
+``credit_unit_forward`` in every cycle. The step from stage A to ``pcs_tx``
+is checked as in the proof by ``credit_unit_header_out`` (a header fixed in
+stage A starts on ``pcs_tx`` three cycles later with the count it took) and
+``credit_unit_header_only`` (no other flit carries a credit unit), both
+outside link resets. The top-level tests measure the return at every freed credit,
+replays included (Results).
 
 The times in the ``gsl_credit`` rows come from ``dv/formal/run.py`` run on
 the three credit proofs alone, two at a time, on the shared 8-core build
@@ -2595,7 +4432,7 @@ of it alone.
        ``pcs_tx`` within 32 cycles of its ``rx_free_*`` pulse, and the counts
        on ``pcs_tx`` only move forward, by no more than was freed, so each
        credit is returned once. Assumes the credit unit cadence of 29
-       cycles above.
+       cycles above, which ``credit_cadence`` proves on ``gsl_link_tx``.
      - smtbmc yices, k-induction
      - unbounded (k = 6)
      - PASS, 81 s
@@ -2917,7 +4754,8 @@ register add up to the slot's beat index.
 Input rules assumed, each from the specification:
 
 * ``gsl_credit``: in ``credit_return`` only the credit unit cadence above, with
-  the link up and not replaying. In ``memory`` and ``coherent``: a message is
+  the link up and not replaying, which ``credit_cadence`` proves on
+  ``gsl_link_tx``. In ``memory`` and ``coherent``: a message is
   scheduled only on credits held (Channels and
   credits); a receiver frees only entries it holds; a credit unit carries a
   count the receiver has reached, never older than one already delivered,

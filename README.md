@@ -90,8 +90,8 @@ These run outside `make ci`:
 | `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
-| `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, and runs one row per unit with that unit's netlist in instance A of the pair (Gate level) |
-| `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
+| `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, runs one row per unit with that unit's netlist in instance A of the pair, and a top row with the whole memory-build netlist in instance A (Gate level) |
+| `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, with wire delays and link timers drawn per epoch and a register audit after each, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
 | `make model` | the Murphi models with rumur |
 | `make mutant-proofs` | SymbiYosys equivalence proofs of the mutant rows that no test can kill |
 
@@ -135,14 +135,16 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
-| formal proofs | every proof PASS | 33 of 33 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
-| random soak of the pair, 6 epochs a seed | no failure | memory build seeds 2 to 13 passed (962,620 cycles of side A), coherent build seeds 2 to 6 passed (596,784 cycles) | `make soak SOAK_EPOCHS=6` |
-| worst setup slack, full size, slow corner, before placement | at least 0 | 258.6 ps (memory build, `gsl_rx_exec`), 311.0 ps (coherent build, `gsl_axi_tx`); no failing endpoint | `make synth` |
-| cells at full size | | 601,317 (memory build), 668,098 (coherent build) | `make synth` |
+| formal proofs | every proof PASS | 33 of 33 in the last full run, and `credit_cadence`, added since, run alone (table in `doc/verification.rst`, Formal proofs) | `make formal` |
+| random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
+| worst setup slack, full size, slow corner, before placement | at least 0 | 168.8 ps (memory build), 180.3 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 241.6 ps and 285.6 ps; no failing endpoint (as above) | `make synth` |
+| worst setup slack, layout size, as above | at least 0 | 123.4 ps (memory build), 172.1 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 346.0 ps and 390.1 ps; no failing endpoint (before the last changes to `gsl_cpl` and `gsl_coh`, which were not synthesized again) | `make synth LAYOUT=1` |
+| cells at full size | | 603,946 (memory build), 669,327 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build). Synthesized alone after their last RTL changes: `gsl_xfr_tx` 79,221, `gsl_rx_exec` 71,933, `gsl_axi_tx` 33,511 | `make synth LAYOUT=1`; the three later figures from `syn/synth.tcl` for one unit |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
 | each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (four rerun alone on the final RTL, Gate level) | `make gates` |
+| whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 13.4 minutes | `make gates GATES_ROWS=top` |
 
 ## Coverage
 
@@ -208,6 +210,12 @@ otherwise its `make synth LAYOUT=1` netlist. The three units that
 `make pnr` splits into blocks go in whole, from synthesis. Cells are the
 PDK's `verilog/stdcell` models and macros the RAM models of `dv/ram`.
 
+The top row puts the whole memory-build netlist of `make synth LAYOUT=1`
+(the eleven unit netlists and the glue of `gsl_top`) in instance A, with B
+in RTL, and runs `short_traffic`. Its control outputs are the 23 that the
+pair's own monitor checks on `gsl_top` and the 75 of the units inside the
+netlist, so that the first unknown one names its unit.
+
 The netlist's flip-flops and macros start at X and are clocked with `rst`
 held from the first edge, while the unknown registers of the RTL are set at
 random, as Verilator does. A row passes only if its tests pass and no
@@ -232,7 +240,12 @@ measured by one run of `make gates`, given the finished `make synth
 LAYOUT=1` netlists of the memory build and the routed `u_coh` (24 minutes
 with the reset check, on eight cores shared with two layouts and other
 builds), with four rows rerun afterwards as noted below the table. No
-other whole unit had a routed netlist. Cells are counted
+other whole unit had a routed netlist. The top row was measured on its own
+by `make gates GATES_ROWS=top`, with `GATES_SYNTH` set to a fresh
+`make synth LAYOUT=1` of the memory build on the current RTL (14 minutes).
+That run took 15.6 minutes with the reset check, which passed again on the
+same netlist. The Icarus compile of the top row peaks at 4.6 GB and its
+simulation at 1.7 GB (resident size sampled every 5 s). Cells are counted
 without tap, filler and decap cells.
 
 | unit | netlist | tests | cycles | result | minutes | by |
@@ -249,6 +262,7 @@ without tap, filler and decap cells.
 | `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.9 | `make gates` |
 | `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 4.3 | `make gates` |
 | `gsl_coh` (`u_coh`, coherent build) | synthesis, 14,793 cells | `coh_traffic` | 3,508 | pass | 8.8 | `make gates` (row `u_coh` alone, on the RTL after the coherence port change) |
+| `gsl_top`, whole (`top`) | synthesis, 452,883 cells with 166 macros | `short_traffic` | 3,460 | pass | 13.4 | `make gates GATES_ROWS=top` |
 
 The `gsl_axi_tx` row first failed at the first write after bring-up. The
 netlist's next-state logic of the write beat counter (`beat_left_reg`)
@@ -262,7 +276,11 @@ beat counter, the B-order table, the transmit calendar and the coherence
 ports), from netlists of `syn/synth.tcl` for the one unit. `u_coh` had
 first passed with its routed netlist (14,986 cells), which is older than
 the coherence port change. The other eight rows ran in one `make gates`
-before those changes, on RTL of their own units that has not changed since.
+before those changes. Since these runs, four units have changed and their
+rows, and the top row, have not been run again: `gsl_cpl` (the quarantine
+limit on a lowered threshold, status 1 taken as SLVERR), `gsl_link_rx` (a
+lowered NAK timer), `gsl_coh` (a snoop held behind a GO outside `ACTIVE`)
+and `gsl_rx_exec` (the free slot search).
 
 ## Known issues
 
@@ -283,18 +301,6 @@ Targets missed and checks not yet in place:
   which adds a path from the AR inputs through the calendar to `ARREADY`.
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
-- Quarantine threshold written down. `QUAR_THRESH` written to the number of
-  tags already quarantined raises no link reset, and a further timeout takes
-  the count past the threshold with none, so a lowered threshold no longer
-  bounds the quarantined tags. The specification raises the link reset when
-  `QUAR_THRESH` tags are quarantined. `test_rules_regs.py`
-  `test_quar_thresh_written_down` is a strict expected failure in
-  `make test`.
-- NAK timer written down. `NAK_TIMER` written below the cycles a discard
-  has already lasted never repeats the NAK (none in 3,000 cycles at 100), so
-  recovery is left to the sender's replay timer. The specification repeats
-  the NAK once discard has lasted `NAK_TIMER` cycles. `test_rules_regs.py`
-  `test_nak_timer_written` is a strict expected failure in `make test`.
 - Area. At the layout size three units are above the 60,000 cells a single
   layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
   and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build). `make pnr`
@@ -365,10 +371,13 @@ Targets missed and checks not yet in place:
   `gsl_mgmt` proof state one cycle. The credit return proof replaces the
   transmitter with free inputs that send a credit-unit header within 29
   cycles of a count changing while the link is up, not replaying and owing
-  no init flit. That cadence is not proved on `gsl_link_tx`, only checked in
-  simulation by its bound checker, and the return bound is not claimed while
-  the link is down or replaying. "Nothing before the first grant" is proved
-  as credits staying zero until it.
+  no init flit. The `credit_cadence` proof shows, with a replay buffer of 8
+  flits and the replay timer, init echoes and the packer's empty slot left
+  free, that `gsl_link_tx` keeps that cadence and puts each such header on
+  `pcs_tx` three cycles later, so the two proofs compose. The return bound
+  is still not claimed while the link is down, or for a count that waits
+  across a replay or an owed init flit. "Nothing before the first grant" is
+  proved as credits staying zero until it.
 - `gsl_link_rx` keeps a lone first beat across a link reset, so the first
   beat of the new link counts one bad flit in INIT.
 - Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. Coverage about doubles the compile time of each
@@ -446,8 +455,9 @@ Weaknesses:
   sets the NAK bit without corrupting a flit.
 - `test_time.py::test_tsync_crc_replay` checks that replayed time-sync
   messages are ignored only through the counters.
-- The link model puts `pcs_rx_err` only on beat 0 of a flit, replays of 3
-  to 11 flits are never produced by the top-level stimulus, counters are
+- Only `make soak` puts `pcs_rx_err` on beat 1 of a flit (the other tests
+  put it on beat 0), replays of 3 to 11 flits are never produced by the
+  top-level stimulus of `make test`, counters are
   never taken to their 2^32 wrap, and `CNT_CREDIT_STALL` is checked only as
   counting, not exactly.
 - The specification leaves open, and no test decides: whether a row
@@ -473,15 +483,19 @@ Weaknesses:
   synthesized or timed, and `u_coh` was laid out before it existed.
 - The time bench's step check is not modular, so a forced negative offset
   that takes the timebase below zero is reported as a 2^64 ns step.
-- The switch model frees its ingress credits at once, has unbounded queues,
-  does not answer time-sync requests and does not check the endpoint's init
-  echo count.
+- The switch model does not answer time-sync requests and does not check
+  the endpoint's init echo count. At a link reset of a port it drops that
+  port's messages still queued toward other ports rather than forwarding
+  them. Its credits are per link and channel, so a source whose credits are
+  held by requests for a blocked destination reaches no other destination
+  until they drain. The specification does not promise more, and no test
+  requires it.
 - The pair environment ignores the credit unit of a flit that ends on
   `pcs_tx` in the cycle after a link reset or earlier, since such a flit was
   begun before the reset and carries the old counts.
 - The packer never starts more than two REQ or two RSP headers in one flit,
   so the unpacker sees fuller flits only from the switch model
-  (`test_packing.py::test_unpack_switch_mix`), and about 140 of the 254
+  (`test_packing.py::test_unpack_switch_mix`), and about 150 of the 254
   class combinations in one flit are never received.
 - The receive DAT row stays in registers until written, which relies on
   `gsl_rx_exec` keeping `ex_dat_req` pulses at least two cycles apart; this
