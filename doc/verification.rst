@@ -4653,8 +4653,10 @@ induction step after 41 minutes.
 The invariants without the last group held in a bounded run of 9 cycles
 (abc bmc3), and their k-induction at depth 3 with bitwuzla, with the
 ``tag_use`` invariants proved alongside rather than assumed, was stopped
-undecided after 18 minutes. The last group has not been run in a bounded
-proof.
+undecided after 18 minutes. With the last group, the whole set held in a
+bounded run of 8 cycles (abc bmc3, ``tag_use`` invariants assumed, 434 s),
+run before ``gsl_cpl`` took an EXOKAY response status as SLVERR. The
+per-assertion queries and the 41-minute run are from that version too.
 
 ``read_order`` would need the same invariants for read bursts, and in
 addition the piece queue, the two row slots and the R register of
