@@ -136,7 +136,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 33 of 33 in the last full run, and `credit_cadence`, added since, run alone (table in `doc/verification.rst`, Formal proofs) | `make formal` |
-| random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
+| random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed. Memory build seeds 24 and 25 at 3 epochs passed with `NAK_TIMER` also written under traffic | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 168.8 ps (memory build), 180.3 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 241.6 ps and 285.6 ps; no failing endpoint (as above) | `make synth` |
 | worst setup slack, layout size, as above | at least 0 | 123.4 ps (memory build), 172.1 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 346.0 ps and 390.1 ps; no failing endpoint (before the last changes to `gsl_cpl` and `gsl_coh`, which were not synthesized again) | `make synth LAYOUT=1` |
 | cells at full size | | 603,946 (memory build), 669,327 (coherent build) | `make synth` |
