@@ -336,8 +336,13 @@ Targets missed and checks not yet in place:
   is held.
 - `make synth` times before placement, with no wire load and `rst` as a
   false path.
-- Bounded order proofs (`make formal`, depths and reasons in
-  `doc/verification.rst`). On the whole `gsl_cpl` (4 tags) the tag rule
+- Bounded order proofs, a target missed (`make formal`, depths and reasons
+  in `doc/verification.rst`). The formal target asks for per-ID order of
+  `gsl_cpl` proved unbounded, or bounded at a depth that passes the longest
+  path to the state that matters. Two inductions of `write_order` were
+  stopped undecided (after 18 and 41 minutes), and the best bounded depths,
+  11 and 12 cycles, do not reach a quarantined tag coming back (step 17).
+  On the whole `gsl_cpl` (4 tags) the tag rule
   (`tag_use`) and the link-reset flush (`flush`) are proved unbounded by
   k-induction, but per-ID order is still bounded: `read_order` at 12 cycles
   passes a four-tag flush (first reached at step 11), `write_order` at 11
