@@ -1107,7 +1107,13 @@ async def first_err_same_cycle(dut):
     same = {"poison": 0, "unexp": 0}
     # flits of a start back to back, so a cycle without pcs_rx_valid ahead of the bad flit gives
     # the odd distances
-    for kind, hold in (("unexp", 0), ("poison", 0), ("poison", 1)):
+    # Where the injected message lands against the corrupted flit depends on the traffic, so the
+    # sweep is repeated, up to three rounds, for a kind that has not yet met it in one cycle.
+    sweeps = [(round_, kind, hold) for round_ in range(3)
+              for kind, hold in (("unexp", 0), ("poison", 0), ("poison", 1))]
+    for round_, kind, hold in sweeps:
+        if round_ and same[kind]:
+            continue
         injector = injectors[kind]
         for distance in range(4, 10):
             await clear_status(env, "b")

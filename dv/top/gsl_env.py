@@ -360,6 +360,7 @@ class Env:
         # latency figures
         self.lat = {"write": [], "read": [], "issue": [], "issue_loose": [], "replay": [], "credit": []}
         self.lat_pending = {"a": [], "b": []}
+        self.void_cycle = {"a": None, "b": None}  # cycle of the last void_requester
         self.issue_queue = {"a": {"aw": deque(), "ar": deque()}, "b": {"aw": deque(), "ar": deque()}}
         self.arrivals = {"a": 0, "b": 0}
         self.last_issue = {s: {"aw": None, "ar": None} for s in ("a", "b")}
@@ -1058,6 +1059,12 @@ class Env:
                                        f"s_axi handshake (cycle {entry[0]}), expected {LAT_WRITE}")
                     break
             else:
+                # A piece taken before the requests were voided can still be on the wire, or leave
+                # before the rst that follows takes effect, within the write latency of the void.
+                voided = self.void_cycle[side]
+                if voided is not None and abs(header_cycle - voided) <= LAT_WRITE:
+                    self.log.info(f"{side}: {message} sent at cycle {header_cycle}, after the requests were voided")
+                    continue
                 self.error(f"{side}: {message} sent at cycle {header_cycle} matches no accepted request")
                 if self.debug:
                     self.dump_tx(side, header_cycle - 40, header_cycle)
@@ -1312,6 +1319,7 @@ class Env:
         self.r_current[side] = None
         self.outstanding[side] = 0
         self.lat_pending[side] = []
+        self.void_cycle[side] = self.now(side)
         peer = PEER[side]
         for row in self.touched_rows[peer]:
             self.unknown_rows[peer].add(row)
