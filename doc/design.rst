@@ -1546,6 +1546,20 @@ Not laid out, or not finished:
   routing. The router left 5,658 violations after its first pass, and a
   second run had not finished. Apart from ``u_rx_exec.u_win``, the other
   six blocks have not been run.
+* A further run of three units from synthesis, ``make pnr
+  PNR_UNITS="u_rx_exec.u_atomic u_link_rx u_axi_tx" PNR_JOBS=3
+  PNR_CORES=2``, on the current RTL of the three, shared the machine with
+  up to seven test and proof jobs and was stopped for time. ``gsl_atomic``
+  gave the same database after global routing as the run above and was in
+  its first detailed routing pass, with 1,139 violations at half of it,
+  after 2 h 20 min. ``u_link_rx`` had 36,700 cells after the clock tree
+  with no hold buffer, and 36,701 after global routing (no overflow) with
+  820.3 ps of setup and 16.1 ps of hold slack, and was in the pin access of
+  detailed routing. ``u_axi_tx`` needed 6,226 hold buffers after the clock
+  tree, which ended at 47,858 cells with 274.0 ps of setup and 20.0 ps of
+  hold slack, and global routing was in its extra iterations (overflow
+  35,360 after 11,000 of them). The slacks are the worst over both corners
+  as the flow reports them.
 
 Gate level
 ~~~~~~~~~~

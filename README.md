@@ -189,11 +189,11 @@ and fast (BC) corners.
 | `u_csr` | 8,512 | 1,128 | 942.5 / 62.4 | 1,314.6 / 39.6 | 0 | yes | pass |
 | `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
 | `u_coh` (coherent build) | 15,801 | 2,255 | 886.1 / 32.6 | 1,340.3 / 22.5 | 0 | yes | pass |
-| `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the second detailed routing pass (6,722 violations after the first); after global routing it had 36,182 cells, WC setup 839.2 ps and hold 30.1 ps |
-| `u_axi_tx` | | | | | | | not finished: the first run failed global routing (overflow 1,038, pins behind a macro column); with its own floorplan, taken from the first run's synthesis to global routing alone, no overflow at 20.2% average use, 47,479 cells, WC setup 342.7 ps and hold 20.0 ps (BC, worst of both corners); detailed routing not run. A full run from synthesis was started and had not finished |
+| `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the second detailed routing pass (6,722 violations after the first). A third run from synthesis on the current RTL reached detailed routing and was stopped for time in its first pass; after global routing it had 36,701 cells, no overflow, and 820.3 ps setup and 16.1 ps hold slack, the worst over both corners |
+| `u_axi_tx` | | | | | | | not finished: the first run failed global routing (overflow 1,038, pins behind a macro column); with its own floorplan, taken from the first run's synthesis to global routing alone, no overflow at 20.2% average use, 47,479 cells, WC setup 342.7 ps and hold 20.0 ps (BC, worst of both corners); detailed routing not run. A third run from synthesis on the current RTL needed 6,226 hold buffers after the clock tree (47,858 cells, 274.0 ps setup and 20.0 ps hold slack) and was stopped for time in the extra iterations of global routing |
 | `u_link_tx` | | | | | | | not finished: the first run failed hold repair after the clock tree (RSZ-0060, macro clock pins late on long leaf nets); with clock wires above 40 um buffered, the clock tree from the same placement needed 487 hold buffers, and after global routing (no overflow) it had 51,888 cells, WC setup 414.1 ps and hold 32.3 ps, BC setup 1,129.9 ps and hold 5.2 ps; detailed routing not run |
 | `u_cpl` | | | | | | | not laid out |
-| `u_rx_exec.u_atomic` | | | | | | | not finished: stopped in the second detailed routing pass (5,658 violations after the first) |
+| `u_rx_exec.u_atomic` | | | | | | | not finished: the first run was stopped in the second detailed routing pass (5,658 violations after the first). A third run from synthesis, with the same RTL, reached the same database after global routing (23,947 cells, no overflow, 806.8 ps setup and 5.7 ps hold slack) and was stopped for time in its first detailed routing pass (1,139 violations at half of it) |
 | `u_rx_exec.u_win` | 13,504 | 1,761 | 582.8 / 75.9 | 1,013.4 / 44.3 | 0 | yes | pass |
 | `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
 | `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
@@ -313,15 +313,17 @@ Targets missed and checks not yet in place:
   `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
   cell count that can be laid out.
 - `make pnr` has laid out five units and one block (table above).
-  `u_link_rx` has had two runs, each stopped for time in detailed routing.
-  `u_axi_tx` and `u_link_tx` each failed once, and each has been taken
-  through global routing with a fix of its own with no overflow and no
-  setup or hold violation (design notes, Layout), but neither has had
-  detailed routing since. `u_axi_tx`'s netlist changed after that check by
-  a reset on one counter. `u_cpl` has not been run. Of the eight blocks of
-  the three large units, `u_rx_exec.u_win` passes, `u_rx_exec.u_atomic` was
-  stopped in detailed routing once and a second run had not finished, and the other six
-  have not been run. Detailed routing takes most of the time: its first
+  `u_link_rx` has had three runs and `u_rx_exec.u_atomic` two full ones,
+  each stopped for time in detailed routing with no overflow and no setup
+  or hold violation after global routing. `u_axi_tx` failed once, was
+  taken through global routing with its own floorplan, and a third run was
+  stopped for time in global routing. `u_link_tx` failed once and has been
+  taken through global routing with buffered clock wires (design notes,
+  Layout), with no detailed routing since. `u_cpl` has not been run. Of the
+  eight blocks of the three large units, `u_rx_exec.u_win` passes,
+  `u_rx_exec.u_atomic` is as above, and the other six have not been run.
+  The `u_coh` layout is of RTL older than the coherence port change and the
+  last change to its drop path. Detailed routing takes most of the time: its first
   pass took 41 minutes for the 15,801 cells of `u_coh` on a shared machine,
   and `u_coh` needed five passes.
 - The port budgets of `make pnr` take each delay from the clock at a
