@@ -20,18 +20,17 @@ all: ci
 # CI
 # Lint and elab do not depend on the tests, so they run beside make test at a lower
 # priority and take the cores that the tests leave idle. Mutants reuse the objects of
-# the test builds and coverage merges the test runs, so both wait for it. Formal starts
-# once the tests end. Several proofs have a wall-clock time-out, so the mutants and
-# coverage beside it run at the lower priority and take only the cores it leaves idle.
+# the test builds and coverage merges the test runs, so both wait for it. Formal runs
+# last and alone, because several proofs have a wall-clock time-out.
 CI_STEPS := lint elab test mutants coverage formal
-CI_NICE := lint elab mutants coverage
+CI_NICE := lint elab
 
 ci:
 	$(MAKE) --no-print-directory -j $(words $(CI_STEPS)) $(addprefix ci-,$(CI_STEPS))
 
 .PHONY: $(addprefix ci-,$(CI_STEPS))
 ci-mutants ci-coverage: ci-test
-ci-formal: ci-test
+ci-formal: ci-mutants ci-coverage
 
 $(addprefix ci-,$(CI_STEPS)):
 	$(if $(filter $(@:ci-%=%),$(CI_NICE)),nice -n 10) $(MAKE) --no-print-directory $(@:ci-%=%)
