@@ -106,12 +106,16 @@ fault changes, so `make mutants` is quickest right after `make test`.
 `make test`, then `make mutants` beside `make coverage`, and `make formal`
 last and alone. `make test` hands the longest cases out first, from the
 measured case times in `dv/durations.tsv` (written by
-`dv/common/durations.py` from a run's `build/pytest.xml`). `.ci/run` passed
-on a clean clone in 29 minutes on eight cores that were also running two
-layouts of three threads each: `make test` 15 minutes (287 passed, 29
-skipped, 3 strict expected failures), `make mutants` 6 (30 rows, all
-killed), `make formal` 7 (33 proofs, the longest `tag_use` at 377 s) and
-`make coverage` under a minute. It has not been timed on an idle machine. The skipped cases are the rate
+`dv/common/durations.py` from a run's `build/pytest.xml`). The last
+`.ci/run` on a clean clone, on eight otherwise idle cores, passed in 31
+minutes (1,873 s): `make test` 21 minutes (418 passed, 29 skipped, 3 strict
+expected failures), `make mutants` 6 (30 rows run, all killed), `make
+coverage` 6 and `make formal` 34 proofs, all passing. In that run formal
+started with the mutants and coverage beside it at the lower priority, and
+its longest proof (`tag_use`) took 598 s of its 600 s time-out, so formal
+runs last and alone again. Run that way, from the step times of the same
+run, `make ci` takes about 34 minutes, above the half-hour target (Known
+issues). The skipped cases are the rate
 seeds of `make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
@@ -135,7 +139,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
 | line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
-| formal proofs | every proof PASS | 33 of 33 in the last full run, and `credit_cadence`, added since, run alone (table in `doc/verification.rst`, Formal proofs) | `make formal` |
+| formal proofs | every proof PASS | 34 of 34 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed. Memory build seeds 24 and 25 at 3 epochs passed with `NAK_TIMER` also written under traffic | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
 | worst setup slack, full size, slow corner, before placement | at least 0 | 168.8 ps (memory build), 180.3 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 241.6 ps and 285.6 ps; no failing endpoint (as above) | `make synth` |
 | worst setup slack, layout size, as above | at least 0 | 123.4 ps (memory build), 172.1 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 346.0 ps and 390.1 ps; no failing endpoint (before the last changes to `gsl_cpl` and `gsl_coh`, which were not synthesized again) | `make synth LAYOUT=1` |
@@ -285,6 +289,12 @@ and `gsl_rx_exec` (the free slot search).
 ## Known issues
 
 Targets missed and checks not yet in place:
+
+- `make ci` time. The half-hour target on eight cores is missed: the last
+  clean-clone run took 31 minutes with formal overlapping the mutants, and
+  about 34 are expected with formal last and alone, as it runs now. `make
+  test` alone takes 21 minutes for 450 cases (10,030 CPU seconds), of which
+  the top-level rule files added since the run before take about 1,250.
 
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
