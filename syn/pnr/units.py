@@ -33,7 +33,7 @@ def instances(node, bodies, path, parent=""):
             return
         if kind == "GenerateBlock":
             if not node.get("isUninstantiated"):
-                yield from instances(node["members"], bodies, path + node["name"] + ".", parent)
+                yield from instances(node["members"], bodies, path, parent)
             return
         if kind == "GenerateBlockArray":
             return
