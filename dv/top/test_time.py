@@ -37,8 +37,24 @@ def run(testcase, delay=100, ppm=100, seed=1, k=None, side="b", nak="crc"):
     )
 
 
-@pytest.mark.parametrize("ppm", [100, -100])
-@pytest.mark.parametrize("delay", [100, 1000, 5000])
+# AGREEMENT SPLIT
+# make test runs both signs at 100 cycles and +100 ppm at 5,000, and make perf
+# (GSL_PERF=1) the other sign at 5,000 and both at 1,000. A run at 5,000 cycles
+# spends about 320,000 cycles in bring-up and the two start-up windows before
+# its first checked exchange.
+PERF = bool(os.environ.get("GSL_PERF"))
+IN_TEST = pytest.mark.skipif(PERF, reason="run by make test")
+IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
+
+
+@pytest.mark.parametrize("delay, ppm", [
+    pytest.param(100, 100, marks=IN_TEST),
+    pytest.param(100, -100, marks=IN_TEST),
+    pytest.param(1000, 100, marks=IN_PERF),
+    pytest.param(1000, -100, marks=IN_PERF),
+    pytest.param(5000, 100, marks=IN_TEST),
+    pytest.param(5000, -100, marks=IN_PERF),
+])
 def test_sync_agreement(delay, ppm):
     run("sync_agreement", delay, ppm, seed=101 + delay + ppm)
 
