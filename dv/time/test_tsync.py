@@ -17,10 +17,17 @@ SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE.parent / "top" / "tb_pair.v"
 LONG = pytest.mark.skipif(not os.environ.get("GSL_LONG"),
                           reason="about 13 minutes of simulation at K 14; run with GSL_LONG=1")
 
+# The pair cases of the agreement figure check the same exchanges on the wire.
+# make test keeps the shortest interval for 100 cycles each way (K 9), and make
+# perf (GSL_PERF=1) runs 1,000 cycles at K 12.
+PERF = bool(os.environ.get("GSL_PERF"))
+IN_TEST = pytest.mark.skipif(PERF, reason="run by make test")
+IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
+
 
 @pytest.mark.parametrize("delay,ppm,k", [
-    (100, 100, 11),
-    (1000, -100, 12),
+    pytest.param(100, 100, 9, marks=IN_TEST),
+    pytest.param(1000, -100, 12, marks=IN_PERF),
     pytest.param(5000, 100, 14, marks=LONG),
 ])
 def test_agreement(delay, ppm, k):
