@@ -35,9 +35,10 @@ def run(testcase, layout=1, seed=1):
 # SUSTAINED RATE AT 200 CYCLES OF MEMORY LATENCY
 
 RATE_SEEDS = [71, 73, 75, 77, 79]
-# make test runs the first seed and make perf (GSL_PERF=1) the other four.
+# make perf (GSL_PERF=1) runs every seed. make test measures the same completer
+# rates at seed 71 with the completer cases of test_perf.py, at 40 cycles of
+# link delay rather than 150.
 PERF = bool(os.environ.get("GSL_PERF"))
-IN_TEST = pytest.mark.skipif(PERF, reason="run by make test")
 IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
 LOCAL = "2% coherent-flagged requests complete locally, each taking the s_axi slot of one flit"
 WRITE_RATE_SHORT = {
@@ -50,8 +51,8 @@ WRITE_RATE_SHORT = {
 def rate_seeds(short=None):
     short = short or {}
     params = []
-    for index, seed in enumerate(RATE_SEEDS):
-        marks = [IN_PERF if index else IN_TEST]
+    for seed in RATE_SEEDS:
+        marks = [IN_PERF]
         if seed in short:
             marks.append(pytest.mark.xfail(reason=short[seed], strict=True))
         params.append(pytest.param(seed, marks=marks))
