@@ -147,7 +147,8 @@ async def link_rate(dut, delay):
     rng = random.Random(env.rng.getrandbits(32))
     traffic = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)])
     task = cocotb.start_soon(traffic.run(12000, outstanding=400, write=True))
-    await env.cycles(3000)
+    # two round trips at 200 cycles, after which the rate is steady
+    await env.cycles(1000)
     start_cycle = env.now()
     start_count = env.write_pieces["a"]
     replays = len(env.lat["replay"])

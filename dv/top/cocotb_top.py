@@ -774,7 +774,7 @@ async def throughput(dut):
     rng = random.Random(env.rng.getrandbits(32))
     traffic = Traffic(env, "a", rng, full_rows=True, sequential=True, regions=[("rw", 1)])
     task = cocotb.start_soon(traffic.run(12000, outstanding=400, write=True))
-    await env.cycles(3000)
+    await env.cycles(1000)
     start_cycle = env.now()
     start_count = env.write_pieces["a"]
     await env.cycles(window)
