@@ -35,9 +35,9 @@ def run(testcase, layout=1, seed=1):
 # SUSTAINED RATE AT 200 CYCLES OF MEMORY LATENCY
 
 RATE_SEEDS = [71, 73, 75, 77, 79]
-# make perf (GSL_PERF=1) runs every seed. make test measures the same completer
-# rates at seed 71 with the completer cases of test_perf.py, at 40 cycles of
-# link delay rather than 150.
+# Every seed runs in make perf (GSL_PERF=1). make test measures the same
+# completer rates at seed 71 in the completer rate cases, at 40 cycles of link
+# delay rather than 150.
 PERF = bool(os.environ.get("GSL_PERF"))
 IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
 LOCAL = "2% coherent-flagged requests complete locally, each taking the s_axi slot of one flit"
