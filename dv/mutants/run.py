@@ -111,6 +111,19 @@ def make_copy(row, work, strict):
     return rtl
 
 
+def wait_cpu(process, timeout):
+    """Exit code (None on time-out) and CPU seconds of the row's pytest and everything it waited for."""
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            return None, 0.0
+        time.sleep(0.5)
+
+
 # RESULT
 def failures(report):
     found = []
@@ -134,8 +147,11 @@ def run_row(row, build, timeout, strict, reference):
     try:
         rtl = make_copy(row, work, strict)
     except RuntimeError as error:
-        return "error", str(error), 0.0
+        return "error", str(error), 0.0, 0.0
 
+    # A row should name the one case that kills it. The copied objects keep the
+    # reference's time stamps, and every case after the first on the same model
+    # compiles all of it again (about 80 CPU seconds more in a link or xfr row).
     report = work / "pytest.xml"
     command = [
         sys.executable, "-m", "pytest", row["test"], "-x", "-q",
@@ -148,25 +164,32 @@ def run_row(row, build, timeout, strict, reference):
         process = subprocess.Popen(
             command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
         )
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        code, cpu = wait_cpu(process, timeout)
+        if code is None:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "error", f"wall-clock timeout after {timeout} s", time.monotonic() - start
+            return "error", f"wall-clock timeout after {timeout} s", time.monotonic() - start, cpu
     elapsed = time.monotonic() - start
 
     if code == 0:
-        return "survived", "", elapsed
+        return "survived", "", elapsed, cpu
     if code != 1 or not report.is_file():
-        return "error", f"pytest exit code {code}", elapsed
+        return "error", f"pytest exit code {code}", elapsed, cpu
     found = failures(report)
     if not found:
-        return "error", "pytest failed without a failing test", elapsed
+        return "error", "pytest failed without a failing test", elapsed, cpu
     name, text = found[0]
     if in_build(text):
-        return "error", f"build failed in {name}", elapsed
-    return "killed", name, elapsed
+        return "error", f"build failed in {name}", elapsed, cpu
+    clean(work)
+    return "killed", name, elapsed, cpu
+
+
+def clean(work):
+    """Drop the model copies of a killed row, a few hundred MB each; its log and report stay."""
+    for path in work.iterdir():
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
 
 
 # MAIN
@@ -222,27 +245,29 @@ def main():
         for future in as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
-            status, detail, elapsed = results[row["id"]]
-            print(f"{row['id']}  {row['unit']:<12} {status:<9} {elapsed:6.0f} s  {detail}", flush=True)
+            status, detail, elapsed, cpu = results[row["id"]]
+            print(f"{row['id']}  {row['unit']:<12} {status:<9} {elapsed:6.0f} s {cpu:6.0f} s CPU  {detail}",
+                  flush=True)
 
     # SUMMARY
     counts = {}
-    for status, _, _ in results.values():
+    for status, _, _, _ in results.values():
         counts[status] = counts.get(status, 0) + 1
     open_rows = [
         row for row in selected if results[row["id"]][0] != "killed" and not accepted(row)
     ]
     with open(args.build / "results.tsv", "w") as summary:
-        summary.write("id\tunit\tstatus\tseconds\tdetail\n")
+        summary.write("id\tunit\tstatus\tseconds\tcpu_seconds\tdetail\n")
         for row in rows:
-            status, detail, elapsed = results.get(row["id"], ("not run", "", 0.0))
-            summary.write(f"{row['id']}\t{row['unit']}\t{status}\t{elapsed:.0f}\t{detail}\n")
+            status, detail, elapsed, cpu = results.get(row["id"], ("not run", "", 0.0, 0.0))
+            summary.write(f"{row['id']}\t{row['unit']}\t{status}\t{elapsed:.0f}\t{cpu:.0f}\t{detail}\n")
     if args.record:
         write_status(args.table, results)
 
     print()
     print(f"rows run: {len(selected)} of {len(rows)}, " + ", ".join(f"{k} {v}" for k, v in sorted(counts.items())))
-    print(f"wall time: {time.monotonic() - started:.0f} s")
+    print(f"wall time: {time.monotonic() - started:.0f} s, "
+          f"CPU time of the rows: {sum(result[3] for result in results.values()):.0f} s")
     for row in open_rows:
         print(f"open: {row['id']} {results[row['id']][0]} {row['file']}:{row['line']}")
     if len(waivers) > MAX_WAIVERS:
