@@ -66,7 +66,9 @@ async def test_throughput(dut):
         side.load = 1.0
         side.free_rate = 0.3
     env.measure_from = 200
-    await env.run(9500)
+    # The PCS gap falls due 7,165 cycles after the last hole, so one gap shows at
+    # about cycle 7,200 and the run ends soon after it.
+    await env.run(7600)
     for side in env.sides():
         runs = side.idle_runs
         env.dut._log.info(f"{side.name}: idle runs after warm-up {runs}")
