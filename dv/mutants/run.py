@@ -14,7 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 MAX_WAIVERS = 2
-PAIR_TESTS = ("dv/time/", "dv/top/", "dv/coh/", "dv/switch/")
+LARGE_MODELS = ("dv/time/", "dv/top/", "dv/coh/", "dv/switch/", "dv/coh_unit/")
 
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 import durations  # noqa: E402
@@ -235,10 +235,11 @@ def main():
     started = time.monotonic()
     results = {}
     # LONGEST FIRST
-    # Rows on the pair testbenches build both gsl_top instances, so they go ahead of
-    # the unit rows, and within each group the rows with the longest tests go first.
+    # Rows on the pair testbenches and the coherence bench verilate a model of 20 MB
+    # or more of C++ (27 CPU seconds for the pair before any compile), so they go
+    # ahead of the unit rows, and within each group the rows with the longest tests go first.
     times = durations.read_table()
-    order = sorted(selected, key=lambda row: (0 if row["test"].startswith(PAIR_TESTS) else 1,
+    order = sorted(selected, key=lambda row: (0 if row["test"].startswith(LARGE_MODELS) else 1,
                                               -expected_seconds(row, times)))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, row, args.build, args.timeout, args.strict, args.reference.resolve()): row for row in order}
