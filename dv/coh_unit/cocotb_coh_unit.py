@@ -2,170 +2,80 @@
 
 import os
 import random
-from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-SEED = int(os.environ.get("GSL_SEED", "1"))
+import gsl_codec as codec
+from gsl_cohagent import R_COH_CNT, CohEnv
+from gsl_cohmodel import OPCODE
+from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, R_CTRL, R_PEER_CAP1_LO, R_STATUS
+from gsl_model import LINK_ACTIVE, LINK_DOWN
 
-A_CTRL = 0x008
-A_AGENT = 0x00C
-A_STATUS = 0x010
-A_CAP1_LO = 0x01C
-A_LINK_HOLD = 0x06C
-A_COH_STATUS = 0x0D0
-A_COH_SNP_CREDIT = 0x0D4
-A_COH_REFUSE_LOG = 0x0D8
-A_CNT_GO_TX = 0x160
-A_CNT_SNP_HELD = 0x164
-A_CNT_COH_DROP = 0x168
-LS_ACTIVE = 4
-AGENT_ID = {"a": 1, "b": 2}
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
+LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 
 # Figures of the specification, Slot calendar and latencies
-LAT_GO_TX = 17
-LAT_SRSP_TX = 17
-LAT_SNP_TX = 18
+LAT_TX = {"go": 17, "srsp": 17, "snp": 18}
 LAT_RX = 10
 
 CHANNELS = ("snp", "srsp", "go")
-
-
-class Side:
-    def __init__(self, dut, name):
-        self.dut = dut
-        self.name = name
-        self.send = {ch: deque() for ch in CHANNELS}
-        self.accepted = {ch: [] for ch in CHANNELS}  # (cycle, message)
-        self.delivered = {ch: [] for ch in CHANNELS}  # (cycle, message)
-        self.valid_cycles = {ch: [] for ch in CHANNELS}
-        self.ready_prob = {ch: 1.0 for ch in CHANNELS}
-        self.tx_sof = []
-        self.rx_last = []
-        self.rx_pending = False
-
-    def sig(self, name):
-        return getattr(self.dut, f"{self.name}_{name}")
+LS_ACTIVE = 4
 
 
 class Bench:
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.cycle = 0
-        self.sides = {"a": Side(dut, "a"), "b": Side(dut, "b")}
-        self.errors = []
+    """Own record of what each port took and delivered, and of the flits on both wires."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rng = random.Random(SEED)
+        self.sent = {side: {ch: [] for ch in CHANNELS} for side in "ab"}
+        self.delivered = {side: {ch: [] for ch in CHANNELS} for side in "ab"}  # (cycle, message)
+        self.tx_flits = {"a": [], "b": []}  # (cycle, record) of protocol flits on pcs_tx
+        self.rx_flits = {"a": [], "b": []}  # (cycle, record) of flits taken from pcs_rx
+        env.link.tx_listeners.append(self._on_tx)
+        env.link.rx_listeners.append(self._on_rx)
+        for side in "ab":
+            for ch in CHANNELS:
+                env.agent[side].handlers[ch].append(self._deliver(side, ch))
+
+    def _on_tx(self, record):
+        if record.flit.ftype == codec.FT_PROT and not record.flit.replayed:
+            self.tx_flits[record.side].append((record.cycle, record))
+
+    def _on_rx(self, record):
+        if record.accepted:
+            self.rx_flits[record.side].append((record.cycle, record))
+
+    def _deliver(self, side, channel):
+        def handler(cycle, agent, txn, ctype, line, entry):
+            message = {"agent": agent, "txn": txn, "type": ctype}
+            if channel != "srsp":
+                message["line"] = line
+            self.delivered[side][channel].append((cycle, message))
+        return handler
+
+    def send(self, side, channel, message):
+        self.sent[side][channel].append(message)
+        self.env.agent[side].send(channel, line=message.get("line", 0), ctype=message["type"],
+                                  txn=message["txn"], dst=message["agent"])
+
+    def accepted(self, side, channel):
+        """(cycle, message) of each taken message; the agent takes its queue in order."""
+        cycles = self.env.agent[side].accepts[channel]
+        return list(zip(cycles, self.sent[side][channel]))
+
+    def ready(self, side, probability):
+        for ch in CHANNELS:
+            self.env.agent[side].ready_gap[ch] = 1.0 - probability[ch]
 
     def error(self, text):
-        self.errors.append(f"cycle {self.cycle}: {text}")
+        self.env.error(text)
 
-    def drive(self):
-        for side in self.sides.values():
-            for ch in CHANNELS:
-                queue = side.send[ch]
-                valid = side.sig(f"coh_{ch}_tx_valid")
-                if queue:
-                    msg = queue[0]
-                    valid.value = 1
-                    side.sig(f"coh_{ch}_tx_agent").value = msg["agent"]
-                    side.sig(f"coh_{ch}_tx_txn").value = msg["txn"]
-                    side.sig(f"coh_{ch}_tx_type").value = msg["type"]
-                    if ch != "srsp":
-                        side.sig(f"coh_{ch}_tx_line").value = msg["line"]
-                else:
-                    valid.value = 0
-                ready = side.sig(f"coh_{ch}_rx_ready")
-                ready.value = int(self.rng.random() < side.ready_prob[ch])
-
-    def sample(self):
-        for side in self.sides.values():
-            for ch in CHANNELS:
-                if side.send[ch] and int(side.sig(f"coh_{ch}_tx_ready").value):
-                    side.accepted[ch].append((self.cycle, side.send[ch].popleft()))
-                if int(side.sig(f"coh_{ch}_rx_valid").value):
-                    side.valid_cycles[ch].append(self.cycle)
-                    if int(side.sig(f"coh_{ch}_rx_ready").value):
-                        msg = {
-                            "agent": int(side.sig(f"coh_{ch}_rx_agent").value),
-                            "txn": int(side.sig(f"coh_{ch}_rx_txn").value),
-                            "type": int(side.sig(f"coh_{ch}_rx_type").value),
-                        }
-                        if ch != "srsp":
-                            msg["line"] = int(side.sig(f"coh_{ch}_rx_line").value)
-                        side.delivered[ch].append((self.cycle, msg))
-            if int(side.sig("tx_valid").value) and int(side.sig("tx_sof").value):
-                side.tx_sof.append((self.cycle, int(side.sig("tx_type").value)))
-            if int(side.sig("rx_valid").value):
-                if int(side.sig("rx_sof").value):
-                    side.rx_pending = True
-                elif side.rx_pending:
-                    side.rx_last.append(self.cycle)
-                    side.rx_pending = False
-
-    async def run(self):
-        # Inputs change at the falling edge, and everything is sampled once it
-        # has settled, as the next rising edge sees it.
-        while True:
-            await FallingEdge(self.dut.clk)
-            self.drive()
-            await ReadOnly()
-            self.sample()
-            self.cycle += 1
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-
-    async def apb(self, side, addr, data=None):
-        dut = self.dut
-        psel = getattr(dut, f"{side}_psel")
-        penable = getattr(dut, f"{side}_penable")
-        await RisingEdge(dut.clk)
-        psel.value = 1
-        penable.value = 0
-        getattr(dut, f"{side}_pwrite").value = int(data is not None)
-        getattr(dut, f"{side}_paddr").value = addr
-        getattr(dut, f"{side}_pwdata").value = data or 0
-        await RisingEdge(dut.clk)
-        penable.value = 1
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(getattr(dut, f"{side}_pready").value):
-                value = int(getattr(dut, f"{side}_prdata").value)
-                err = int(getattr(dut, f"{side}_pslverr").value)
-                break
-        await RisingEdge(dut.clk)
-        psel.value = 0
-        penable.value = 0
-        return value, err
-
-    async def bring_up(self):
-        await self.apb("a", A_LINK_HOLD, 64)
-        await self.apb("b", A_LINK_HOLD, 64)
-        await self.apb("a", A_AGENT, (2 << 16) | 1)
-        await self.apb("a", A_CTRL, 3)
-        await self.apb("b", A_CTRL, 1)
-        await self.wait_active()
-
-    async def wait_active(self, limit=20000):
-        for _ in range(limit // 50):
-            states = []
-            for side in "ab":
-                status, _ = await self.apb(side, A_STATUS)
-                states.append(status & 7)
-            if states == [LS_ACTIVE, LS_ACTIVE]:
-                return
-            await self.cycles(40)
-        raise AssertionError("link not ACTIVE")
-
-    def check(self):
-        if self.errors:
-            for text in self.errors[:10]:
-                self.dut._log.error(text)
-            raise AssertionError(f"{len(self.errors)} errors, first: {self.errors[0]}")
+    async def check(self):
+        # Fail on the port checks before the drain at the end, which waits long for a lost message.
+        if self.env.errors:
+            raise AssertionError(f"{len(self.env.errors)} errors, first: {self.env.errors[0]}")
+        await self.env.finish()
 
 
 def message(rng, lines, txn):
@@ -173,181 +83,174 @@ def message(rng, lines, txn):
             "line": rng.choice(lines)}
 
 
-async def start(dut):
-    dut.rst.value = 1
-    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start(start_high=False))
-    for side in "ab":
-        for name in ("psel", "penable", "pwrite", "paddr", "pwdata"):
-            getattr(dut, f"{side}_{name}").value = 0
-        for ch in CHANNELS:
-            getattr(dut, f"{side}_coh_{ch}_tx_valid").value = 0
-            getattr(dut, f"{side}_coh_{ch}_rx_ready").value = 1
-    dut.link_up.value = 1
-    for _ in range(8):
-        await RisingEdge(dut.clk)
-    dut.rst.value = 0
-    bench = Bench(dut, SEED)
-    cocotb.start_soon(bench.run())
-    await bench.bring_up()
-    return bench
+def carries(record, channel, msg):
+    return any(m.op == OPCODE[channel] and m["txn"] == msg["txn"] for m in record.messages)
 
 
 def strip(msg, channel, source):
     """The message as the peer delivers it, with the sender's agent ID."""
-    out = {"agent": AGENT_ID[source], "txn": msg["txn"], "type": msg["type"]}
+    out = {"agent": AGENT[source], "txn": msg["txn"], "type": msg["type"]}
     if channel != "srsp":
         out["line"] = msg["line"]
     return out
 
 
+async def start(dut):
+    env = CohEnv(dut, seed=SEED, layout=LAYOUT)
+    await env.start()
+    bench = Bench(env)
+    await env.bring_up(fill=False)
+    return env, bench
+
+
 @cocotb.test()
 async def latency(dut):
     """One message at a time on an idle link: exact transmit and receive latencies."""
-    bench = await start(dut)
-    a = bench.sides["a"]
-    b = bench.sides["b"]
-    expect = {"go": LAT_GO_TX, "srsp": LAT_SRSP_TX, "snp": LAT_SNP_TX}
+    env, bench = await start(dut)
+    a = env.agent["a"]
     for round_index in range(6):
         for channel in CHANNELS:
-            await bench.cycles(bench.rng.randrange(60, 90))
+            await env.cycles(bench.rng.randrange(60, 90))
             msg = message(bench.rng, [0x123456 + round_index], 100 + round_index)
-            a.send[channel].append(msg)
-            while not a.accepted[channel] or a.accepted[channel][-1][1] is not msg:
-                await bench.cycles(1)
-            accept = a.accepted[channel][-1][0]
-            count = len(b.delivered[channel])
+            count = len(a.accepts[channel])
+            bench.send("a", channel, msg)
+            while len(a.accepts[channel]) == count:
+                await env.cycles(1)
+            accept = a.accepts[channel][-1]
+            delivered = len(bench.delivered["b"][channel])
             for _ in range(80):
-                await bench.cycles(1)
-                if len(b.delivered[channel]) > count:
+                await env.cycles(1)
+                if len(bench.delivered["b"][channel]) > delivered:
                     break
-            sofs = [c for c, t in a.tx_sof if c > accept and t == 1]
-            if not sofs or sofs[0] - accept != expect[channel]:
-                bench.error(f"{channel}: accept {accept}, protocol flits at {sofs[:2]}, "
-                            f"expected {expect[channel]}")
+            flits = [(c, r) for c, r in bench.tx_flits["a"] if c > accept and carries(r, channel, msg)]
+            if not flits or flits[0][0] - accept != LAT_TX[channel]:
+                bench.error(f"{channel}: accept {accept}, sent in the flit at {[c for c, _ in flits[:1]]}, "
+                            f"expected {LAT_TX[channel]} cycles later")
                 continue
-            lasts = [c for c in b.rx_last if c > sofs[0]]
-            valid = [c for c in b.valid_cycles[channel] if c > accept]
-            if not lasts or not valid or valid[0] - lasts[0] != LAT_RX:
-                bench.error(f"{channel}: last beat {lasts[:1]}, valid {valid[:1]}, expected {LAT_RX}")
-            if len(b.delivered[channel]) != count + 1 or b.delivered[channel][-1][1] != strip(msg, channel, "a"):
-                bench.error(f"{channel}: delivered {b.delivered[channel][count:]} for {msg}")
-    bench.check()
+            lasts = [c for c, r in bench.rx_flits["b"] if r.tx is flits[0][1]]
+            got = bench.delivered["b"][channel][delivered:]
+            if not lasts or not got or got[0][0] - lasts[0] != LAT_RX:
+                bench.error(f"{channel}: last beat {lasts[:1]}, valid {[c for c, _ in got[:1]]}, expected {LAT_RX}")
+            if [m for _, m in got] != [strip(msg, channel, "a")]:
+                bench.error(f"{channel}: delivered {got} for {msg}")
+    await bench.check()
 
 
 @cocotb.test()
 async def order(dut):
     """Random GOs, snoops and snoop responses both ways with slow receivers: order and exactly once."""
-    bench = await start(dut)
+    env, bench = await start(dut)
     rng = bench.rng
     lines = [0x1000, 0x1001, 0x2002]
-    for side in bench.sides.values():
-        side.ready_prob = {"go": 0.3, "srsp": 0.6, "snp": 0.5}
+    for side in "ab":
+        bench.ready(side, {"go": 0.3, "srsp": 0.6, "snp": 0.5})
     txn = 0
     for _ in range(1500):
-        for side in bench.sides.values():
+        for side in "ab":
             for channel in CHANNELS:
-                if len(side.send[channel]) < 3 and rng.random() < 0.25:
-                    side.send[channel].append(message(rng, lines, txn))
+                if len(env.agent[side].queues[channel]) < 3 and rng.random() < 0.25:
+                    bench.send(side, channel, message(rng, lines, txn))
                     txn = (txn + 1) % 4096
-        await bench.cycles(1)
-    for side in bench.sides.values():
-        side.ready_prob = {ch: 1.0 for ch in CHANNELS}
-    await bench.cycles(600)
+        await env.cycles(1)
+    for side in "ab":
+        bench.ready(side, {ch: 1.0 for ch in CHANNELS})
+    await env.cycles(600)
     for tx_name, rx_name in (("a", "b"), ("b", "a")):
-        tx = bench.sides[tx_name]
-        rx = bench.sides[rx_name]
         for channel in CHANNELS:
-            sent = [strip(m, channel, tx_name) for _, m in tx.accepted[channel]]
-            got = [m for _, m in rx.delivered[channel]]
+            sent = [strip(m, channel, tx_name) for _, m in bench.accepted(tx_name, channel)]
+            got = [m for _, m in bench.delivered[rx_name][channel]]
             if channel == "snp":
-                sent_sorted = sorted(sent, key=lambda m: m["txn"])
-                got_sorted = sorted(got, key=lambda m: m["txn"])
-                if sent_sorted != got_sorted:
+                if sorted(sent, key=lambda m: m["txn"]) != sorted(got, key=lambda m: m["txn"]):
                     bench.error(f"{tx_name} {channel}: {len(sent)} sent, {len(got)} delivered")
             elif sent != got:
                 bench.error(f"{tx_name} {channel}: {len(sent)} sent, {len(got)} delivered or out of order")
         # each snoop is delivered after every GO to its line accepted in its cycle or earlier
-        go_delivered = {m["txn"]: c for c, m in rx.delivered["go"]}
-        snp_delivered = {m["txn"]: c for c, m in rx.delivered["snp"]}
-        for s_cycle, snoop in tx.accepted["snp"]:
-            for g_cycle, go in tx.accepted["go"]:
+        go_delivered = {m["txn"]: c for c, m in bench.delivered[rx_name]["go"]}
+        snp_delivered = {m["txn"]: c for c, m in bench.delivered[rx_name]["snp"]}
+        gos = bench.accepted(tx_name, "go")
+        for s_cycle, snoop in bench.accepted(tx_name, "snp"):
+            for g_cycle, go in gos:
                 if g_cycle <= s_cycle and go["line"] == snoop["line"]:
                     if go_delivered.get(go["txn"], 1 << 30) >= snp_delivered.get(snoop["txn"], -1):
                         bench.error(f"{tx_name}: snoop {snoop['txn']} delivered before GO {go['txn']}")
-        held, _ = await bench.apb(tx_name, A_CNT_SNP_HELD)
-        gos, _ = await bench.apb(tx_name, A_CNT_GO_TX)
-        if gos != len(tx.accepted["go"]):
-            bench.error(f"{tx_name}: CNT_GO_TX {gos}, {len(tx.accepted['go'])} GOs")
+        held = await env.csr_read(tx_name, R_COH_CNT["SNP_HELD"])
+        count = await env.csr_read(tx_name, R_COH_CNT["GO_TX"])
+        if count != len(gos):
+            bench.error(f"{tx_name}: CNT_GO_TX {count}, {len(gos)} GOs")
         if held == 0:
             bench.error(f"{tx_name}: no snoop waited for a GO")
-    bench.check()
+    await bench.check()
 
 
 @cocotb.test()
 async def link_reset_drops(dut):
     """Messages held at a link reset are dropped and counted; the port works again after bring-up."""
-    bench = await start(dut)
-    a = bench.sides["a"]
-    b = bench.sides["b"]
-    b.ready_prob = {ch: 0.0 for ch in CHANNELS}
+    env, bench = await start(dut)
+    for ch in CHANNELS:
+        env.agent["b"].hold[ch] = True
     for index in range(6):
-        a.send["go"].append(message(bench.rng, [0x77], index))
-        a.send["snp"].append(message(bench.rng, [0x77], 100 + index))
-        a.send["srsp"].append(message(bench.rng, [0x77], 200 + index))
-    await bench.cycles(300)
-    await bench.apb("a", A_CTRL, 3 | 4)
+        bench.send("a", "go", message(bench.rng, [0x77], index))
+        bench.send("a", "snp", message(bench.rng, [0x77], 100 + index))
+        bench.send("a", "srsp", message(bench.rng, [0x77], 200 + index))
+    await env.cycles(300)
+    env.mark_outstanding_fuzzy("a")
+    env.mark_outstanding_fuzzy("b")
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    env.link_state["a"] = LINK_DOWN
     # B keeps what it holds until its own link reset, when it sees A's init flits.
     for _ in range(100):
-        status, _ = await bench.apb("b", A_STATUS)
-        if status & 7 != LS_ACTIVE:
+        if await env.csr_read("b", R_STATUS) & 7 != LS_ACTIVE:
             break
-        await bench.cycles(10)
+        await env.cycles(10)
     else:
         bench.error("B never left ACTIVE")
-    b.ready_prob = {ch: 1.0 for ch in CHANNELS}
-    await bench.wait_active()
-    delivered_before = {ch: len(b.delivered[ch]) for ch in CHANNELS}
+    env.link_state["b"] = LINK_DOWN
+    for ch in CHANNELS:
+        env.agent["b"].hold[ch] = False
+    for side in "ab":
+        await env.wait_active(side)
+        env.link_state[side] = LINK_ACTIVE
+    env.fuzzy["a"] = False
+    env.fuzzy["b"] = False
+    delivered_before = {ch: len(bench.delivered["b"][ch]) for ch in CHANNELS}
     if any(delivered_before.values()):
         bench.error(f"delivered from before the link reset: {delivered_before}")
-    drops_a, _ = await bench.apb("a", A_CNT_COH_DROP)
-    drops_b, _ = await bench.apb("b", A_CNT_COH_DROP)
+    drops_a = await env.csr_read("a", R_COH_CNT["COH_DROP"])
+    drops_b = await env.csr_read("b", R_COH_CNT["COH_DROP"])
     # every accepted message sits on one side or the other at the reset
-    accepted = sum(len(a.accepted[ch]) for ch in CHANNELS)
+    accepted = sum(len(env.agent["a"].accepts[ch]) for ch in CHANNELS)
     if drops_a + drops_b != accepted:
         bench.error(f"CNT_COH_DROP {drops_a} + {drops_b}, {accepted} accepted")
     msg = message(bench.rng, [0x88], 999)
-    a.send["go"].append(msg)
-    await bench.cycles(100)
-    if [m for _, m in b.delivered["go"]] != [strip(msg, "go", "a")]:
-        bench.error(f"after bring-up: {b.delivered['go']}")
-    status, _ = await bench.apb("b", A_CAP1_LO)
-    if not status & 4:
+    bench.send("a", "go", msg)
+    await env.cycles(100)
+    if [m for _, m in bench.delivered["b"]["go"]] != [strip(msg, "go", "a")]:
+        bench.error(f"after bring-up: {bench.delivered['b']['go']}")
+    if not await env.csr_read("b", R_PEER_CAP1_LO) & 4:
         bench.error("peer capability vector 1 bit 2 clear")
-    bench.check()
+    await bench.check()
 
 
 @cocotb.test()
 async def full_rate(dut):
     """Fourteen of each kind offered at once, within credits: one GO, one SNP and one SRSP per flit."""
-    bench = await start(dut)
-    a = bench.sides["a"]
-    b = bench.sides["b"]
+    env, bench = await start(dut)
     count = 14
-    await bench.cycles(bench.rng.randrange(20, 40))
-    first = bench.cycle
+    await env.cycles(bench.rng.randrange(20, 40))
+    first = env.now("a")
     for index in range(count):
         for channel in CHANNELS:
             line = (0x5000 if channel == "snp" else 0x4000) + index
-            a.send[channel].append(message(bench.rng, [line], 300 + index))
-    await bench.cycles(150)
-    flits = [c for c, t in a.tx_sof if c > first and t == 1]
+            bench.send("a", channel, message(bench.rng, [line], 300 + index))
+    await env.cycles(150)
+    flits = [c for c, _ in bench.tx_flits["a"] if c > first]
     for channel in CHANNELS:
-        if len(b.delivered[channel]) != count:
-            bench.error(f"{channel}: {len(b.delivered[channel])} of {count} delivered")
+        if len(bench.delivered["b"][channel]) != count:
+            bench.error(f"{channel}: {len(bench.delivered['b'][channel])} of {count} delivered")
     # The first bundle has no snoop yet, which needs a cycle more, so the last snoop
     # rides alone: count + 1 flits, back to back.
     if len(flits) > count + 1:
         bench.error(f"{len(flits)} protocol flits for {count} bundles")
     elif flits and flits[-1] - flits[0] > 2 * count:
         bench.error(f"flits span {flits[-1] - flits[0]} cycles")
-    bench.check()
+    await bench.check()

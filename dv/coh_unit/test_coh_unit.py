@@ -2,26 +2,29 @@ import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-for folder in (HERE, HERE.parent / "common"):
+DV = HERE.parent
+for folder in (HERE, DV / "coh", DV / "top", DV / "model", DV / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
 import gsl_runner  # noqa: E402
 
-SOURCES = gsl_runner.file_list("gsl_coh.f") + [HERE / "tb_coh_unit.v"]
+# The pair build of the coherence tests, so these cases add no model build of their own.
+BUILD_NAME = "coh11_layout1"
+SOURCES = gsl_runner.file_list("gsl_coh.f") + [DV / "coh" / "tb_pair_coh.v"]
 
 
 def run(testcase, seed):
     gsl_runner.run(
-        "coh_unit",
-        "tb_coh_unit",
+        BUILD_NAME,
+        "tb_pair_coh",
         SOURCES + gsl_runner.sva_sources(),
         "cocotb_coh_unit",
         testcase=testcase,
-        parameters={"LAYOUT": 1, "DELAY": 8},
+        parameters={"COHERENT": 1, "COHERENT_B": 1, "LAYOUT": 1},
         seed=seed,
-        test_dir=gsl_runner.BUILD / "coh_unit" / f"run_{testcase}_{seed}",
-        extra_env={"GSL_SEED": str(seed)},
+        test_dir=gsl_runner.BUILD / BUILD_NAME / f"run_unit_{testcase}_{seed}",
+        extra_env={"GSL_LAYOUT": "1", "GSL_COHERENT": "1", "GSL_COHERENT_B": "1"},
     )
 
 
