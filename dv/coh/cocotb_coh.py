@@ -139,52 +139,76 @@ def report_figures(env):
 
 # MEMORY BUILD
 
+def by_requester(env):
+    """Expect each request as the requester's own build does, since the model takes one build."""
+    model = env.model
+    for name in ("expect_write", "expect_read"):
+        original = getattr(model, name)
+
+        def wrapped(peer, *args, original=original, **kwargs):
+            model.coherent = env.side_coherent[PEER[peer]]
+            try:
+                return original(peer, *args, **kwargs)
+            finally:
+                model.coherent = env.coherent
+        setattr(model, name, wrapped)
+    pieces = env._piece_ends
+
+    def piece_ends(txn):
+        model.coherent = env.side_coherent[txn.side]
+        try:
+            return pieces(txn)
+        finally:
+            model.coherent = env.coherent
+    env._piece_ends = piece_ends
+
+
 @cocotb.test()
 async def memory_build_port(dut):
+    """B is the memory build, beside a coherent-attach A, and its coherence port stays idle."""
     env = await setup(dut)
+    by_requester(env)
     await env.bring_up()
-    for side in ("a", "b"):
-        protocol = [r for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT]
-        grants = [m for r in protocol[:1] for m in r.messages if m.op == codec.OP_GRANT]
-        if not grants or grants[0]["snp"] != 0:
-            env.error(f"{side}: GRANT of the memory build does not grant zero SNP credits")
+    side = "b"
+    protocol = [r for r in env.link.tx_log[side] if r.flit.ftype == codec.FT_PROT]
+    grants = [m for r in protocol[:1] for m in r.messages if m.op == codec.OP_GRANT]
+    if not grants or grants[0]["snp"] != 0:
+        env.error(f"{side}: GRANT of the memory build does not grant zero SNP credits")
     rng = random.Random(SEED)
-    for side in ("a", "b"):
-        agent = env.agent[side]
-        agent.backpressure(valid_gap=0.3, ready_gap=0.3)
-        for index in range(40):
-            agent.send(("snp", "srsp", "go")[index % 3], line=rng.getrandbits(48))
-    tasks = [cocotb.start_soon(Traffic(env, side, random.Random(rng.getrandbits(32)), coherent=0.3).run(60))
-             for side in ("a", "b")]
-    for side in ("a", "b"):
-        for index in range(4):
-            env.req[side].read(env.remote(side, 0x3000 + 0x100 * index), length=1, arid=3, user=1)
-            env.req[side].write(env.remote(side, 0x3800 + 0x100 * index), full_row(rng), awid=3, user=1)
+    agent = env.agent[side]
+    agent.backpressure(valid_gap=0.3, ready_gap=0.3)
+    for index in range(40):
+        agent.send(("snp", "srsp", "go")[index % 3], line=rng.getrandbits(48))
+    tasks = [cocotb.start_soon(Traffic(env, s, random.Random(rng.getrandbits(32)),
+                                       coherent=0.3 if s == side else 0).run(60))
+             for s in ("a", "b")]
+    for index in range(4):
+        env.req[side].read(env.remote(side, 0x3000 + 0x100 * index), length=1, arid=3, user=1)
+        env.req[side].write(env.remote(side, 0x3800 + 0x100 * index), full_row(rng), awid=3, user=1)
     for task in tasks:
         await task
     await env.drain()
-    coherent = [t for s in ("a", "b") for t in env.completed[s] if t.user]
-    if len(coherent) < 16:
+    coherent = [t for t in env.completed[side] if t.user]
+    if len(coherent) < 8:
         env.error(f"only {len(coherent)} AxUSER requests completed")
     for txn in coherent:
         if txn.status != ST_SLVERR:
             env.error(f"{txn.side}: AxUSER {txn.kind} {txn.addr:#x} completed with {txn.status}, not SLVERR")
-    for side in ("a", "b"):
-        cap1 = await env.csr_read(side, R_PEER_CAP1_LO)
-        if cap1 >> 2 & 1:
-            env.error(f"{side}: the memory build's peer reports a snoop channel")
-        for addr in (R_COH_STATUS, R_COH_SNP_CREDIT, R_COH_REFUSE_LOG, R_COH_REFUSE_ADDR, *R_COH_CNT.values()):
-            try:
-                data = await env.apb[side].read(addr, error_expected=True)
-                if int.from_bytes(data, "little"):
-                    env.error(f"{side}: memory build reads {addr:#x} as nonzero")
-            except Exception as exc:
-                env.error(f"{side}: memory build register {addr:#x}: {exc}")
-        if env.agent[side].pending() != 40:
-            env.error(f"{side}: the memory build took coherence messages")
-        refused = await env.csr_read(PEER[side], R_CNT["REFUSED"])
-        env.log.info(f"{PEER[side]}: CNT_REFUSED {refused}")
-        env.agent[side].queues = {c: type(q)() for c, q in env.agent[side].queues.items()}
+    cap1 = await env.csr_read(side, R_PEER_CAP1_LO)
+    if not cap1 >> 2 & 1:
+        env.error(f"{side}: the memory build does not report the snoop channel of its coherent peer")
+    for addr in (R_COH_STATUS, R_COH_SNP_CREDIT, R_COH_REFUSE_LOG, R_COH_REFUSE_ADDR, *R_COH_CNT.values()):
+        try:
+            data = await env.apb[side].read(addr, error_expected=True)
+            if int.from_bytes(data, "little"):
+                env.error(f"{side}: memory build reads {addr:#x} as nonzero")
+        except Exception as exc:
+            env.error(f"{side}: memory build register {addr:#x}: {exc}")
+    if env.agent[side].pending() != 40:
+        env.error(f"{side}: the memory build took coherence messages")
+    refused = await env.csr_read(PEER[side], R_CNT["REFUSED"])
+    env.log.info(f"{PEER[side]}: CNT_REFUSED {refused}")
+    env.agent[side].queues = {c: type(q)() for c, q in env.agent[side].queues.items()}
     await env.finish()
 
 

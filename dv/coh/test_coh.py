@@ -34,7 +34,7 @@ def run(testcase, layout=1, seed=1, coherent=1, coherent_b=None):
 # MEMORY BUILD
 
 def test_memory_build_port():
-    run("memory_build_port", coherent=0, seed=3)
+    run("memory_build_port", coherent=1, coherent_b=0, seed=3)
 
 
 def test_memory_build_peer():
