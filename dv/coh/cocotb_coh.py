@@ -26,6 +26,11 @@ LAT_COH_RX = 10
 
 INGRESS = {1: 32, 0: 256}
 
+# LINK_HOLD for cases that take many link resets and check nothing in DOWN. It covers the
+# round trip at the default wire delay and the closing init flits, and is far below the
+# reset value of 1024, which each link reset otherwise waits out on both sides.
+LINK_HOLD_SHORT = 128
+
 # atomics go to rows that the random traffic never touches
 ATOMIC_BASE = 0x80000
 ATOMIC_CASES = [

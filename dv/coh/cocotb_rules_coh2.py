@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import gsl_codec as codec
-from cocotb_coh import INGRESS, check_registers, row_line, setup, starve_rsp, wait_for
+from cocotb_coh import INGRESS, LINK_HOLD_SHORT, check_registers, row_line, setup, starve_rsp, wait_for
 from gsl_cohagent import R_COH_CNT, R_COH_REFUSE_ADDR, R_COH_REFUSE_LOG, R_COH_SNP_CREDIT, R_COH_STATUS
 from gsl_cohagent import SNP_INGRESS, SNP_POOL, TRACKER
 from gsl_cohmodel import GslCohModelOwnReset
@@ -865,7 +865,7 @@ async def link_reset_at_grant(dut):
     """A GO and a snoop offered a few cycles either side of a written link reset. One still in the
     tracker or the pool at the link reset is dropped and counted, one granted and not yet on pcs_tx is
     lost uncounted and never delivered, and one whose flit has begun is delivered."""
-    env = await setup(dut, watchdog=600000)
+    env = await setup(dut, watchdog=600000, link_hold=LINK_HOLD_SHORT)
     track_deliveries(env)
     await env.bring_up()
     port = env.ports["a"]

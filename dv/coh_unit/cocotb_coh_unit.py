@@ -6,6 +6,7 @@ import random
 import cocotb
 
 import gsl_codec as codec
+from cocotb_coh import LINK_HOLD_SHORT
 from gsl_cohagent import R_COH_CNT, CohEnv
 from gsl_cohmodel import OPCODE
 from gsl_env import AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, R_CTRL, R_PEER_CAP1_LO, R_STATUS
@@ -95,8 +96,8 @@ def strip(msg, channel, source):
     return out
 
 
-async def start(dut):
-    env = CohEnv(dut, seed=SEED, layout=LAYOUT)
+async def start(dut, **kwargs):
+    env = CohEnv(dut, seed=SEED, layout=LAYOUT, **kwargs)
     await env.start()
     bench = Bench(env)
     await env.bring_up(fill=False)
@@ -185,7 +186,7 @@ async def order(dut):
 @cocotb.test()
 async def link_reset_drops(dut):
     """Messages held at a link reset are dropped and counted; the port works again after bring-up."""
-    env, bench = await start(dut)
+    env, bench = await start(dut, link_hold=LINK_HOLD_SHORT)
     for ch in CHANNELS:
         env.agent["b"].hold[ch] = True
     for index in range(6):
