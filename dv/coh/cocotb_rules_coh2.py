@@ -454,7 +454,7 @@ async def link_reset_every_stage(dut):
     tracker, snoop pool and SRSP queue. A link reset at A then counts exactly what A holds plus the GO
     and SRSP taken in the first cycle after it, and B's reset counts what B holds. A second link reset
     at rest counts only a snoop taken in its first cycle."""
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=LINK_HOLD_SHORT)
     track_deliveries(env)
     await env.bring_up()
     a, b = env.agent["a"], env.agent["b"]
@@ -1297,7 +1297,7 @@ async def coh_agent_id_regrant(dut):
     carry the new ID as source and are delivered with it, and the root's own ID is unchanged."""
     from gsl_env import R_AGENT, R_STATUS
 
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=LINK_HOLD_SHORT)
     track_deliveries(env)
     await env.bring_up()
     fresh = Lines(0x5E000)
