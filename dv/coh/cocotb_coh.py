@@ -26,9 +26,10 @@ LAT_COH_RX = 10
 
 INGRESS = {1: 32, 0: 256}
 
-# LINK_HOLD for cases that take many link resets and check nothing in DOWN. It covers the
-# round trip at the default wire delay and the closing init flits, and is far below the
-# reset value of 1024, which each link reset otherwise waits out on both sides.
+# LINK_HOLD written at bring-up unless a case asks otherwise. It covers the round trip at
+# the default wire delay and the closing init flits, and is far below the reset value of
+# 1024, which the bring-up and each link reset otherwise wait out on both sides. Cases
+# with rst or with checks in DOWN keep the reset value (link_hold=None).
 LINK_HOLD_SHORT = 128
 
 # atomics go to rows that the random traffic never touches
@@ -40,6 +41,7 @@ ATOMIC_CASES = [
 
 
 async def setup(dut, **kwargs):
+    kwargs.setdefault("link_hold", LINK_HOLD_SHORT)
     env = CohEnv(dut, coherent=bool(COHERENT), coherent_b=bool(COHERENT_B), seed=SEED, layout=LAYOUT, **kwargs)
     await env.start()
     return env
@@ -650,7 +652,7 @@ async def check_drops(env, side):
 
 @cocotb.test()
 async def link_reset_coh(dut):
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=None)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     lines = [row_line(0x9000 + 0x40 * k) for k in range(4)]
@@ -705,7 +707,7 @@ async def link_reset_coh(dut):
 
 @cocotb.test()
 async def rst_one_side_coh(dut):
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=None)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     lines = [row_line(0x9000 + 0x40 * k) for k in range(4)]

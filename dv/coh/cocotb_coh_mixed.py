@@ -141,7 +141,7 @@ async def coh_mixed_backpressure(dut):
 
 @cocotb.test()
 async def rst_root_held(dut):
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=None)
     watch_link_resets(env)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
@@ -248,7 +248,7 @@ async def rst_root_held(dut):
 
 @cocotb.test()
 async def rstprep_coh_held(dut):
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=None)
     watch_link_resets(env)
     await env.bring_up()
     pool = SNP_POOL[env.layout]
@@ -362,7 +362,7 @@ async def back_active(env, resets):
 
 @cocotb.test()
 async def rst_endpoint_inflight(dut):
-    env = await setup(dut, watchdog=600000)
+    env = await setup(dut, watchdog=600000, link_hold=None)
     watch_link_resets(env)
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))

@@ -272,7 +272,7 @@ async def rx_held_each_channel(dut):
     other channels and B reads from A. The SNP channel never holds back RSP traffic. A GO or SRSP at
     the head of RSP ingress holds back what is behind it. Every message sent with a credit leaves at
     its send figure, the last credit included, and the counts of messages taken are exact."""
-    env = await setup(dut, watchdog=600000)
+    env = await setup(dut, watchdog=600000, link_hold=None)
     track_deliveries(env)
     await env.bring_up()
     a, b = env.agent["a"], env.agent["b"]
@@ -956,7 +956,7 @@ async def link_reset_at_grant(dut):
 @cocotb.test()
 async def coh_drop_during_bringup(dut):
     """Messages offered in INIT, BOOT and CAP are taken, dropped and counted, and never delivered."""
-    env = await setup(dut)
+    env = await setup(dut, link_hold=None)
     track_deliveries(env)
     fresh = Lines(0x7FC00)
     await env.enable_link()
@@ -1106,7 +1106,7 @@ async def coh_opcode_at_memory_build(dut):
     from cocotb_errors import keep_sending
     from gsl_env import ERRC_PEER_RESET, R_RESET_QUAR, R_RESP_LIFETIME
 
-    env = await setup(dut)
+    env = await setup(dut, link_hold=None)
     await env.bring_up()
     # tags outstanding at each link reset come back after RESET_QUAR, which must exceed the peer's
     # RESP_LIFETIME plus one
@@ -1147,7 +1147,7 @@ async def coh_opcode_at_memory_build(dut):
 async def rst_first_cycle_coh(dut):
     """B's local agent keeps GOs, snoops and SRSPs on every coh_*_tx channel while rst of B rises.
     Every coh_*_tx_ready is low from the first cycle of rst, so nothing is taken in it."""
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=None)
     # after rst of B alone, A keeps delivering what it holds until its own link reset
     env.coh = GslCohModelOwnReset(dict(AGENT), TRACKER[env.layout])
     track_deliveries(env)
@@ -1206,7 +1206,7 @@ async def go_snoop_one_cycle_link_down(dut):
     """A GO and a snoop presented in the same cycle while the link is DOWN, before it is enabled and
     after a written link reset, to another line and to the GO's own line. Both are taken and dropped,
     never in the same cycle, and the GO first."""
-    env = await setup(dut)
+    env = await setup(dut, link_hold=None)
     track_deliveries(env)
     a = env.agent["a"]
     port = env.ports["a"]

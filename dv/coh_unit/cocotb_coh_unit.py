@@ -96,8 +96,8 @@ def strip(msg, channel, source):
     return out
 
 
-async def start(dut, **kwargs):
-    env = CohEnv(dut, seed=SEED, layout=LAYOUT, **kwargs)
+async def start(dut):
+    env = CohEnv(dut, seed=SEED, layout=LAYOUT, link_hold=LINK_HOLD_SHORT)
     await env.start()
     bench = Bench(env)
     await env.bring_up(fill=False)
@@ -186,7 +186,7 @@ async def order(dut):
 @cocotb.test()
 async def link_reset_drops(dut):
     """Messages held at a link reset are dropped and counted; the port works again after bring-up."""
-    env, bench = await start(dut, link_hold=LINK_HOLD_SHORT)
+    env, bench = await start(dut)
     for ch in CHANNELS:
         env.agent["b"].hold[ch] = True
     for index in range(6):
