@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import gsl_codec as codec
-from cocotb_coh import INGRESS, check_registers, row_line, setup, starve_rsp, wait_for
+from cocotb_coh import INGRESS, LINK_HOLD_SHORT, check_registers, row_line, setup, starve_rsp, wait_for
 from gsl_cohagent import R_COH_CNT, R_COH_REFUSE_ADDR, R_COH_REFUSE_LOG, R_COH_SNP_CREDIT, R_COH_STATUS
 from gsl_cohagent import SNP_INGRESS, SNP_POOL, TRACKER
 from gsl_cohmodel import GslCohModelOwnReset
@@ -272,7 +272,7 @@ async def rx_held_each_channel(dut):
     other channels and B reads from A. The SNP channel never holds back RSP traffic. A GO or SRSP at
     the head of RSP ingress holds back what is behind it. Every message sent with a credit leaves at
     its send figure, the last credit included, and the counts of messages taken are exact."""
-    env = await setup(dut, watchdog=600000)
+    env = await setup(dut, watchdog=600000, link_hold=None)
     track_deliveries(env)
     await env.bring_up()
     a, b = env.agent["a"], env.agent["b"]
@@ -454,7 +454,7 @@ async def link_reset_every_stage(dut):
     tracker, snoop pool and SRSP queue. A link reset at A then counts exactly what A holds plus the GO
     and SRSP taken in the first cycle after it, and B's reset counts what B holds. A second link reset
     at rest counts only a snoop taken in its first cycle."""
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=LINK_HOLD_SHORT)
     track_deliveries(env)
     await env.bring_up()
     a, b = env.agent["a"], env.agent["b"]
@@ -865,7 +865,7 @@ async def link_reset_at_grant(dut):
     """A GO and a snoop offered a few cycles either side of a written link reset. One still in the
     tracker or the pool at the link reset is dropped and counted, one granted and not yet on pcs_tx is
     lost uncounted and never delivered, and one whose flit has begun is delivered."""
-    env = await setup(dut, watchdog=600000)
+    env = await setup(dut, watchdog=600000, link_hold=LINK_HOLD_SHORT)
     track_deliveries(env)
     await env.bring_up()
     port = env.ports["a"]
@@ -956,7 +956,7 @@ async def link_reset_at_grant(dut):
 @cocotb.test()
 async def coh_drop_during_bringup(dut):
     """Messages offered in INIT, BOOT and CAP are taken, dropped and counted, and never delivered."""
-    env = await setup(dut)
+    env = await setup(dut, link_hold=None)
     track_deliveries(env)
     fresh = Lines(0x7FC00)
     await env.enable_link()
@@ -1106,7 +1106,7 @@ async def coh_opcode_at_memory_build(dut):
     from cocotb_errors import keep_sending
     from gsl_env import ERRC_PEER_RESET, R_RESET_QUAR, R_RESP_LIFETIME
 
-    env = await setup(dut)
+    env = await setup(dut, link_hold=None)
     await env.bring_up()
     # tags outstanding at each link reset come back after RESET_QUAR, which must exceed the peer's
     # RESP_LIFETIME plus one
@@ -1147,7 +1147,7 @@ async def coh_opcode_at_memory_build(dut):
 async def rst_first_cycle_coh(dut):
     """B's local agent keeps GOs, snoops and SRSPs on every coh_*_tx channel while rst of B rises.
     Every coh_*_tx_ready is low from the first cycle of rst, so nothing is taken in it."""
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=None)
     # after rst of B alone, A keeps delivering what it holds until its own link reset
     env.coh = GslCohModelOwnReset(dict(AGENT), TRACKER[env.layout])
     track_deliveries(env)
@@ -1206,7 +1206,7 @@ async def go_snoop_one_cycle_link_down(dut):
     """A GO and a snoop presented in the same cycle while the link is DOWN, before it is enabled and
     after a written link reset, to another line and to the GO's own line. Both are taken and dropped,
     never in the same cycle, and the GO first."""
-    env = await setup(dut)
+    env = await setup(dut, link_hold=None)
     track_deliveries(env)
     a = env.agent["a"]
     port = env.ports["a"]
@@ -1297,7 +1297,7 @@ async def coh_agent_id_regrant(dut):
     carry the new ID as source and are delivered with it, and the root's own ID is unchanged."""
     from gsl_env import R_AGENT, R_STATUS
 
-    env = await setup(dut, watchdog=400000)
+    env = await setup(dut, watchdog=400000, link_hold=LINK_HOLD_SHORT)
     track_deliveries(env)
     await env.bring_up()
     fresh = Lines(0x5E000)
