@@ -53,15 +53,13 @@ test:
 	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --dist load --maxschedchunk 1 --junitxml=$(BUILD)/pytest.xml
 
 # PERF
-# The rate cases at their other seeds and the full-size coherence cases, outside CI.
+# The rate cases at their other seeds, outside CI.
 PERF_JOBS ?= 4
 
 .PHONY: perf
 perf:
 	GSL_PERF=1 $(PYTHON) -m pytest dv/top/test_perf.py dv/top/test_completer.py::test_read_rate \
-	    dv/top/test_completer.py::test_write_rate dv/coh/test_coh.py::test_go_tracker_full \
-	    dv/coh/test_coh.py::test_dr04_snoop_behind_70_gos dv/coh/test_rules_coh2.py::test_snoops_taken_snp_held \
-	    -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
+	    dv/top/test_completer.py::test_write_rate -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
 
 # SOAK
 # Random mixes of traffic, link faults, resets and timeouts in both builds, outside CI:

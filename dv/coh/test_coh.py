@@ -1,4 +1,3 @@
-import os
 import sys
 from pathlib import Path
 
@@ -12,11 +11,6 @@ for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "
 import gsl_runner  # noqa: E402
 
 MODULE = "cocotb_coh"
-
-# The full-size cases run in make perf (GSL_PERF=1), so make test has no full-size model to build.
-PERF = bool(os.environ.get("GSL_PERF"))
-IN_TEST = pytest.mark.skipif(PERF, reason="run by make test")
-IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
 
 
 def run(testcase, layout=1, seed=1, coherent=1, coherent_b=None):
@@ -72,7 +66,7 @@ def test_snoop_deadlock_320():
     run("snoop_deadlock_320", seed=13)
 
 
-@pytest.mark.parametrize("layout", [pytest.param(1, marks=IN_TEST), pytest.param(0, marks=IN_PERF)])
+@pytest.mark.parametrize("layout", [1, 0])
 def test_go_tracker_full(layout):
     run("go_tracker_full", layout=layout, seed=17)
 
@@ -101,6 +95,5 @@ def test_coh_full_rate():
     run("coh_full_rate", seed=37)
 
 
-@IN_PERF
 def test_dr04_snoop_behind_70_gos():
     run("dr04_snoop_behind_70_gos", layout=0, seed=41)

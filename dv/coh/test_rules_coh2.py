@@ -1,4 +1,3 @@
-import os
 import sys
 from pathlib import Path
 
@@ -12,11 +11,6 @@ for folder in (HERE, HERE.parent / "top", HERE.parent / "model", HERE.parent / "
 import gsl_runner  # noqa: E402
 
 MODULE = "cocotb_rules_coh2"
-
-# The full-size case runs in make perf (GSL_PERF=1), beside the other full-size coherence cases.
-PERF = bool(os.environ.get("GSL_PERF"))
-IN_TEST = pytest.mark.skipif(PERF, reason="run by make test")
-IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
 
 
 def run(testcase, seed, coherent_b=1, layout=1):
@@ -67,7 +61,7 @@ def test_rx_held_each_channel():
     run("rx_held_each_channel", seed=407)
 
 
-@pytest.mark.parametrize("layout", [pytest.param(1, marks=IN_TEST), pytest.param(0, marks=IN_PERF)])
+@pytest.mark.parametrize("layout", [1, 0])
 def test_snoops_taken_snp_held(layout):
     run("snoops_taken_snp_held", seed=433, layout=layout)
 
