@@ -1358,7 +1358,7 @@ direction with a local memory latency of 200 cycles, measured from the
 ``m_axi`` address handshake to the first R beat or the B. A slot is held for
 that latency plus about 20 cycles when its completion does not wait (222
 cycles for a read and 219 for a write at 200 cycles of latency, measured by
-``make test`` in ``test_read_rate`` and ``test_write_rate``). At one request
+``make perf`` in ``test_read_rate`` and ``test_write_rate``). At one request
 every two cycles, 128 slots cover a hold of 256 cycles, so the full size
 covers about 230 cycles of latency at the full request rate. The layout size has 64 slots of each kind, as many as a peer of
 the same size has tags, so a request never waits there for a slot.

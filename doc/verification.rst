@@ -2635,9 +2635,9 @@ Coherent-attach build
 ---------------------
 
 We run the coherent-attach build in ``dv/coh/tb_pair_coh.v``, which is the
-pair testbench with both coherence ports brought out. The memory build uses
-the same testbench for its own short check, and ``COHERENT_B`` makes B a
-memory build beside a coherent A. The environment is the one of
+pair testbench with both coherence ports brought out. ``COHERENT_B`` makes B
+a memory build beside a coherent A, and the memory build's own port check
+runs on that mixed pair. The environment is the one of
 ``dv/top`` with three additions:
 
 * a coherent-agent model on each side, which offers snoops, snoop responses
@@ -2675,9 +2675,10 @@ ready and valid output is low in each link reset cycle.
    * - test
      - what it checks
    * - ``memory_build_port``
-     - memory build: coherence outputs stay zero with the inputs driven, no
-       coherence message on the wire, no SNP credits granted, ``AxUSER``
-       requests complete with SLVERR, the coherence registers are absent
+     - memory-build B beside a coherent-attach A: B's coherence outputs stay
+       zero with its inputs driven, B sends no coherence message, B grants no
+       SNP credits, its ``AxUSER`` requests complete with SLVERR and its
+       coherence registers are absent
    * - ``memory_build_peer``
      - a coherent-attach A with a memory-build B: A takes its coherence
        messages and drops them with ``CNT_COH_DROP``, sends none, and the
@@ -3196,13 +3197,16 @@ slots.
    * - ``write_order``
      - no atomic read while a plain write issued before its pass owes B
 
-Unit testbench for the coherence port
--------------------------------------
+Coherence port cases
+--------------------
 
-``dv/coh_unit`` joins two coherent-attach instances at the layout size by a
-fixed eight-cycle wire with no errors, brings the link up over APB and drives
-the coherence ports from Python. Expected order and contents come from the
-rules of the specification, not from the design.
+``dv/coh_unit`` runs on the coherent pair testbench and its model, with the
+link model's wire and no errors. It brings the link up over APB, drives the
+coherence ports from Python and keeps its own record of what was sent and
+delivered, checked against the rules of the specification. The pair's
+coherence model checks the same messages as well. The latency case finds the
+flit that carries each message rather than the first protocol flit after the
+handshake.
 
 .. list-table::
    :header-rows: 1
@@ -3257,8 +3261,8 @@ or fast, sets ``TSYNC_CFG`` on B and follows the exchanges from inside the
 design. It checks that ``t1``, ``t2`` and ``t3`` equal the timebase at the
 pins the specification names, that B locks, and that B's timebase stays
 within one cycle of A's, interpolated to B's clock edges, after the third
-exchange. The two cases in ``make test`` use K = 11 and 12 to keep the runs
-short. The case at the default K = 14 with a 5,000-cycle delay takes about 13
+exchange. The case in ``make test`` uses K = 9, the shortest interval above
+its 100-cycle round trip, and ``make perf`` runs 1,000 cycles at K = 12. The case at the default K = 14 with a 5,000-cycle delay takes about 13
 minutes of simulation, so it is skipped unless ``GSL_LONG=1`` is set. The
 top-level time tests that follow the specification alone are separate
 (``dv/top/test_time.py``).
@@ -3303,8 +3307,8 @@ only in the third way, through the offset.
 
    * - one-way delay, B against A, K
      - worst disagreement after the third exchange
-   * - 100 cycles, 100 ppm slow, K = 11
-     - 0.467 cycle
+   * - 100 cycles, 100 ppm slow, K = 9
+     - 0.478 cycle
    * - 1,000 cycles, 100 ppm fast, K = 12
      - 0.531 cycle
    * - 5,000 cycles, 100 ppm slow, K = 14 (``GSL_LONG=1``)
@@ -3758,9 +3762,13 @@ Running
 ``$GSL_BUILD``, one per parameter set. ``dv/model/test_gsl_codec.py`` checks the
 codec against itself, a bitwise CRC and zlib without a simulator.
 
-``make perf`` runs the full-size rate cases of ``dv/top/test_perf.py`` and
-``dv/top/test_completer.py`` at their other seeds (73, 75, 77 and 79) and
-``link_writes`` at 150 cycles, outside CI. It sets ``GSL_PERF=1``, under
+``make perf`` runs, outside CI, the full-size rate cases of
+``dv/top/test_perf.py`` at their other seeds (73, 75, 77 and 79),
+``link_writes`` at 150 cycles, ``read_rate`` and ``write_rate`` of
+``dv/top/test_completer.py`` at every seed (71 to 79), the time-sync agreement
+of ``dv/top/test_time.py`` at 1,000 cycles (both signs) and at 5,000 cycles
+with the endpoint 100 ppm fast, and the 1,000-cycle case of
+``dv/time/test_tsync.py``. It sets ``GSL_PERF=1``, under
 which the cases that ``make test`` runs are skipped, and ``make test`` skips
 the ``make perf`` cases, so every case runs in exactly one of the two. Both
 report the skipped cases with the target that runs them.
@@ -3854,8 +3862,8 @@ met its conditions.
      - detected 3001 to 3069 cycles after the handshake
      - SLVERR R beat 3059 cycles after the AR handshake
 
-Seed 71 of every rate case was measured by ``make test`` and seeds 73 to 79
-by ``make perf``.
+Seed 71 of the ``test_perf.py`` cases was measured by ``make test``, and
+seeds 73 to 79 and every seed of ``test_completer.py`` by ``make perf``.
 
 At 200 cycles of delay each way the acknowledgment loop is about 420
 cycles, near the 1 us the replay buffer is sized for, and A held at most 214
