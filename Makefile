@@ -53,13 +53,14 @@ test:
 	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --dist load --maxschedchunk 1 --junitxml=$(BUILD)/pytest.xml
 
 # PERF
-# The rate cases at their other seeds, outside CI.
+# The rate cases at their other seeds and the time-sync agreement repeats, outside CI.
 PERF_JOBS ?= 4
 
 .PHONY: perf
 perf:
 	GSL_PERF=1 $(PYTHON) -m pytest dv/top/test_perf.py dv/top/test_completer.py::test_read_rate \
-	    dv/top/test_completer.py::test_write_rate -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
+	    dv/top/test_completer.py::test_write_rate dv/top/test_time.py::test_sync_agreement \
+	    dv/time/test_tsync.py::test_agreement -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
 
 # SOAK
 # Random mixes of traffic, link faults, resets and timeouts in both builds, outside CI:
