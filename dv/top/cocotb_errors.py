@@ -4,6 +4,7 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import gsl_cases
 import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_MGT_POISON,
@@ -19,7 +20,6 @@ from gsl_traffic import Traffic
 from cocotb_top import atomic_beat, start_serial
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 # uncorrectable status bits
 ERRU_RETRY_LIMIT = 0
@@ -39,7 +39,7 @@ FOREVER = 1 << 30
 
 
 async def setup(dut, **kwargs):
-    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, **kwargs)
     await env.start()
     return env
 

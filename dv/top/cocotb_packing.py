@@ -4,6 +4,7 @@ from collections import deque
 
 import cocotb
 
+import gsl_cases
 import gsl_codec as codec
 import gsl_env
 from gsl_atomicmodel import ATOP_COMPARE, every_atomic
@@ -18,7 +19,6 @@ from gsl_packmodel import (
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 R_TSYNC_CFG = 0x068
 # exchanges every 2^7 cycles keep MGT messages in the mix; the round trip is far shorter
@@ -34,7 +34,7 @@ MOVABLE = ("mgt", "cpl", "cpl_a", "read", "atom")
 
 
 async def setup(dut, **kwargs):
-    env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, exclusive=True, **kwargs)
     await env.start()
     return env
 
@@ -367,7 +367,7 @@ async def unpack_positions(dut):
     await env.bring_up()
     await start_tsync(env)
     watch = PackWatch(env)
-    spreaders = [Spreader(env, side, SEED * 10 + index) for index, side in enumerate(("a", "b"))]
+    spreaders = [Spreader(env, side, gsl_cases.seed() * 10 + index) for index, side in enumerate(("a", "b"))]
     await mixed_traffic(env, 200, atomics=60)
 
     # light load leaves room in the flits, so the rarer classes can be moved anywhere
@@ -538,7 +538,7 @@ async def reorder_env(dut, spread, write_spread=1):
     original = gsl_env.ExclusiveRam
     gsl_env.ExclusiveRam = ReorderRam
     try:
-        env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, mem_latency=4, watchdog=400000)
+        env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, exclusive=True, mem_latency=4, watchdog=400000)
         await env.start()
     finally:
         gsl_env.ExclusiveRam = original
@@ -718,7 +718,7 @@ async def backpressure_mix(dut):
     await env.bring_up()
     await start_tsync(env)
     watch = PackWatch(env)
-    rx_gaps(env, SEED + 77, 0.25)
+    rx_gaps(env, gsl_cases.seed() + 77, 0.25)
     await mixed_traffic(env, 150, atomics=30, backpressure=0.4)
     await env.drain(limit=200000)
     await stop_tsync(env)

@@ -3,6 +3,7 @@ import random
 
 import cocotb
 
+import gsl_cases
 import gsl_codec as codec
 from gsl_atomicmodel import ATOP_LOAD, ATOP_STORE
 from gsl_packmodel import FlitWalker, PackCoverage, class_pairs, mix_key, possible_mixes, spread, spread_target, \
@@ -10,7 +11,6 @@ from gsl_packmodel import FlitWalker, PackCoverage, class_pairs, mix_key, possib
 from switch_env import SIDES, SwitchEnv
 from switch_model import ENDPOINT, SWITCH
 
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 ROWS = 48                       # rows each requester owns at each completer
 READ_ONLY = 0x200000            # rows nobody writes, for reads and zero-operand atomics
@@ -129,13 +129,13 @@ async def traffic(env, side, rng, rounds, expect, problems):
 
 @cocotb.test()
 async def unpack_switch_mix(dut):
-    env = SwitchEnv(dut, seed=SEED, mem_latency=8, watchdog=300000)
+    env = SwitchEnv(dut, seed=gsl_cases.seed(), mem_latency=8, watchdog=300000)
     await env.start()
     await env.bring_up()
     rng = random.Random(env.rng.getrandbits(32))
     for side in SIDES:
         env.fill(side, READ_ONLY, rng.randbytes(256 * ROWS))
-    watch = EndpointWatch(env, spread_seed=SEED * 7)
+    watch = EndpointWatch(env, spread_seed=gsl_cases.seed() * 7)
     expect = {}
     problems = []
     tasks = [cocotb.start_soon(traffic(env, side, random.Random(rng.getrandbits(32)), 1200, expect, problems))

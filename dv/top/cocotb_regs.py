@@ -4,6 +4,7 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import gsl_cases
 import gsl_codec as codec
 from gsl_apb import ApbPort
 from gsl_env import Env
@@ -13,7 +14,6 @@ from gsl_regmodel import (
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
 COHERENT = int(os.environ.get("GSL_COHERENT", "0"))
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 APB_SPACE = 0x1000
 LATCHED = ("TB_NS_LO", "TB_NS_HI")
@@ -35,7 +35,7 @@ class RegBench:
         self.build = Build(coherent=COHERENT, layout=LAYOUT)
         self.model = {side: RegModel(self.build) for side in ("a", "b")}
         self.apb = {side: ApbPort(env.dut, f"{side}_s_apb", env.ports[side].clk) for side in ("a", "b")}
-        self.rng = random.Random(SEED)
+        self.rng = random.Random(gsl_cases.seed())
         self.errors = env.errors
         self.counts = {"reads": 0, "writes": 0, "unmapped": 0}
 
@@ -83,7 +83,7 @@ class RegBench:
 
 
 async def setup(dut, **kwargs):
-    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, **kwargs)
     await env.start()
     bench = RegBench(env)
     for side in ("a", "b"):

@@ -5,6 +5,7 @@ from collections import defaultdict, deque
 import cocotb
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
+import gsl_cases
 import gsl_codec as codec
 import gsl_env
 from cocotb_errors import back_up, before_fault
@@ -20,7 +21,6 @@ from gsl_linkmodel import PEER
 from gsl_model import ST_OKAY, ST_SLVERR, SparseBytes, atop_valid
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 SIDES = ("a", "b")
 HAZARD_ENTRIES = 8 if LAYOUT else 32
@@ -44,7 +44,7 @@ async def setup(dut, ram=None, **kwargs):
     if ram is not None:
         gsl_env.ExclusiveRam = ram
     try:
-        env = Env(dut, seed=SEED, layout=LAYOUT, exclusive=True, **kwargs)
+        env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, exclusive=True, **kwargs)
         await env.start()
     finally:
         gsl_env.ExclusiveRam = ExclusiveRam

@@ -5,6 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import gsl_cases
 import gsl_codec as codec
 import gsl_env
 from cocotb_errors import ERRU_LINK_DOWN, back_up, before_fault, expect_counter, expect_status, traffic_both
@@ -20,7 +21,6 @@ from gsl_model import BURST_INCR, BURST_WRAP, LINK_DOWN, ST_DECERR, ST_OKAY, ST_
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 ALL_LANES = (1 << 128) - 1
 ROW_STROBES = (1 << 256) - 1
@@ -28,7 +28,7 @@ DECERR = 3
 
 
 async def setup(dut, **kwargs):
-    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, **kwargs)
     await env.start()
     return env
 

@@ -3,15 +3,15 @@ import random
 
 import cocotb
 
+import gsl_cases
 from gsl_env import Env
 from gsl_traffic import Traffic
 
 LAYOUT = int(os.environ.get("GSL_LAYOUT", "1"))
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RANDOM_SEED", "1")))
 
 
 async def setup(dut, **kwargs):
-    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, **kwargs)
     await env.start()
     return env
 

@@ -4,6 +4,7 @@ import random
 import cocotb
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
+import gsl_cases
 import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP,
@@ -34,7 +35,7 @@ RESET_VALUES = {
 
 
 async def setup(dut, **kwargs):
-    env = Env(dut, seed=SEED, layout=LAYOUT, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed(), layout=LAYOUT, **kwargs)
     await env.start()
     return env
 
@@ -407,7 +408,8 @@ def start_serial(env):
 
 
 async def atomic_env(dut, seed=None, **kwargs):
-    env = Env(dut, seed=SEED if seed is None else seed, layout=LAYOUT, exclusive=True, watchdog=80000, **kwargs)
+    env = Env(dut, seed=gsl_cases.seed() if seed is None else seed, layout=LAYOUT, exclusive=True, watchdog=80000,
+              **kwargs)
     await env.start()
     await env.bring_up()
     return env
