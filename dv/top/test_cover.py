@@ -6,42 +6,35 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_cover"
 
 
-def run(testcase, layout=1, seed=1):
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
     name = f"top_layout{layout}"
-    gsl_runner.run(
+    gsl_cases.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase=testcase,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_cover_{group}",
         parameters={"COHERENT": 0, "LAYOUT": layout},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": str(layout)},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
     )
 
 
-def test_window_permissions():
-    run("window_permissions", seed=101)
+def test_cover_points():
+    run_cases("cover_points", {
+        "window_permissions": 101,
+        "atomic_hazard_pairs": 103,
+        "timeout_race": 107,
+        "nak_during_replay": 109,
+        "dat_credits_dry": 113,
+    })
 
 
-def test_atomic_hazard_pairs():
-    run("atomic_hazard_pairs", seed=103)
-
-
-def test_timeout_race():
-    run("timeout_race", seed=107)
-
-
-def test_nak_during_replay():
-    run("nak_during_replay", seed=109)
-
-
-def test_dat_credits_dry():
-    run("dat_credits_dry", seed=113)

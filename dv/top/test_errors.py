@@ -1,128 +1,86 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_errors"
 
 
-def run(testcase, layout=1, seed=1):
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
     name = f"top_layout{layout}"
-    test_dir = gsl_runner.BUILD / name / f"run_errors_{testcase}_{seed}"
-    gsl_runner.run(
+    gsl_cases.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase=testcase,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_errors_{group}",
         parameters={"COHERENT": 0, "LAYOUT": layout},
-        seed=seed,
-        test_dir=test_dir,
-        extra_env={"GSL_LAYOUT": str(layout)},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
     )
 
 
 # TIMEOUTS AND QUARANTINE
 
-def test_quarantine_threshold():
-    run("quarantine_threshold", seed=211)
-
-
-def test_write_timeout_late():
-    run("write_timeout_late", seed=213)
+def test_timeouts_and_quarantine():
+    run_cases("timeouts_and_quarantine", {
+        "quarantine_threshold": 211,
+        "write_timeout_late": 213,
+    })
 
 
 # LINK LAYER
 
-def test_retry_limit():
-    run("retry_limit", seed=217)
-
-
-def test_link_loss_mid_burst():
-    run("link_loss_mid_burst", seed=219)
-
-
-def test_link_loss_mid_replay_sender():
-    run("link_loss_mid_replay_sender", seed=221)
-
-
-def test_link_loss_mid_replay_receiver():
-    run("link_loss_mid_replay_receiver", seed=223)
-
-
-def test_link_en_cleared():
-    run("link_en_cleared", seed=227)
-
-
-# COMPLETER WINDOWS
-
-def test_window_permissions():
-    run("window_permissions", seed=229)
+def test_link_layer():
+    run_cases("link_layer", {
+        "retry_limit": 217,
+        "link_loss_mid_burst": 219,
+        "link_loss_mid_replay_sender": 221,
+        "link_loss_mid_replay_receiver": 223,
+        "link_en_cleared": 227,
+        "window_permissions": 229,
+    })
 
 
 # MANAGEMENT AND TIME SYNC
 
-def test_mgt_poison_every_type():
-    run("mgt_poison_every_type", seed=231)
-
-
-def test_tsync_stale():
-    run("tsync_stale", seed=233)
+def test_management_and_time_sync():
+    run_cases("management_and_time_sync", {
+        "mgt_poison_every_type": 231,
+        "tsync_stale": 233,
+    })
 
 
 # FIRST ACCESS AFTER A LINK RESET
 
-def test_ar_first_cycle():
-    run("ar_first_cycle", seed=237)
-
-
-def test_protocol_errors():
-    run("protocol_errors", seed=239)
-
-
-# RESETS
-
-def test_rst_root_alone():
-    run("rst_root_alone", seed=241)
+def test_first_access_after_a_link_reset():
+    run_cases("first_access_after_a_link_reset", {
+        "ar_first_cycle": 237,
+        "protocol_errors": 239,
+        "rst_root_alone": 241,
+    })
 
 
 # ATOMICS
 
-def test_hazard_table_full():
-    run("hazard_table_full", seed=243)
+def test_atomics():
+    run_cases("atomics", {
+        "hazard_table_full": 243,
+        "tsync_lost_every_exchange": 247,
+        "retry_limit_timer": 249,
+        "rstprep_timeout": 253,
+        "completer_link_loss": 259,
+        "link_loss_bring_up": 261,
+        "quarantine_reset_value": 267,
+        "unexpected_completion": 269,
+    })
 
 
-def test_tsync_lost_every_exchange():
-    run("tsync_lost_every_exchange", seed=247)
-
-
-def test_retry_limit_timer():
-    run("retry_limit_timer", seed=249)
-
-
-def test_rstprep_timeout():
-    run("rstprep_timeout", seed=253)
-
-
-def test_completer_link_loss():
-    run("completer_link_loss", seed=259)
-
-
-def test_link_loss_bring_up():
-    run("link_loss_bring_up", seed=261)
-
-
-def test_quarantine_reset_value():
-    run("quarantine_reset_value", seed=267)
-
-
-def test_unexpected_completion():
-    run("unexpected_completion", seed=269)

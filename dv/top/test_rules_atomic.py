@@ -6,6 +6,7 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
@@ -28,20 +29,28 @@ def run(testcase, seed):
     )
 
 
-def test_race_one_word():
-    run("race_one_word", seed=601)
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_atomic_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
+    )
 
 
-def test_plain_beside_locked():
-    run("plain_beside_locked", seed=603)
-
-
-def test_local_write_exclusive():
-    run("local_write_exclusive", seed=605)
-
-
-def test_local_write_no_exclusive():
-    run("local_write_no_exclusive", seed=607)
+def test_atomics_1():
+    run_cases("atomics_1", {
+        "race_one_word": 601,
+        "plain_beside_locked": 603,
+        "local_write_exclusive": 605,
+        "local_write_no_exclusive": 607,
+    })
 
 
 def test_atomics_across_link_reset():
@@ -52,21 +61,13 @@ def test_atomics_at_window_edges():
     run("atomics_at_window_edges", seed=611)
 
 
-def test_atomic_registers_in_flight():
-    run("atomic_registers_in_flight", seed=613)
+def test_atomics_2():
+    run_cases("atomics_2", {
+        "atomic_registers_in_flight": 613,
+        "lanes_behind_held_row": 615,
+        "full_table_at_link_reset": 617,
+        "atomic_timeout_late": 619,
+        "atomics_under_replay": 621,
+    })
 
 
-def test_lanes_behind_held_row():
-    run("lanes_behind_held_row", seed=615)
-
-
-def test_full_table_at_link_reset():
-    run("full_table_at_link_reset", seed=617)
-
-
-def test_atomic_timeout_late():
-    run("atomic_timeout_late", seed=619)
-
-
-def test_atomics_under_replay():
-    run("atomics_under_replay", seed=621)

@@ -1,13 +1,12 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
@@ -30,54 +29,51 @@ def run(testcase, seed, layout=1):
     )
 
 
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_axi_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
+    )
+
+
 # BURST SHAPES
 
-def test_incr_edges():
-    run("incr_edges", seed=601)
-
-
-def test_wrap_edges():
-    run("wrap_edges", seed=603)
-
-
-def test_local_edges():
-    run("local_edges", seed=605)
-
-
-def test_attributes_ignored():
-    run("attributes_ignored", seed=607)
+def test_burst_shapes():
+    run_cases("burst_shapes", {
+        "incr_edges": 601,
+        "wrap_edges": 603,
+        "local_edges": 605,
+        "attributes_ignored": 607,
+    })
 
 
 # HANDSHAKES AND BACKPRESSURE
 
-def test_handshakes_held():
-    run("handshakes_held", seed=609)
-
-
-def test_m_axi_held_low():
-    run("m_axi_held_low", seed=611)
+def test_handshakes_and_backpressure():
+    run_cases("handshakes_and_backpressure", {
+        "handshakes_held": 609,
+        "m_axi_held_low": 611,
+    })
 
 
 # MEMORY RESPONSES
 
-def test_reads_reordered():
-    run("reads_reordered", seed=613)
-
-
-def test_writes_reordered():
-    run("writes_reordered", seed=615)
-
-
-def test_reordered_mix():
-    run("reordered_mix", seed=623)
-
-
-def test_dead_responses_reordered():
-    run("dead_responses_reordered", seed=627)
-
-
-def test_slots_fill():
-    run("slots_fill", seed=617)
+def test_memory_responses():
+    run_cases("memory_responses", {
+        "reads_reordered": 613,
+        "writes_reordered": 615,
+        "reordered_mix": 623,
+        "dead_responses_reordered": 627,
+        "slots_fill": 617,
+    })
 
 
 def test_slots_full_size():
@@ -86,9 +82,10 @@ def test_slots_full_size():
 
 # STALLS ON ONE SIDE
 
-def test_w_beats_slow():
-    run("w_beats_slow", seed=619)
+def test_stalls_on_one_side():
+    run_cases("stalls_on_one_side", {
+        "w_beats_slow": 619,
+        "peer_runs_while_held": 621,
+    })
 
 
-def test_peer_runs_while_held():
-    run("peer_runs_while_held", seed=621)

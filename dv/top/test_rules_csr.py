@@ -4,13 +4,12 @@ import subprocess
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 ROOT = HERE.parents[1]
@@ -20,50 +19,33 @@ SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_csr"
 
 
-def run(testcase, seed):
-    # same build as the other top-level tests
-    name = "top_layout1"
-    gsl_runner.run(
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_csr_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1"},
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_csr_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
     )
 
 
 # REGISTER ACCESS
 
-def test_rw_walking_bits():
-    run("rw_walking_bits", seed=601)
-
-
-def test_every_strobe():
-    run("every_strobe", seed=603)
-
-
-def test_read_only_active():
-    run("read_only_active", seed=605)
-
-
-def test_registers_under_traffic():
-    run("registers_under_traffic", seed=613)
-
-
-def test_w1c_each_bit_and_lane():
-    run("w1c_each_bit_and_lane", seed=607)
-
-
-def test_counter_clear_decode():
-    run("counter_clear_decode", seed=609)
-
-
-def test_reset_values_after_use():
-    run("reset_values_after_use", seed=611)
+def test_register_access():
+    run_cases("register_access", {
+        "rw_walking_bits": 601,
+        "every_strobe": 603,
+        "read_only_active": 605,
+        "registers_under_traffic": 613,
+        "w1c_each_bit_and_lane": 607,
+        "counter_clear_decode": 609,
+        "reset_values_after_use": 611,
+    })
 
 
 # SPECIFICATION TABLES

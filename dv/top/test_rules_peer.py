@@ -1,154 +1,93 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_peer"
 
 
-def run(testcase, seed):
-    # same build as the other top-level tests
-    name = "top_layout1"
-    gsl_runner.run(
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_peer_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1"},
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_peer_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
     )
 
 
 # FLITS AND LINK FIELDS
 
-def test_units_outside_messages():
-    run("units_outside_messages", seed=601)
-
-
-def test_init_flit_link_fields():
-    run("init_flit_link_fields", seed=603)
-
-
-def test_flits_in_init():
-    run("flits_in_init", seed=605)
-
-
-def test_spurious_nak():
-    run("spurious_nak", seed=607)
-
-
-def test_discard_and_duplicates():
-    run("discard_and_duplicates", seed=647)
-
-
-def test_replayed_bit_on_new_flits():
-    run("replayed_bit_on_new_flits", seed=609)
-
-
-def test_ack_beyond_sent():
-    run("ack_beyond_sent", seed=611)
+def test_flits_and_link_fields():
+    run_cases("flits_and_link_fields", {
+        "units_outside_messages": 601,
+        "init_flit_link_fields": 603,
+        "flits_in_init": 605,
+        "spurious_nak": 607,
+        "discard_and_duplicates": 647,
+        "replayed_bit_on_new_flits": 609,
+        "ack_beyond_sent": 611,
+    })
 
 
 # GRANTS AND CREDITS
 
-def test_grant_fields_ignored():
-    run("grant_fields_ignored", seed=613)
-
-
-def test_credit_return_in_grant_flit():
-    run("credit_return_in_grant_flit", seed=615)
-
-
-def test_credit_count_back():
-    run("credit_count_back", seed=617)
+def test_grants_and_credits():
+    run_cases("grants_and_credits", {
+        "grant_fields_ignored": 613,
+        "credit_return_in_grant_flit": 615,
+        "credit_count_back": 617,
+    })
 
 
 # MESSAGES
 
-def test_grant_in_rstprep():
-    run("grant_in_rstprep", seed=645)
-
-
-def test_coherence_opcodes():
-    run("coherence_opcodes", seed=619)
-
-
-def test_two_ends_per_flit():
-    run("two_ends_per_flit", seed=621)
-
-
-def test_unused_fields_ignored():
-    run("unused_fields_ignored", seed=623)
-
-
-def test_row_address_low_bits():
-    run("row_address_low_bits", seed=643)
-
-
-def test_mgt_payload_count():
-    run("mgt_payload_count", seed=625)
+def test_messages():
+    run_cases("messages", {
+        "grant_in_rstprep": 645,
+        "coherence_opcodes": 619,
+        "two_ends_per_flit": 621,
+        "unused_fields_ignored": 623,
+        "row_address_low_bits": 643,
+        "mgt_payload_count": 625,
+    })
 
 
 # REQUESTS AND COMPLETIONS
 
-def test_unexpected_completion_kinds():
-    run("unexpected_completion_kinds", seed=627)
-
-
-def test_completion_wrong_kind():
-    run("completion_wrong_kind", seed=629)
-
-
-def test_completion_unused_status():
-    run("completion_unused_status", seed=649)
-
-
-def test_completion_wrong_source():
-    run("completion_wrong_source", seed=651)
-
-
-def test_data_completion_error_status():
-    run("data_completion_error_status", seed=655)
-
-
-def test_five_completions_in_flit():
-    run("five_completions_in_flit", seed=653)
-
-
-def test_misaligned_atomic():
-    run("misaligned_atomic", seed=631)
-
-
-def test_request_foreign_destination():
-    run("request_foreign_destination", seed=633)
-
-
-def test_grant_in_cap():
-    run("grant_in_cap", seed=635)
-
-
-# TIME SYNC
-
-def test_tsync_wrong_number():
-    run("tsync_wrong_number", seed=637)
+def test_requests_and_completions():
+    run_cases("requests_and_completions", {
+        "unexpected_completion_kinds": 627,
+        "completion_wrong_kind": 629,
+        "completion_unused_status": 649,
+        "completion_wrong_source": 651,
+        "data_completion_error_status": 655,
+        "five_completions_in_flit": 653,
+        "misaligned_atomic": 631,
+        "request_foreign_destination": 633,
+        "grant_in_cap": 635,
+        "tsync_wrong_number": 637,
+    })
 
 
 # INGRESS AND THE UNIT STREAM
 
-def test_req_ingress_overflow():
-    run("req_ingress_overflow", seed=639)
+def test_ingress_and_the_unit_stream():
+    run_cases("ingress_and_the_unit_stream", {
+        "req_ingress_overflow": 639,
+        "mgt_continues": 641,
+    })
 
 
-def test_mgt_continues():
-    run("mgt_continues", seed=641)

@@ -1,13 +1,12 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
@@ -30,115 +29,79 @@ def run(testcase, seed):
     )
 
 
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_rules_regs_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
+    )
+
+
 # REGISTERS AND INTERRUPTS
 
-def test_registers_across_link_reset():
-    run("registers_across_link_reset", seed=501)
-
-
-def test_irq_follows_masks():
-    run("irq_follows_masks", seed=503)
-
-
-def test_counter_clear_any_strobe():
-    run("counter_clear_any_strobe", seed=505)
+def test_registers_and_interrupts():
+    run_cases("registers_and_interrupts", {
+        "registers_across_link_reset": 501,
+        "irq_follows_masks": 503,
+        "counter_clear_any_strobe": 505,
+    })
 
 
 # TIMEBASE
 
-def test_tsync_number_wrap():
-    run("tsync_number_wrap", seed=507)
+def test_timebase():
+    run_cases("timebase", {
+        "tsync_number_wrap": 507,
+        "timebase_kept_across_link_reset": 511,
+    })
 
 
 def test_tsync_j_limit():
     run("tsync_j_limit", seed=509)
 
 
-def test_timebase_kept_across_link_reset():
-    run("timebase_kept_across_link_reset", seed=511)
-
-
 # BRING-UP AND RESET-PREPARE
 
-def test_rstprep_outside_active():
-    run("rstprep_outside_active", seed=513)
+def test_bring_up_and_reset_prepare_1():
+    run_cases("bring_up_and_reset_prepare_1", {
+        "rstprep_outside_active": 513,
+        "cap_answered_in_rstprep": 515,
+        "bring_up_root_b": 517,
+        "no_root_stays_in_boot": 519,
+        "rstprep_both_sides": 521,
+        "tb_frac_read_one_time": 523,
+        "atom_peak_after_write": 525,
+        "timeout_pulses": 527,
+    })
 
 
-def test_cap_answered_in_rstprep():
-    run("cap_answered_in_rstprep", seed=515)
+def test_bring_up_and_reset_prepare_2():
+    run_cases("bring_up_and_reset_prepare_2", {
+        "init_seen_in_active": 529,
+        "rstprep_written_in_rstprep": 531,
+        "ignored_nak_records_nothing": 533,
+        "link_hold_exact": 535,
+        "quar_thresh_written_down": 537,
+        "tag_timeout_written": 539,
+        "retry_limit_written_down": 541,
+    })
 
 
-def test_bring_up_root_b():
-    run("bring_up_root_b", seed=517)
+def test_bring_up_and_reset_prepare_3():
+    run_cases("bring_up_and_reset_prepare_3", {
+        "link_hold_written_down": 543,
+        "link_hold_written_up": 545,
+        "nak_timer_written": 547,
+        "replay_timer_written": 549,
+        "tsync_k_written_down": 551,
+        "reset_quar_written_during": 553,
+    })
 
 
-def test_no_root_stays_in_boot():
-    run("no_root_stays_in_boot", seed=519)
-
-
-def test_rstprep_both_sides():
-    run("rstprep_both_sides", seed=521)
-
-
-def test_tb_frac_read_one_time():
-    run("tb_frac_read_one_time", seed=523)
-
-
-def test_atom_peak_after_write():
-    run("atom_peak_after_write", seed=525)
-
-
-def test_timeout_pulses():
-    run("timeout_pulses", seed=527)
-
-
-def test_init_seen_in_active():
-    run("init_seen_in_active", seed=529)
-
-
-def test_rstprep_written_in_rstprep():
-    run("rstprep_written_in_rstprep", seed=531)
-
-
-def test_ignored_nak_records_nothing():
-    run("ignored_nak_records_nothing", seed=533)
-
-
-def test_link_hold_exact():
-    run("link_hold_exact", seed=535)
-
-
-def test_quar_thresh_written_down():
-    run("quar_thresh_written_down", seed=537)
-
-
-def test_tag_timeout_written():
-    run("tag_timeout_written", seed=539)
-
-
-def test_retry_limit_written_down():
-    run("retry_limit_written_down", seed=541)
-
-
-def test_link_hold_written_down():
-    run("link_hold_written_down", seed=543)
-
-
-def test_link_hold_written_up():
-    run("link_hold_written_up", seed=545)
-
-
-def test_nak_timer_written():
-    run("nak_timer_written", seed=547)
-
-
-def test_replay_timer_written():
-    run("replay_timer_written", seed=549)
-
-
-def test_tsync_k_written_down():
-    run("tsync_k_written_down", seed=551)
-
-
-def test_reset_quar_written_during():
-    run("reset_quar_written_during", seed=553)

@@ -8,6 +8,7 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
@@ -30,91 +31,78 @@ def run(testcase, seed, layout=1):
     )
 
 
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_xact_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
+    )
+
+
 # REQUESTER
 
-def test_narrow_forms():
-    run("narrow_forms", seed=301)
-
-
-def test_address_edges():
-    run("address_edges", seed=303)
-
-
-def test_w_before_aw():
-    run("w_before_aw", seed=315)
-
-
-def test_wlast_from_awlen():
-    run("wlast_from_awlen", seed=323)
-
-
-def test_local_atomics():
-    run("local_atomics", seed=321)
-
-
-def test_local_completions_held():
-    run("local_completions_held", seed=327)
+def test_requester():
+    run_cases("requester", {
+        "narrow_forms": 301,
+        "address_edges": 303,
+        "w_before_aw": 315,
+        "wlast_from_awlen": 323,
+        "local_atomics": 321,
+        "local_completions_held": 327,
+    })
 
 
 # IDS AND TAGS
 
-def test_id_reuse_at_once():
-    run("id_reuse_at_once", seed=305)
+def test_ids_and_tags():
+    run_cases("ids_and_tags", {
+        "id_reuse_at_once": 305,
+        "long_reads_few_tags": 329,
+        "write_piece_timeout": 335,
+    })
 
 
 @pytest.mark.parametrize("layout", [1, 0])
+
+
 def test_id_chains_mixed(layout):
     run("id_chains_mixed", seed=347, layout=layout)
 
 
 @pytest.mark.parametrize("layout", [1, 0])
+
+
 def test_every_id(layout):
     run("every_id", seed=341, layout=layout)
 
 
-def test_long_reads_few_tags():
-    run("long_reads_few_tags", seed=329)
-
-
-def test_write_piece_timeout():
-    run("write_piece_timeout", seed=335)
-
-
 # COMPLETER AND ATOMICS
 
-def test_memory_status_mix():
-    run("memory_status_mix", seed=307)
-
-
-def test_window_change_traffic():
-    run("window_change_traffic", seed=311)
-
-
-def test_same_row_writes():
-    run("same_row_writes", seed=319)
-
-
-def test_atomic_waits_for_writes():
-    run("atomic_waits_for_writes", seed=309)
-
-
-def test_requests_behind_atomic():
-    run("requests_behind_atomic", seed=317)
-
-
-def test_atomic_retries():
-    run("atomic_retries", seed=339)
+def test_completer_and_atomics():
+    run_cases("completer_and_atomics", {
+        "memory_status_mix": 307,
+        "window_change_traffic": 311,
+        "same_row_writes": 319,
+        "atomic_waits_for_writes": 309,
+        "requests_behind_atomic": 317,
+        "atomic_retries": 339,
+    })
 
 
 # LINK RESETS
 
-def test_tags_out_at_link_loss():
-    run("tags_out_at_link_loss", seed=313)
+def test_link_resets():
+    run_cases("link_resets", {
+        "tags_out_at_link_loss": 313,
+        "reset_quarantine_tags": 325,
+        "atomic_dead_at_link_reset": 343,
+    })
 
 
-def test_reset_quarantine_tags():
-    run("reset_quarantine_tags", seed=325)
-
-
-def test_atomic_dead_at_link_reset():
-    run("atomic_dead_at_link_reset", seed=343)

@@ -8,6 +8,7 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
@@ -27,6 +28,21 @@ def run(testcase, layout=1, seed=1):
         seed=seed,
         test_dir=test_dir,
         extra_env={"GSL_LAYOUT": str(layout)},
+    )
+
+
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
+        name,
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        MODULE,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_top_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
     )
 
 
@@ -51,6 +67,8 @@ def test_directed():
 
 
 @pytest.mark.parametrize("seed", [1, 2])
+
+
 def test_random_traffic(seed):
     run("random_traffic", seed=seed)
 
@@ -59,16 +77,12 @@ def test_latency_figures():
     run("latency_figures", seed=3)
 
 
-def test_local_errors():
-    run("local_errors")
-
-
-def test_atomics():
-    run("atomics", seed=79)
-
-
-def test_atomics_mixed():
-    run("atomics_mixed", seed=83)
+def test_local_errors_and_atomics():
+    run_cases("local_errors_and_atomics", {
+        "local_errors": 1,
+        "atomics": 79,
+        "atomics_mixed": 83,
+    })
 
 
 def test_atomic_hazard_full():
@@ -77,12 +91,12 @@ def test_atomic_hazard_full():
 
 # LINK LAYER
 
-def test_replay_under_load():
-    run("replay_under_load", seed=5)
-
-
-def test_crc_on_credit_unit():
-    run("crc_on_credit_unit")
+def test_link_layer():
+    run_cases("link_layer", {
+        "replay_under_load": 5,
+        "crc_on_credit_unit": 1,
+        "mgt_poison_unknown": 1,
+    })
 
 
 def test_seq_wrap_mid_replay():
@@ -97,71 +111,42 @@ def test_clock_ppm():
     run("clock_ppm", seed=13)
 
 
-def test_mgt_poison_unknown():
-    run("mgt_poison_unknown")
-
-
 # RESETS AND TIMEOUTS
 
-def test_tag_exhaustion():
-    run("tag_exhaustion")
+def test_resets_and_timeouts():
+    run_cases("resets_and_timeouts", {
+        "tag_exhaustion": 1,
+        "rst_one_side": 19,
+        "link_reset_one_side": 23,
+        "tag_timeout": 1,
+        "reset_prepare": 29,
+    })
 
 
 def test_link_reset_all_tags():
     run("link_reset_all_tags", layout=0, seed=17)
 
 
-def test_rst_one_side():
-    run("rst_one_side", seed=19)
-
-
-def test_link_reset_one_side():
-    run("link_reset_one_side", seed=23)
-
-
-def test_tag_timeout():
-    run("tag_timeout")
-
-
-def test_reset_prepare():
-    run("reset_prepare", seed=29)
-
-
 # PROTOCOL MODEL COUNTEREXAMPLES
 
-def test_ce1_stale_init():
-    run("ce1_stale_init", seed=31)
-
-
-def test_ce2_lost_closing_init():
-    run("ce2_lost_closing_init", seed=37)
-
-
-def test_ce3_lost_credit_return():
-    run("ce3_lost_credit_return", seed=41)
+def test_protocol_model_counterexamples():
+    run_cases("protocol_model_counterexamples", {
+        "ce1_stale_init": 31,
+        "ce2_lost_closing_init": 37,
+        "ce3_lost_credit_return": 41,
+    })
 
 
 # DESIGN REVIEW CASES
 
-def test_credit_starved_reads():
-    run("credit_starved_reads", seed=43)
+def test_design_review_cases():
+    run_cases("design_review_cases", {
+        "credit_starved_reads": 43,
+        "crc_error_on_completion_data": 47,
+        "link_reset_mid_write": 53,
+        "read_interleaved_memory": 59,
+        "two_link_resets_slow_read": 61,
+        "credit_overreturn": 67,
+    })
 
 
-def test_crc_error_on_completion_data():
-    run("crc_error_on_completion_data", seed=47)
-
-
-def test_link_reset_mid_write():
-    run("link_reset_mid_write", seed=53)
-
-
-def test_read_interleaved_memory():
-    run("read_interleaved_memory", seed=59)
-
-
-def test_two_link_resets_slow_read():
-    run("two_link_resets_slow_read", seed=61)
-
-
-def test_credit_overreturn():
-    run("credit_overreturn", seed=67)
