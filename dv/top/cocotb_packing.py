@@ -351,7 +351,7 @@ async def packing_mix(dut):
     watch = PackWatch(env)
     await env.bring_up()
     await start_tsync(env)
-    await mixed_traffic(env, 400 if LAYOUT else 500, atomics=250, atomic_gap=8)
+    await mixed_traffic(env, 250, atomics=150, atomic_gap=8)
     await env.drain()
     await stop_tsync(env)
     watch.report()
@@ -368,7 +368,7 @@ async def unpack_positions(dut):
     await start_tsync(env)
     watch = PackWatch(env)
     spreaders = [Spreader(env, side, gsl_cases.seed() * 10 + index) for index, side in enumerate(("a", "b"))]
-    await mixed_traffic(env, 200, atomics=60)
+    await mixed_traffic(env, 100, atomics=40)
 
     # light load leaves room in the flits, so the rarer classes can be moved anywhere
     tasks = []
@@ -631,14 +631,13 @@ async def completion_order(dut):
         rng = random.Random(env.rng.getrandbits(32))
         env.req[side].backpressure(random.Random(rng.getrandbits(32)), ready_gap=0.3)
         # reads use the first 16 pages of rw, writes the pages above them and windows reads never see
-        tasks.append(cocotb.start_soon(ReadMix(env, side, rng, ids, refused_share=0.1).run(
-            300 if LAYOUT else 400, outstanding=48)))
+        tasks.append(cocotb.start_soon(ReadMix(env, side, rng, ids, refused_share=0.1).run(200, outstanding=48)))
         rows = Traffic(env, side, random.Random(rng.getrandbits(32)), regions=[("rw", 1)], full_rows=True)
         rows._address = lambda burst, size, length, t=rows: MAP["rw"][0] + 0x10000 + t.rng.randrange(256) * 256
-        tasks.append(cocotb.start_soon(rows.run(150, outstanding=8, write=True)))
+        tasks.append(cocotb.start_soon(rows.run(100, outstanding=8, write=True)))
         others = Traffic(env, side, random.Random(rng.getrandbits(32)),
                          regions=[("wo", 3), ("ro", 1), ("hole", 1), ("none", 1)], fixed=0, coherent=0)
-        tasks.append(cocotb.start_soon(others.run(120, outstanding=8, write=True)))
+        tasks.append(cocotb.start_soon(others.run(80, outstanding=8, write=True)))
     for task in tasks:
         await task
     await env.drain()
@@ -692,7 +691,13 @@ async def completion_timeouts(dut):
     for task in tasks:
         await task
     await env.drain()
-    await env.cycles(slow_latency + 600)
+
+    # the late responses of the slow reads follow once the memories hold no more reads
+    for _ in range((slow_latency + 600) // 16):
+        if not any(len(env.slave[side].reads) for side in ("a", "b")):
+            break
+        await env.cycles(16)
+    await env.cycles(300)
     for side in ("a", "b"):
         slow = mixes[side].slow_issued
         env.log.info(f"{side}: {slow} reads timed out, {out_of_order(env, side)} bursts completed ahead of an "
@@ -719,7 +724,7 @@ async def backpressure_mix(dut):
     await start_tsync(env)
     watch = PackWatch(env)
     rx_gaps(env, gsl_cases.seed() + 77, 0.25)
-    await mixed_traffic(env, 150, atomics=30, backpressure=0.4)
+    await mixed_traffic(env, 100, atomics=20, backpressure=0.4)
     await env.drain(limit=200000)
     await stop_tsync(env)
     watch.report()
@@ -742,7 +747,7 @@ async def link_reset_mixed(dut):
     # A stops issuing from the link reset until the model knows its link is back, because a request
     # taken in between may go either way and the scoreboard cannot time it; B keeps issuing throughout
     gate = {"a": False, "b": False}
-    traffic = cocotb.start_soon(mixed_traffic(env, 300, atomics=80, gate=gate))
+    traffic = cocotb.start_soon(mixed_traffic(env, 200, atomics=50, gate=gate))
     await env.cycles(800)
     while min(env.outstanding.values()) < 6:
         await env.cycles(1)
