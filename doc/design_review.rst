@@ -27,7 +27,7 @@ First review
      - high
      - Only a source that holds its credits may reserve. Idle flits are
        placed by the link layer in calendar positions with no reservation.
-     - ``test_top.py::test_credit_starved_reads``
+     - ``test_top.py::test_design_review_cases`` (``credit_starved_reads``)
    * - DR-02
      - A read completion spans flits N and N+1, N+1 fails CRC, and the tag is
        completed from the row's old contents.
@@ -35,7 +35,7 @@ First review
      - A data-carrying completion reaches the completion tracker only after
        the flit with its last data unit is accepted and the row written.
      - ``test_xfr.py::test_packed_mix``,
-       ``test_top.py::test_crc_error_on_completion_data``
+       ``test_top.py::test_design_review_cases`` (``crc_error_on_completion_data``)
    * - DR-03
      - A time-sync message is stamped at pack time and then delayed behind a
        replay, so its timestamp is wrong.
@@ -69,17 +69,17 @@ First review
      - A flushed write's B waits for WLAST; W beats of accepted AWs are taken
        and discarded.
      - ``test_cpl.py::test_cpl[flush_write_last]``,
-       ``test_top.py::test_link_reset_mid_write``
+       ``test_top.py::test_design_review_cases`` (``link_reset_mid_write``)
    * - DR-07
      - A link reset on one side goes unnoticed by the other, which stays
        active while the first waits in the init handshake.
      - high
      - An init flit with ``seen`` clear after the init handshake raises a link
        reset; no sequence or ack fields before the bootstrap.
-     - ``test_top.py::test_link_reset_one_side``,
-       ``test_top.py::test_rst_one_side``,
-       ``test_top.py::test_ce1_stale_init``,
-       ``test_top.py::test_ce2_lost_closing_init``; Murphi link model
+     - ``test_top.py::test_resets_and_timeouts`` (``link_reset_one_side``),
+       ``test_top.py::test_resets_and_timeouts`` (``rst_one_side``),
+       ``test_top.py::test_protocol_model_counterexamples`` (``ce1_stale_init``),
+       ``test_top.py::test_protocol_model_counterexamples`` (``ce2_lost_closing_init``); Murphi link model
    * - DR-08
      - A reused tag matches a stale response after a timeout or a link reset.
      - medium
@@ -88,7 +88,7 @@ First review
        are marked dead at a link reset. See also R2-1.
      - ``test_cpl.py::test_cpl[timeout_late]``,
        ``test_cpl.py::test_cpl[quarantine_threshold]``,
-       ``test_top.py::test_tag_timeout``,
+       ``test_top.py::test_resets_and_timeouts`` (``tag_timeout``),
        ``test_top.py::test_link_reset_all_tags``
    * - DR-09
      - 16-byte slots give 88.2% of flit bandwidth before replay loss.
@@ -109,9 +109,9 @@ First review
      - Cumulative counts in a credit unit rewritten at every transmission, in
        idle flits and every protocol flit with a sequence number that is a
        multiple of 8.
-     - ``test_top.py::test_replay_under_load``,
-       ``test_top.py::test_crc_on_credit_unit``,
-       ``test_top.py::test_ce3_lost_credit_return``,
+     - ``test_top.py::test_link_layer`` (``replay_under_load``),
+       ``test_top.py::test_link_layer`` (``crc_on_credit_unit``),
+       ``test_top.py::test_protocol_model_counterexamples`` (``ce3_lost_credit_return``),
        ``test_link.py::test_link[test_credit_unit_crc]``
    * - DR-12
      - Back-to-back writes leave later and later, and reads in one flit reach
@@ -127,14 +127,14 @@ First review
      - medium
      - Two 1024-bit arrays, one per beat, with a row for each completer read
        slot (128 at full size).
-     - ``test_top.py::test_read_interleaved_memory``
+     - ``test_top.py::test_design_review_cases`` (``read_interleaved_memory``)
    * - DR-14
      - Four atomic completions with data in one flit need four row writes in
        two cycles.
      - medium
      - Data-carrying atomic completions count under the one
        data-completion-per-flit cap.
-     - ``test_xfr.py::test_packed_mix``, ``test_top.py::test_atomics``
+     - ``test_xfr.py::test_packed_mix``, ``test_top.py::test_local_errors_and_atomics`` (``atomics``)
    * - DR-15
      - Time-sync rounding exceeds one cycle over a one-interval rate
        baseline.
@@ -168,7 +168,7 @@ Second review
        link reset are marked dead, with no epoch compare.
      - ``test_switch.py::test_stale_response``,
        ``test_cpl.py::test_cpl[tag_hold]``,
-       ``test_top.py::test_two_link_resets_slow_read``
+       ``test_top.py::test_design_review_cases`` (``two_link_resets_slow_read``)
    * - R2-2
      - Flits already in the calendar overwrite unacknowledged replay entries
        once 256 flits are unacknowledged.

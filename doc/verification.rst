@@ -3758,6 +3758,14 @@ Running
 ``$GSL_BUILD``, one per parameter set. ``dv/model/test_gsl_codec.py`` checks the
 codec against itself, a bitwise CRC and zlib without a simulator.
 
+Most short cases of the pair testbench share a simulation with the other
+cases of their group, because starting the simulator costs about as much as
+a short case itself. One pytest case runs the group, each cocotb case with
+its own seed (``GSL_CASE_SEEDS``) and from its own ``rst``, and a failure
+names the cocotb cases that failed. Only the first case of a group starts
+from the random initial state. The cases named in the mutant table run
+alone.
+
 ``make perf`` runs the full-size rate cases of ``dv/top/test_perf.py`` and
 ``dv/top/test_completer.py`` at their other seeds (73, 75, 77 and 79) and
 ``link_writes`` at 150 cycles, outside CI. It sets ``GSL_PERF=1``, under
@@ -5062,8 +5070,8 @@ The waiver stays, because the mutant's other effect, the withheld offer,
 changes only W timing and is not equivalent, but it can no longer lose
 data.
 
-The two tests in ``dv/top/test_staging.py`` were written for m04 and are
-kept. ``test_short_writes_stalled_peer`` first showed about 30 writes that
+The two cases in ``dv/top/test_staging.py`` were written for m04 and are
+kept. ``short_writes_stalled_peer`` first showed about 30 writes that
 never completed. The cause was the testbench: cocotbext-axi leaves a channel
 paused for good when its pause generator is cleared in a paused cycle, so
 turning B's memory backpressure off stalled B's ``m_axi``. The environment

@@ -125,7 +125,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | `s_axi` handshake to first flit beat on `pcs_tx` | exactly 14 cycles | 14 for every piece | `make test` (`dv/top`) |
 | last beat on `pcs_rx` to `m_axi` AW or AR valid | exactly 16 cycles | 16 for every request with nothing ahead | `make test` (`dv/top`) |
 | NAK-carrying flit to first replayed beat | exactly `T_REPLAY` = 24 | 24 for every NAK | `make test` (`dv/link`, `dv/top`) |
-| first beat of the last replayed flit to the first new flit, `k` flits replayed, requests waiting | exactly `max(2, 13 - 2k)` cycles | 2 after each of six replays of 12 to 22 flits, 9 after each of eight replays of two | `make test` (`test_rules_link.py::test_replay_followed_without_gap`, `test_replay_gap_two_flits`) |
+| first beat of the last replayed flit to the first new flit, `k` flits replayed, requests waiting | exactly `max(2, 13 - 2k)` cycles | 2 after each of six replays of 12 to 22 flits, 9 after each of eight replays of two | `make test` (`test_rules_link.py::test_receiver`, cases `replay_followed_without_gap` and `replay_gap_two_flits`) |
 | freed credit to credit unit on `pcs_tx`, full load | at most 32 cycles | at most 25 | `make test` (`dv/link`, `dv/top`) |
 | sustained 256-byte writes, 1 in 10,000 flits corrupted, 150-cycle delay each way | 90% of flit bandwidth | 91.0% | `make test` (`test_top.py::test_throughput`) |
 | the same at 200 cycles each way, the replay buffer's 1 us loop | 90% of flit bandwidth | 90.6%, at most 214 of 256 replay flits unacknowledged | `make test` (`test_perf.py::test_link_writes[200]`) |
@@ -429,7 +429,7 @@ Weaknesses:
   keeps writing the address can starve it until its tag times out. On a slave
   without exclusive support, atomics are atomic only among link requests.
   That path is tested in `dv/atomic` and, at the top level, only by
-  `test_rules_xact.py` `test_address_edges` (seven atomics, no contention).
+  `test_rules_xact.py::test_requester` (case `address_edges`, seven atomics, no contention).
 - A snoop waiting for a GO lets snoops to other lines pass only while the
   transmit snoop pool (8 entries, 4 at the layout size) has room.
 - A GO or snoop response at the head of RSP ingress holds back the
