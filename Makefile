@@ -53,13 +53,15 @@ test:
 	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --dist load --maxschedchunk 1 --junitxml=$(BUILD)/pytest.xml
 
 # PERF
-# The rate cases at their other seeds, outside CI.
+# The rate cases at their other seeds and a few repeats at another size or seed, outside CI.
 PERF_JOBS ?= 4
 
 .PHONY: perf
 perf:
 	GSL_PERF=1 $(PYTHON) -m pytest dv/top/test_perf.py dv/top/test_completer.py::test_read_rate \
-	    dv/top/test_completer.py::test_write_rate -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
+	    dv/top/test_completer.py::test_write_rate dv/top/test_packing.py::test_completions_full \
+	    dv/top/test_packing.py::test_backpressure_and_reset_full dv/top/test_top.py::test_random_traffic \
+	    -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
 
 # SOAK
 # Random mixes of traffic, link faults, resets and timeouts in both builds, outside CI:

@@ -89,7 +89,7 @@ First review
      - ``test_cpl.py::test_cpl[timeout_late]``,
        ``test_cpl.py::test_cpl[quarantine_threshold]``,
        ``test_top.py::test_resets_and_timeouts`` (``tag_timeout``),
-       ``test_top.py::test_link_reset_all_tags``
+       ``test_top.py::test_full_size`` (``link_reset_all_tags``)
    * - DR-09
      - 16-byte slots give 88.2% of flit bandwidth before replay loss.
      - high

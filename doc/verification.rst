@@ -130,7 +130,7 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        exclusive, coherent flag, window miss, each permission, overlapping
        windows, long-form addresses, both directions
      - requester and completer rules
-   * - ``random_traffic`` (two seeds)
+   * - ``random_traffic`` (seed 1, and seed 2 in ``make perf``)
      - random mixes both ways with backpressure on every ``s_axi`` and
        ``m_axi`` channel
      - per-ID order, exactly once
@@ -300,7 +300,7 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        whose row message runs into the next one. Each kind is hit at least
        once per direction, with no link reset
      - messages across a replay
-   * - ``completion_order`` (both sizes)
+   * - ``completion_order`` (both sizes, the full size in ``make perf``)
      - reads on 32 IDs per side, 1 to 128-byte beats, INCR up to 4 KiB and
        WRAP, a tenth of them to refused or read-only windows. Writes of every
        shape on IDs 0 to 7 go to the rows above and to the windows reads do
@@ -309,19 +309,19 @@ Tests run at ``LAYOUT=1`` unless marked full size.
        in 30% of cycles. At least 20 read bursts and 10 write bursts per side
        must complete ahead of an earlier one
      - per-ID order, read data
-   * - ``completion_timeouts`` (both sizes)
+   * - ``completion_timeouts`` (both sizes, the full size in ``make perf``)
      - the read mix on 16 IDs with ``TAG_TIMEOUT`` 2000 and 4% of reads to
        rows the memory holds for ``TAG_TIMEOUT`` + ``TAGS`` + 1000 cycles.
        Those reads complete with SLVERR in ID order among the others, and
        ``CNT_TIMEOUT`` and ``CNT_LATE_RSP`` equal their count, with no tag
        left quarantined and no uncorrectable error
      - timeout amid reordering
-   * - ``backpressure_mix`` (both sizes)
+   * - ``backpressure_mix`` (both sizes, the full size in ``make perf``)
      - the mixed traffic with ``s_axi`` valid gaps of 20% and B and R ready
        gaps of 40%, ``m_axi`` ready and response gaps of 40%, and no
        ``pcs_rx_valid`` in 25% of cycles, between any two beats
      - backpressure
-   * - ``link_reset_mixed`` (both sizes)
+   * - ``link_reset_mixed`` (both sizes, the full size in ``make perf``)
      - ``CTRL.LINK_RESET`` of A with mixed traffic, atomics and time sync
        running both ways and at least six requests outstanding on each side.
        B keeps issuing through the reset, and A from the moment its link is
@@ -3768,7 +3768,11 @@ alone.
 
 ``make perf`` runs the full-size rate cases of ``dv/top/test_perf.py`` and
 ``dv/top/test_completer.py`` at their other seeds (73, 75, 77 and 79) and
-``link_writes`` at 150 cycles, outside CI. It sets ``GSL_PERF=1``, under
+``link_writes`` at 150 cycles, outside CI. It also runs the full-size
+``completion_order``, ``completion_timeouts``, ``backpressure_mix`` and
+``link_reset_mixed`` and ``random_traffic`` at seed 2. These repeat cases of
+``make test`` at another size or seed, and in the coverage of the top-level
+tests they reach no line, branch or cover point that the others miss. It sets ``GSL_PERF=1``, under
 which the cases that ``make test`` runs are skipped, and ``make test`` skips
 the ``make perf`` cases, so every case runs in exactly one of the two. Both
 report the skipped cases with the target that runs them.

@@ -1,30 +1,37 @@
+import os
 import sys
 from pathlib import Path
+
+import pytest
 
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common", HERE.parent / "switch"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_packing"
 
+# The full-size completion and backpressure groups repeat those at the layout size and
+# reach no other line or cover point, so make perf (GSL_PERF=1) runs them.
+PERF = bool(os.environ.get("GSL_PERF"))
+IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
 
-def run(testcase, layout=1, seed=1):
-    # The build is shared with the other top-level tests of the same size.
+
+def run_cases(group, cases, layout=1):
+    # several cases, each at its own seed, in one simulation
     name = f"top_layout{layout}"
-    test_dir = gsl_runner.BUILD / name / f"run_{testcase}_{seed}"
-    gsl_runner.run(
+    gsl_cases.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase=testcase,
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_packing_{group}",
         parameters={"COHERENT": 0, "LAYOUT": layout},
-        seed=seed,
-        test_dir=test_dir,
         extra_env={"GSL_LAYOUT": str(layout)},
     )
 
@@ -47,20 +54,12 @@ def run_switch(testcase, seed):
 
 # PACKING AND UNPACKING
 
-def test_packing_mix():
-    run("packing_mix", seed=101)
-
-
-def test_packing_mix_full():
-    run("packing_mix", layout=0, seed=103)
-
-
-def test_unpack_positions():
-    run("unpack_positions", seed=107)
-
-
-def test_replay_mixed_flits():
-    run("replay_mixed_flits", seed=109)
+def test_packing_and_replay():
+    run_cases("packing_and_replay", {
+        "packing_mix": 101,
+        "unpack_positions": 107,
+        "replay_mixed_flits": 109,
+    })
 
 
 def test_unpack_switch_mix():
@@ -69,45 +68,43 @@ def test_unpack_switch_mix():
 
 # COMPLETIONS
 
-def test_completion_order():
-    run("completion_order", seed=113)
-
-
-def test_completion_order_full():
-    run("completion_order", layout=0, seed=127)
-
-
-def test_completion_timeouts():
-    run("completion_timeouts", seed=139)
-
-
-# FULL SIZE
-
-def test_unpack_positions_full():
-    run("unpack_positions", layout=0, seed=149)
-
-
-def test_replay_mixed_flits_full():
-    run("replay_mixed_flits", layout=0, seed=151)
-
-
-def test_link_reset_mixed_full():
-    run("link_reset_mixed", layout=0, seed=157)
-
-
-def test_completion_timeouts_full():
-    run("completion_timeouts", layout=0, seed=163)
-
-
-def test_backpressure_mix_full():
-    run("backpressure_mix", layout=0, seed=167)
+def test_completions():
+    run_cases("completions", {
+        "completion_order": 113,
+        "completion_timeouts": 139,
+    })
 
 
 # BACKPRESSURE AND RESET
 
-def test_backpressure_mix():
-    run("backpressure_mix", seed=131)
+def test_backpressure_and_reset():
+    run_cases("backpressure_and_reset", {
+        "backpressure_mix": 131,
+        "link_reset_mixed": 137,
+    })
 
 
-def test_link_reset_mixed():
-    run("link_reset_mixed", seed=137)
+# FULL SIZE
+
+def test_packing_and_replay_full():
+    run_cases("packing_and_replay_full", {
+        "packing_mix": 103,
+        "unpack_positions": 149,
+        "replay_mixed_flits": 151,
+    }, layout=0)
+
+
+@IN_PERF
+def test_completions_full():
+    run_cases("completions_full", {
+        "completion_order": 127,
+        "completion_timeouts": 163,
+    }, layout=0)
+
+
+@IN_PERF
+def test_backpressure_and_reset_full():
+    run_cases("backpressure_and_reset_full", {
+        "backpressure_mix": 167,
+        "link_reset_mixed": 157,
+    }, layout=0)

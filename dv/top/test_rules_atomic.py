@@ -13,22 +13,6 @@ SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_atomic"
 
 
-def run(testcase, seed):
-    # same build as the other top-level tests
-    name = "top_layout1"
-    gsl_runner.run(
-        name,
-        "tb_pair",
-        SOURCES + gsl_runner.sva_sources(),
-        MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_atomic_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1"},
-    )
-
-
 def run_cases(group, cases, layout=1, extra_env=None):
     # several cases, each at its own seed, in one simulation
     name = f"top_layout{layout}"
@@ -50,19 +34,13 @@ def test_atomics_1():
         "plain_beside_locked": 603,
         "local_write_exclusive": 605,
         "local_write_no_exclusive": 607,
+        "atomics_across_link_reset": 609,
     })
-
-
-def test_atomics_across_link_reset():
-    run("atomics_across_link_reset", seed=609)
-
-
-def test_atomics_at_window_edges():
-    run("atomics_at_window_edges", seed=611)
 
 
 def test_atomics_2():
     run_cases("atomics_2", {
+        "atomics_at_window_edges": 611,
         "atomic_registers_in_flight": 613,
         "lanes_behind_held_row": 615,
         "full_table_at_link_reset": 617,

@@ -13,22 +13,6 @@ SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_link"
 
 
-def run(testcase, seed, extra_env=None):
-    # same build as the other top-level tests
-    name = "top_layout1"
-    gsl_runner.run(
-        name,
-        "tb_pair",
-        SOURCES + gsl_runner.sva_sources(),
-        MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1", **(extra_env or {})},
-    )
-
-
 def run_cases(group, cases, layout=1, extra_env=None):
     # several cases, each at its own seed, in one simulation
     name = f"top_layout{layout}"
@@ -73,16 +57,13 @@ def test_receiver():
 def test_bring_up_and_credits_1():
     run_cases("bring_up_and_credits_1", {
         "link_reset_bring_up_states": 411,
+        "credit_count_wrap": 413,
         "bring_up_replays": 423,
         "tsync_replayed_credits": 425,
         "link_up_glitches": 427,
         "replay_depth_limit": 429,
         "retry_limit_in_rstprep": 439,
     })
-
-
-def test_credit_count_wrap():
-    run("credit_count_wrap", seed=413)
 
 
 def test_bring_up_and_credits_2():

@@ -13,22 +13,6 @@ SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_regs"
 
 
-def run(testcase, seed):
-    # same build as the other top-level tests
-    name = "top_layout1"
-    gsl_runner.run(
-        name,
-        "tb_pair",
-        SOURCES + gsl_runner.sva_sources(),
-        MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1"},
-    )
-
-
 def run_cases(group, cases, layout=1, extra_env=None):
     # several cases, each at its own seed, in one simulation
     name = f"top_layout{layout}"
@@ -59,12 +43,9 @@ def test_registers_and_interrupts():
 def test_timebase():
     run_cases("timebase", {
         "tsync_number_wrap": 507,
+        "tsync_j_limit": 509,
         "timebase_kept_across_link_reset": 511,
     })
-
-
-def test_tsync_j_limit():
-    run("tsync_j_limit", seed=509)
 
 
 # BRING-UP AND RESET-PREPARE

@@ -1,8 +1,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
@@ -13,22 +11,6 @@ import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_xact"
-
-
-def run(testcase, seed, layout=1):
-    name = f"top_layout{layout}"
-    test_dir = gsl_runner.BUILD / name / f"run_rules_{testcase}_{seed}"
-    gsl_runner.run(
-        name,
-        "tb_pair",
-        SOURCES + gsl_runner.sva_sources(),
-        MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": layout},
-        seed=seed,
-        test_dir=test_dir,
-        extra_env={"GSL_LAYOUT": str(layout)},
-    )
 
 
 def run_cases(group, cases, layout=1, extra_env=None):
@@ -66,21 +48,16 @@ def test_ids_and_tags():
         "id_reuse_at_once": 305,
         "long_reads_few_tags": 329,
         "write_piece_timeout": 335,
+        "id_chains_mixed": 347,
+        "every_id": 341,
     })
 
 
-@pytest.mark.parametrize("layout", [1, 0])
-
-
-def test_id_chains_mixed(layout):
-    run("id_chains_mixed", seed=347, layout=layout)
-
-
-@pytest.mark.parametrize("layout", [1, 0])
-
-
-def test_every_id(layout):
-    run("every_id", seed=341, layout=layout)
+def test_ids_full_size():
+    run_cases("ids_full_size", {
+        "id_chains_mixed": 347,
+        "every_id": 341,
+    }, layout=0)
 
 
 # COMPLETER AND ATOMICS

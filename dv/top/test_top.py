@@ -1,3 +1,4 @@
+import os
 import sys
 from pathlib import Path
 
@@ -13,6 +14,9 @@ import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_top"
+PERF = bool(os.environ.get("GSL_PERF"))
+IN_TEST = pytest.mark.skipif(PERF, reason="run by make test")
+IN_PERF = pytest.mark.skipif(not PERF, reason="run by make perf")
 
 
 def run(testcase, layout=1, seed=1):
@@ -66,9 +70,9 @@ def test_directed():
     run("directed")
 
 
-@pytest.mark.parametrize("seed", [1, 2])
-
-
+# make test runs seed 1 and make perf (GSL_PERF=1) seed 2, which reaches no other line
+# or cover point
+@pytest.mark.parametrize("seed", [pytest.param(1, marks=IN_TEST), pytest.param(2, marks=IN_PERF)])
 def test_random_traffic(seed):
     run("random_traffic", seed=seed)
 
@@ -83,10 +87,6 @@ def test_local_errors_and_atomics():
         "atomics": 79,
         "atomics_mixed": 83,
     })
-
-
-def test_atomic_hazard_full():
-    run("atomic_hazard_full", layout=0, seed=89)
 
 
 # LINK LAYER
@@ -123,8 +123,11 @@ def test_resets_and_timeouts():
     })
 
 
-def test_link_reset_all_tags():
-    run("link_reset_all_tags", layout=0, seed=17)
+def test_full_size():
+    run_cases("full_size", {
+        "atomic_hazard_full": 89,
+        "link_reset_all_tags": 17,
+    }, layout=0)
 
 
 # PROTOCOL MODEL COUNTEREXAMPLES

@@ -87,7 +87,7 @@ These run outside `make ci`:
 
 | target | what it runs |
 |---|---|
-| `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case) |
+| `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case), and repeats of `make test` cases at another size or seed (`test_packing.py::test_completions_full`, `test_backpressure_and_reset_full`, `test_top.py::test_random_traffic[2]`) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
 | `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, runs one row per unit with that unit's netlist in instance A of the pair, and a top row with the whole memory-build netlist in instance A (Gate level) |
@@ -116,7 +116,7 @@ its longest proof (`tag_use`) took 598 s of its 600 s time-out, so formal
 runs last and alone again. Run that way, from the step times of the same
 run, `make ci` takes about 34 minutes, above the half-hour target (Known
 issues). The skipped cases are the rate
-seeds of `make perf`, the `make soak` cases and one long time-sync case.
+seeds and the repeated cases of `make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
 
