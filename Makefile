@@ -53,14 +53,17 @@ test:
 	$(PYTHON) -m pytest dv -q -rA -n $(JOBS) --dist load --maxschedchunk 1 --junitxml=$(BUILD)/pytest.xml
 
 # PERF
-# The rate cases at their other seeds and the time-sync agreement repeats, outside CI.
+# The rate cases at their other seeds and the repeats of make test cases at another size,
+# seed, delay or ppm sign, outside CI.
 PERF_JOBS ?= 4
 
 .PHONY: perf
 perf:
 	GSL_PERF=1 $(PYTHON) -m pytest dv/top/test_perf.py dv/top/test_completer.py::test_read_rate \
 	    dv/top/test_completer.py::test_write_rate dv/top/test_time.py::test_sync_agreement \
-	    dv/time/test_tsync.py::test_agreement -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
+	    dv/time/test_tsync.py::test_agreement dv/top/test_packing.py::test_completions_full \
+	    dv/top/test_packing.py::test_backpressure_and_reset_full dv/top/test_top.py::test_random_traffic \
+	    -q -rA -n $(PERF_JOBS) --junitxml=$(BUILD)/perf.xml
 
 # SOAK
 # Random mixes of traffic, link faults, resets and timeouts in both builds, outside CI:

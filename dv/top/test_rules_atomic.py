@@ -6,67 +6,46 @@ for folder in (HERE, HERE.parent / "model", HERE.parent / "common"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+import gsl_cases  # noqa: E402
 import gsl_runner  # noqa: E402
 
 SOURCES = gsl_runner.file_list("gsl_mem.f") + [HERE / "tb_pair.v"]
 MODULE = "cocotb_rules_atomic"
 
 
-def run(testcase, seed):
-    # same build as the other top-level tests
-    name = "top_layout1"
-    gsl_runner.run(
+def run_cases(group, cases, layout=1, extra_env=None):
+    # several cases, each at its own seed, in one simulation
+    name = f"top_layout{layout}"
+    gsl_cases.run(
         name,
         "tb_pair",
         SOURCES + gsl_runner.sva_sources(),
         MODULE,
-        testcase=testcase,
-        parameters={"COHERENT": 0, "LAYOUT": 1},
-        seed=seed,
-        test_dir=gsl_runner.BUILD / name / f"run_atomic_{testcase}_{seed}",
-        extra_env={"GSL_LAYOUT": "1"},
+        cases,
+        test_dir=gsl_runner.BUILD / name / f"run_atomic_{group}",
+        parameters={"COHERENT": 0, "LAYOUT": layout},
+        extra_env={"GSL_LAYOUT": str(layout), **(extra_env or {})},
     )
 
 
-def test_race_one_word():
-    run("race_one_word", seed=601)
+def test_atomics_1():
+    run_cases("atomics_1", {
+        "race_one_word": 601,
+        "plain_beside_locked": 603,
+        "local_write_exclusive": 605,
+        "local_write_no_exclusive": 607,
+        "atomics_across_link_reset": 609,
+    })
 
 
-def test_plain_beside_locked():
-    run("plain_beside_locked", seed=603)
+def test_atomics_2():
+    run_cases("atomics_2", {
+        "atomics_at_window_edges": 611,
+        "atomic_registers_in_flight": 613,
+        "lanes_behind_held_row": 615,
+        "full_table_at_link_reset": 617,
+        "atomic_timeout_late": 619,
+        "atomics_under_replay": 621,
+    })
 
 
-def test_local_write_exclusive():
-    run("local_write_exclusive", seed=605)
-
-
-def test_local_write_no_exclusive():
-    run("local_write_no_exclusive", seed=607)
-
-
-def test_atomics_across_link_reset():
-    run("atomics_across_link_reset", seed=609)
-
-
-def test_atomics_at_window_edges():
-    run("atomics_at_window_edges", seed=611)
-
-
-def test_atomic_registers_in_flight():
-    run("atomic_registers_in_flight", seed=613)
-
-
-def test_lanes_behind_held_row():
-    run("lanes_behind_held_row", seed=615)
-
-
-def test_full_table_at_link_reset():
-    run("full_table_at_link_reset", seed=617)
-
-
-def test_atomic_timeout_late():
-    run("atomic_timeout_late", seed=619)
-
-
-def test_atomics_under_replay():
-    run("atomics_under_replay", seed=621)

@@ -87,7 +87,7 @@ These run outside `make ci`:
 
 | target | what it runs |
 |---|---|
-| `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case) |
+| `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case), and repeats of `make test` cases at another size or seed (`test_packing.py::test_completions_full`, `test_backpressure_and_reset_full`, `test_top.py::test_random_traffic[2]`) |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
 | `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, runs one row per unit with that unit's netlist in instance A of the pair, and a top row with the whole memory-build netlist in instance A (Gate level) |
@@ -116,7 +116,7 @@ its longest proof (`tag_use`) took 598 s of its 600 s time-out, so formal
 runs last and alone again. Run that way, from the step times of the same
 run, `make ci` takes about 34 minutes, above the half-hour target (Known
 issues). The skipped cases are the rate
-seeds of `make perf`, the `make soak` cases and one long time-sync case.
+seeds and the repeated cases of `make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
 
@@ -125,7 +125,7 @@ seeds of `make perf`, the `make soak` cases and one long time-sync case.
 | `s_axi` handshake to first flit beat on `pcs_tx` | exactly 14 cycles | 14 for every piece | `make test` (`dv/top`) |
 | last beat on `pcs_rx` to `m_axi` AW or AR valid | exactly 16 cycles | 16 for every request with nothing ahead | `make test` (`dv/top`) |
 | NAK-carrying flit to first replayed beat | exactly `T_REPLAY` = 24 | 24 for every NAK | `make test` (`dv/link`, `dv/top`) |
-| first beat of the last replayed flit to the first new flit, `k` flits replayed, requests waiting | exactly `max(2, 13 - 2k)` cycles | 2 after each of six replays of 12 to 22 flits, 9 after each of eight replays of two | `make test` (`test_rules_link.py::test_replay_followed_without_gap`, `test_replay_gap_two_flits`) |
+| first beat of the last replayed flit to the first new flit, `k` flits replayed, requests waiting | exactly `max(2, 13 - 2k)` cycles | 2 after each of six replays of 12 to 22 flits, 9 after each of eight replays of two | `make test` (`test_rules_link.py::test_receiver`, cases `replay_followed_without_gap` and `replay_gap_two_flits`) |
 | freed credit to credit unit on `pcs_tx`, full load | at most 32 cycles | at most 25 | `make test` (`dv/link`, `dv/top`) |
 | sustained 256-byte writes, 1 in 10,000 flits corrupted, 150-cycle delay each way | 90% of flit bandwidth | 91.0% | `make test` (`test_top.py::test_throughput`) |
 | the same at 200 cycles each way, the replay buffer's 1 us loop | 90% of flit bandwidth | 90.6%, at most 214 of 256 replay flits unacknowledged | `make test` (`test_perf.py::test_link_writes[200]`) |
@@ -429,7 +429,7 @@ Weaknesses:
   keeps writing the address can starve it until its tag times out. On a slave
   without exclusive support, atomics are atomic only among link requests.
   That path is tested in `dv/atomic` and, at the top level, only by
-  `test_rules_xact.py` `test_address_edges` (seven atomics, no contention).
+  `test_rules_xact.py::test_requester` (case `address_edges`, seven atomics, no contention).
 - A snoop waiting for a GO lets snoops to other lines pass only while the
   transmit snoop pool (8 entries, 4 at the layout size) has room.
 - A GO or snoop response at the head of RSP ingress holds back the
