@@ -3,9 +3,8 @@ import random
 import sys
 from collections import deque
 from pathlib import Path
+from types import SimpleNamespace
 
-import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
 HERE = Path(__file__).resolve().parent
@@ -14,7 +13,7 @@ for folder in (HERE.parent / "top", HERE.parent / "model", HERE.parent / "common
         sys.path.insert(0, str(folder))
 
 import gsl_codec as codec  # noqa: E402
-from gsl_env import AGENT, Env  # noqa: E402
+from gsl_env import AGENT, PROBE_FLAG, RST_FLAG, Env  # noqa: E402
 from gsl_linkmodel import PEER, CreditAudit  # noqa: E402
 from gsl_model import ST_OKAY, ST_SLVERR, GslModel  # noqa: E402
 from gsl_cohmodel import ACCEPT_ORDER, CHANNELS, GslCohModel  # noqa: E402
@@ -25,6 +24,7 @@ RX_BIT = {"snp": 3, "srsp": 4, "go": 5}
 ANY_HANDSHAKE = 0x3F
 ANY_CONTROL = 1 << 6
 ANY_PAYLOAD = 1 << 7
+COH_SHIFT = 27                  # coh_mon within the monitor vector
 
 TRACKER = {1: 16, 0: 64}
 SNP_POOL = {1: 4, 0: 8}
@@ -208,20 +208,19 @@ class CohEnv(Env):
             self.agent[side] = CohPort(self, side, random.Random(self.rng.getrandbits(32)))
             self.agent[side].idle_inputs()
         await super().start(reset_cycles)
-        for side in ("a", "b"):
-            cocotb.start_soon(self._coh_loop(side))
+        # the coherence port joins the cycle loop from the next edge of each side on
+        self.cycle_hooks = SimpleNamespace(since=get_sim_time("step"), drive=self._coh_drive,
+                                           sample=self._coh_sample)
 
-    async def _coh_loop(self, side):
-        port = self.ports[side]
+    def _coh_drive(self, side):
+        self.agent[side].drive()
+
+    def _coh_sample(self, side, cycle, mon_flags):
         agent = self.agent[side]
-        edge = RisingEdge(port.clk)
-        settle = ReadOnly()
-        while True:
-            await edge
-            agent.drive()
-            await settle
+        if mon_flags & PROBE_FLAG:
+            flags = mon_flags >> COH_SHIFT & 0xFF
+        else:
             value = agent.mon.value
-            cycle = port.cycle
             if value.is_resolvable:
                 flags = int(value)
             else:
@@ -231,29 +230,28 @@ class CohEnv(Env):
                 text = str(value)
                 if not set(text[1:]) <= {"0", "1"} or not self.side_coherent[side]:
                     self.error(f"{side}: coherence port flags {text} unknown at cycle {cycle}")
-                    continue
+                    return
                 flags = int(text[1:], 2)
-            in_rst = int(port.mon.value) >> 16 & 1
-            if in_rst:
-                self.rst_last[side] = cycle
-                self.coh_in_reset[side] += 1
-                if self.coh_in_reset[side] > 1 and flags & ANY_CONTROL:
-                    self.error(f"{side}: a coherence port ready or valid is high in cycle "
-                               f"{self.coh_in_reset[side]} of rst")
-            else:
-                if self.coh_in_reset[side]:
-                    # entries dropped during rst may pulse the free probe, and the counts start at zero
-                    for name in self.free_log[side]:
-                        self.free_log[side][name].clear()
-                        self.free_total[side][name] = 0
-                    self.free_fresh[side] = True
-                self.coh_in_reset[side] = 0
-            if not self.side_coherent[side]:
-                if flags & (ANY_CONTROL | ANY_PAYLOAD | ANY_HANDSHAKE):
-                    self.error(f"{side}: memory build drives its coherence port ({flags:#04x}) at cycle {cycle}")
-                continue
-            if flags & ANY_HANDSHAKE:
-                agent.sample(flags, cycle)
+        if mon_flags & RST_FLAG:
+            self.rst_last[side] = cycle
+            self.coh_in_reset[side] += 1
+            if self.coh_in_reset[side] > 1 and flags & ANY_CONTROL:
+                self.error(f"{side}: a coherence port ready or valid is high in cycle "
+                           f"{self.coh_in_reset[side]} of rst")
+        else:
+            if self.coh_in_reset[side]:
+                # entries dropped during rst may pulse the free probe, and the counts start at zero
+                for name in self.free_log[side]:
+                    self.free_log[side][name].clear()
+                    self.free_total[side][name] = 0
+                self.free_fresh[side] = True
+            self.coh_in_reset[side] = 0
+        if not self.side_coherent[side]:
+            if flags & (ANY_CONTROL | ANY_PAYLOAD | ANY_HANDSHAKE):
+                self.error(f"{side}: memory build drives its coherence port ({flags:#04x}) at cycle {cycle}")
+            return
+        if flags & ANY_HANDSHAKE:
+            agent.sample(flags, cycle)
 
     # WIRE MONITOR
 

@@ -5,8 +5,8 @@ module tb_pair_coh #(
     parameter COHERENT_B = COHERENT,  // a memory-build peer when 0
     parameter LAYOUT     = 1
 ) (
-    output wire [19:0] a_mon,
-    output wire [19:0] b_mon,
+    output wire [34:0] a_mon,
+    output wire [34:0] b_mon,
     output wire [7:0] a_coh_mon,
     output wire [7:0] b_coh_mon,
     input wire a_clk,
@@ -291,8 +291,38 @@ module tb_pair_coh #(
   always @(posedge a_clk) a_power_on <= 1'b0;
   always @(posedge b_clk) b_power_on <= 1'b0;
 
+  // INTERNAL PROBES
+  // The freed-credit counts, link_rst and the coherence port flags join the monitor
+  // vector in Verilator, so one read a cycle serves them. Other simulators leave these
+  // bits low and the testbench reads each by name, because a netlist may have no such
+  // nets and its coherence flags may be unknown.
+`ifdef VERILATOR
+  wire [14:0] a_probe = {
+      a_coh_mon,
+      1'b1,
+      u_a.link_rst,
+      u_a.u_credit.rx_free_mgt,
+      u_a.u_credit.rx_free_dat,
+      u_a.u_credit.rx_free_rsp,
+      u_a.u_credit.rx_free_req
+  };
+  wire [14:0] b_probe = {
+      b_coh_mon,
+      1'b1,
+      u_b.link_rst,
+      u_b.u_credit.rx_free_mgt,
+      u_b.u_credit.rx_free_dat,
+      u_b.u_credit.rx_free_rsp,
+      u_b.u_credit.rx_free_req
+  };
+`else
+  wire [14:0] a_probe = 15'd0;
+  wire [14:0] b_probe = 15'd0;
+`endif
+
   // MONITOR FLAGS, A
   assign a_mon = {
+      a_probe,
       a_m_axi_bvalid & a_m_axi_bready,
       a_m_axi_rvalid & a_m_axi_rready & a_m_axi_rlast,
       a_s_axi_awready | a_s_axi_wready | a_s_axi_arready | a_s_axi_bvalid | a_s_axi_rvalid
@@ -319,6 +349,7 @@ module tb_pair_coh #(
 
   // MONITOR FLAGS, B
   assign b_mon = {
+      b_probe,
       b_m_axi_bvalid & b_m_axi_bready,
       b_m_axi_rvalid & b_m_axi_rready & b_m_axi_rlast,
       b_s_axi_awready | b_s_axi_wready | b_s_axi_arready | b_s_axi_bvalid | b_s_axi_rvalid

@@ -152,14 +152,7 @@ class LinkModel:
             self.link_reset_seen(side)
             return
         if not valid:
-            self.idle_run[side] += 1
-            if self.idle_run[side] >= 2:
-                self.gap_run[side] = 0
-            else:
-                self.gap_run[side] += 1
-            if direction.partial is not None:
-                self.error(f"{side}: pcs_tx gap between the beats of a flit at cycle {cycle}")
-                direction.partial = None
+            self.tx_quiet(side, cycle)
             return
         self.idle_run[side] = 0
         self.beats[side] += 1
@@ -182,6 +175,19 @@ class LinkModel:
         record = TxRecord(side=side, cycle=start_cycle, time=start_time, flit=flit)
         self._sent(record)
         self._launch(direction, record, beat0, data, start_time, time)
+
+    def tx_quiet(self, side, cycle):
+        """sample_tx for a cycle without pcs_tx_valid."""
+        idle = self.idle_run[side] + 1
+        self.idle_run[side] = idle
+        if idle >= 2:
+            self.gap_run[side] = 0
+        else:
+            self.gap_run[side] += 1
+        direction = self.dirs[side]
+        if direction.partial is not None:
+            self.error(f"{side}: pcs_tx gap between the beats of a flit at cycle {cycle}")
+            direction.partial = None
 
     def _sent(self, record):
         side = record.side
@@ -332,6 +338,8 @@ class LinkModel:
     def next_rx(self, side, cycle, time):
         """Called at each receiver clock edge; returns the pcs_rx beat to drive or None."""
         direction = self.dirs[PEER[side]]
+        if not direction.in_flight and not direction.elastic:
+            return None
         while direction.in_flight and direction.in_flight[0].due <= time:
             direction.elastic.append(direction.in_flight.popleft())
         backlog = len(direction.elastic)

@@ -95,6 +95,16 @@ LINK_HOLD_RESET = 1024
 
 AGENT = {"a": 0x005, "b": 0x009}
 
+# MONITOR VECTOR
+RST_FLAG = 1 << 16
+ERR_FLAGS = 3 << 11
+M_AXI_FLAGS = 0xF << 7 | 3 << 18                # m_axi valids, readys and ends
+M_AXI_QUIET = 1 << 8 | 1 << 10                  # both readys high, nothing else
+FREE_FIELDS = (("req", 20, 3), ("rsp", 22, 1), ("dat", 23, 1), ("mgt", 24, 1))
+FREE_FLAGS = 0x1F << 20
+LINK_RST_FLAG = 1 << 25
+PROBE_FLAG = 1 << 26                            # the probes above are in the vector
+
 # remote address map of every completer
 MAP = {
     "rw": (0x000000, 0x0FFFFF),
@@ -117,6 +127,23 @@ WINDOWS = [
     Window(0x140000, 0x14FFFF),
     Window(*MAP["high"]),
 ]
+
+
+def reader(handle):
+    """A fast int read of a signal, for the reads made every cycle.
+
+    The binary string from the simulator is converted directly, which skips the
+    LogicArray that handle.value builds. A value with X or Z bits takes the usual
+    path, which raises as handle.value would.
+    """
+    binstr = handle._handle.get_signal_val_binstr
+
+    def read():
+        try:
+            return int(binstr(), 2)
+        except ValueError:
+            return int(handle.value)
+    return read
 
 
 def clog2(value):
@@ -150,7 +177,7 @@ class Txn:
 class Requester:
     """AXI master on one instance's s_axi, built from cocotbext-axi channel sources and sinks."""
 
-    def __init__(self, dut, side, clk):
+    def __init__(self, dut, side, clk, drain=True):
         prefix = f"{side}_s_axi"
         self.side = side
         self.aw = GslAWSource(GslAWBus.from_prefix(dut, prefix), clk)
@@ -161,15 +188,20 @@ class Requester:
         self.b.queue_occupancy_limit = -1
         self.r.queue_occupancy_limit = -1
         self.infos = {"write": deque(), "read": deque()}
-        cocotb.start_soon(self._drain())
+        if drain:
+            cocotb.start_soon(self._drain())
         self.dut = dut
         self.prefix = prefix
 
     async def _drain(self):
         while True:
             await ClockCycles(self.b.clock, 64)
-            self.b.clear()
-            self.r.clear()
+            self.clear_responses()
+
+    def clear_responses(self):
+        """The scoreboard reads B and R from the bus, so the sinks' queues are only emptied."""
+        self.b.clear()
+        self.r.clear()
 
     def write(self, addr, beats, awid=0, length=None, size=7, burst=BURST_INCR, lock=0,
               user=0, atop=0, info=None):
@@ -402,6 +434,7 @@ class Env:
         self.hold_value = {"a": LINK_HOLD_RESET, "b": LINK_HOLD_RESET}
         self.enable_cycle = {"a": None, "b": None}
         self.lat["hold"] = []
+        self.cycle_hooks = None
         self.link.tx_listeners.append(self._on_tx)
         self.link.rx_listeners.append(self._on_rx)
 
@@ -424,7 +457,7 @@ class Env:
             for name in ("s_apb_psel", "s_apb_penable", "s_axi_awvalid", "s_axi_wvalid",
                          "s_axi_arvalid", "s_axi_bready", "s_axi_rready"):
                 port.sig(name).value = 0
-            self.req[side] = Requester(self.dut, side, port.clk)
+            self.req[side] = Requester(self.dut, side, port.clk, drain=False)
             self.apb[side] = ApbMaster(ApbBus.from_prefix(self.dut, f"{side}_s_apb"), port.clk)
             self.apb[side].log.setLevel(logging.WARNING)
             if self.exclusive:
@@ -496,66 +529,120 @@ class Env:
         edge = RisingEdge(port.clk)
         settle = ReadOnly()
         link = self.link
+        read_mon = reader(port.mon)
+        read_tx_data = reader(port.pcs_tx_data)
+        rx_valid = port.pcs_rx_valid
+        rx_sof = port.pcs_rx_sof
+        rx_data = port.pcs_rx_data
+        rx_err = port.pcs_rx_err
+        driven_sof = 0
+        driven_err = 0
         frees = [(name, handle) for name, handle in zip(port.free_names, port.frees) if handle is not None]
         link_rst = port.link_rst
-        sig = port.sig
+        free_total = self.free_total[side]
+        free_log = self.free_log[side]
+        pulses = self.pulses[side]
+        requester = self.req[side]
+        link_up = 1
         while True:
             await edge
             port.cycle += 1
             cycle = port.cycle
-            beat = link.next_rx(side, cycle, get_sim_time("step"))
+            time = get_sim_time("step")
+            beat = link.next_rx(side, cycle, time)
+            # pcs_rx is written only where it changes
             if beat is not None:
-                port.pcs_rx_valid.value = 1
-                port.pcs_rx_sof.value = beat.sof
-                port.pcs_rx_data.value = beat.data
-                port.pcs_rx_err.value = beat.err
-                port.rx_driven = True
+                if not port.rx_driven:
+                    rx_valid.value = 1
+                    port.rx_driven = True
+                if beat.sof != driven_sof:
+                    driven_sof = beat.sof
+                    rx_sof.value = driven_sof
+                if beat.err != driven_err:
+                    driven_err = beat.err
+                    rx_err.value = driven_err
+                rx_data.value = beat.data
             elif port.rx_driven:
-                port.pcs_rx_valid.value = 0
-                port.pcs_rx_sof.value = 0
-                port.pcs_rx_err.value = 0
+                rx_valid.value = 0
+                if driven_sof:
+                    driven_sof = 0
+                    rx_sof.value = 0
+                if driven_err:
+                    driven_err = 0
+                    rx_err.value = 0
                 port.rx_driven = False
-            port.pcs_link_up.value = link.link_up[side]
+            if link.link_up[side] != link_up:
+                link_up = link.link_up[side]
+                port.pcs_link_up.value = link_up
+            hooks = self.cycle_hooks
+            if hooks is not None:
+                if time > hooks.since:
+                    hooks.drive(side)
+                else:
+                    hooks = None
+            if not cycle & 63:
+                requester.clear_responses()
             await settle
-            flags = int(port.mon.value)
-            if flags >> 16 & 1:
+            flags = read_mon()
+
+            # RESET
+            if flags & RST_FLAG:
                 if port.reset_cycles == 0:
                     self._rst_seen(side)
                 port.reset_cycles += 1
                 if flags >> 17 & 1 and port.reset_cycles > 1:
                     self.error(f"{side}: a ready or valid output is high in cycle {port.reset_cycles} of rst")
+                link.sample_tx(side, cycle, 0, 0, 0, None, reset=True)
             else:
                 port.reset_cycles = 0
-            if flags >> 16 & 1:
-                link.sample_tx(side, cycle, 0, 0, 0, None, reset=True)
-            elif flags & 1:
-                link.sample_tx(side, cycle, get_sim_time("step"), 1, flags >> 1 & 1,
-                               lambda: int(port.pcs_tx_data.value))
-            else:
-                link.sample_tx(side, cycle, 0, 0, 0, None)
+                if flags & 1:
+                    link.sample_tx(side, cycle, time, 1, flags >> 1 & 1, read_tx_data)
+                else:
+                    link.tx_quiet(side, cycle)
+
+            # AXI MONITORS
             if flags & 0x7C:
                 self._axi_monitor(side, cycle, flags)
-            self._m_axi_monitor(side, cycle, flags)
+            if flags & M_AXI_FLAGS != M_AXI_QUIET or port.m_aw_prev or port.m_ar_prev:
+                self._m_axi_monitor(side, cycle, flags)
             naks = self.nak_pending[side]
             if naks and cycle > naks[0][0] + T_REPLAY + 2:
                 self._nak_expired(side, naks.pop(0))
-            if flags >> 11 & 1:
-                self.pulses[side]["err_cor"] += 1
-            if flags >> 12 & 1:
-                self.pulses[side]["err_uncor"] += 1
-            if frees:
-                for name, handle in frees:
-                    value = handle.value
-                    if value.is_resolvable:
-                        count = int(value)
+            if flags & ERR_FLAGS:
+                if flags >> 11 & 1:
+                    pulses["err_cor"] += 1
+                if flags >> 12 & 1:
+                    pulses["err_uncor"] += 1
+
+            # CREDIT AND LINK RESET PROBES
+            if flags & PROBE_FLAG:
+                if flags & FREE_FLAGS:
+                    for name, shift, mask in FREE_FIELDS:
+                        count = flags >> shift & mask
                         if count:
                             count = 2 if count == 3 else count
-                            self.free_total[side][name] += count
-                            self.free_log[side][name].append((cycle, self.free_total[side][name]))
+                            free_total[name] += count
+                            free_log[name].append((cycle, free_total[name]))
                 if self.credit_check and cycle % 8 == 0:
                     self._credit_overdue(side, cycle)
-            if link_rst is not None and link_rst.value.is_resolvable and int(link_rst.value):
-                self._link_rst(side, cycle)
+                if flags & LINK_RST_FLAG:
+                    self._link_rst(side, cycle)
+            else:
+                if frees:
+                    for name, handle in frees:
+                        value = handle.value
+                        if value.is_resolvable:
+                            count = int(value)
+                            if count:
+                                count = 2 if count == 3 else count
+                                free_total[name] += count
+                                free_log[name].append((cycle, free_total[name]))
+                    if self.credit_check and cycle % 8 == 0:
+                        self._credit_overdue(side, cycle)
+                if link_rst is not None and link_rst.value.is_resolvable and int(link_rst.value):
+                    self._link_rst(side, cycle)
+            if hooks is not None:
+                hooks.sample(side, cycle, flags)
 
     def _link_rst(self, side, cycle):
         """Freed counts start again from zero after a link reset."""

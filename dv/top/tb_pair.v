@@ -4,8 +4,8 @@ module tb_pair #(
     parameter COHERENT = 0,
     parameter LAYOUT   = 1
 ) (
-    output wire [19:0] a_mon,
-    output wire [19:0] b_mon,
+    output wire [26:0] a_mon,
+    output wire [26:0] b_mon,
     input wire a_clk,
     input wire a_rst,
     input wire [`GSL_ID_W-1:0] a_s_axi_awid,
@@ -220,8 +220,35 @@ module tb_pair #(
   always @(posedge a_clk) a_power_on <= 1'b0;
   always @(posedge b_clk) b_power_on <= 1'b0;
 
+  // INTERNAL PROBES
+  // The freed-credit counts and link_rst join the monitor vector in Verilator, so
+  // one read a cycle serves them. Other simulators leave the top bit low and the
+  // testbench reads the probes by name, because a netlist may have no such nets.
+`ifdef VERILATOR
+  wire [6:0] a_probe = {
+      1'b1,
+      u_a.link_rst,
+      u_a.u_credit.rx_free_mgt,
+      u_a.u_credit.rx_free_dat,
+      u_a.u_credit.rx_free_rsp,
+      u_a.u_credit.rx_free_req
+  };
+  wire [6:0] b_probe = {
+      1'b1,
+      u_b.link_rst,
+      u_b.u_credit.rx_free_mgt,
+      u_b.u_credit.rx_free_dat,
+      u_b.u_credit.rx_free_rsp,
+      u_b.u_credit.rx_free_req
+  };
+`else
+  wire [6:0] a_probe = 7'd0;
+  wire [6:0] b_probe = 7'd0;
+`endif
+
   // MONITOR FLAGS, A
   assign a_mon = {
+      a_probe,
       a_m_axi_bvalid & a_m_axi_bready,
       a_m_axi_rvalid & a_m_axi_rready & a_m_axi_rlast,
       a_s_axi_awready | a_s_axi_wready | a_s_axi_arready | a_s_axi_bvalid | a_s_axi_rvalid
@@ -248,6 +275,7 @@ module tb_pair #(
 
   // MONITOR FLAGS, B
   assign b_mon = {
+      b_probe,
       b_m_axi_bvalid & b_m_axi_bready,
       b_m_axi_rvalid & b_m_axi_rready & b_m_axi_rlast,
       b_s_axi_awready | b_s_axi_wready | b_s_axi_arready | b_s_axi_bvalid | b_s_axi_rvalid
