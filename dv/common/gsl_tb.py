@@ -2,7 +2,8 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 CLOCK_NS = 2.5
 
@@ -17,7 +18,16 @@ class CycleWatchdog:
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
-        await ClockCycles(self.clk, self.cycles)
+        # One timer over the budget, at the period of the first two edges, costs no
+        # wake-up per cycle as a ClockCycles count would.
+        if self.cycles > 2:
+            edge = RisingEdge(self.clk)
+            await edge
+            first = get_sim_time("step")
+            await edge
+            await Timer((get_sim_time("step") - first) * (self.cycles - 2), "step")
+        else:
+            await ClockCycles(self.clk, self.cycles)
         raise AssertionError(f"{self.name}: no progress within {self.cycles} cycles")
 
     def stop(self):

@@ -19,7 +19,7 @@ for folder in (HERE.parent / "top", HERE.parent / "model", HERE.parent / "common
 from gsl_axiram import ExclusiveRam  # noqa: E402
 from gsl_env import (  # noqa: E402
     CTRL_LINK_EN, CTRL_LINK_RESET, R_CTRL, R_LINK_HOLD, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL,
-    R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Requester,
+    R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Requester, reader,
 )
 from gsl_model import GslModel, SparseBytes, Window  # noqa: E402
 from gsl_tb import CycleWatchdog  # noqa: E402
@@ -30,6 +30,13 @@ AGENTS = {"a": 0x011, "b": 0x022, "c": 0x033}
 PERIOD_PS = 2500
 LINK_ACTIVE = 4
 WINDOW = Window(0x000000, 0x3FFFFF)
+
+# MONITOR VECTOR
+MON_TX_VALID = 1
+MON_B = 1 << 2
+MON_R = 1 << 3
+MON_RLAST = 1 << 4
+MON_RST = 1 << 5
 
 
 class Handle:
@@ -118,7 +125,7 @@ class SwitchEnv:
                          "s_axi_rready"):
                 sig(name).value = 0
             sig("pcs_link_up").value = 1
-            self.req[side] = Requester(dut, side, dut.clk)
+            self.req[side] = Requester(dut, side, dut.clk, drain=False)
             self.apb[side] = ApbMaster(ApbBus.from_prefix(dut, f"{side}_s_apb"), dut.clk)
             self.apb[side].log.setLevel(logging.WARNING)
             self.ram[side] = ExclusiveRam(dut, f"{side}_m_axi", dut.clk, sig("rst"), latency=self.mem_latency,
@@ -146,15 +153,19 @@ class SwitchEnv:
         edge = RisingEdge(self.dut.clk)
         settle = ReadOnly()
         handles = {side: {name: getattr(self.dut, f"{side}_{name}") for name in (
-            "rst", "pcs_rx_valid", "pcs_rx_sof", "pcs_rx_data", "pcs_rx_err", "pcs_tx_valid", "pcs_tx_sof",
-            "pcs_tx_data", "s_axi_bvalid", "s_axi_bready", "s_axi_bid", "s_axi_bresp", "s_axi_rvalid",
-            "s_axi_rready", "s_axi_rid", "s_axi_rdata", "s_axi_rresp", "s_axi_rlast")} for side in SIDES}
+            "mon", "pcs_rx_valid", "pcs_rx_sof", "pcs_rx_data", "pcs_rx_err", "pcs_tx_data", "s_axi_bid",
+            "s_axi_bresp", "s_axi_rid", "s_axi_rdata", "s_axi_rresp")} for side in SIDES}
+        read_mon = {side: reader(handles[side]["mon"]) for side in SIDES}
+        read_tx_data = {side: reader(handles[side]["pcs_tx_data"]) for side in SIDES}
         driven = {side: False for side in SIDES}
         while True:
             await edge
             self.cycle += 1
             cycle = self.cycle
             time = get_sim_time("step")
+            if not cycle & 63:
+                for requester in self.req.values():
+                    requester.clear_responses()
             for side in SIDES:
                 port = self.switch.ports[side]
                 link = port.link
@@ -175,27 +186,30 @@ class SwitchEnv:
                 if inbound is not None:
                     port.receive(cycle, inbound)
                 valid, sof, data = port.transmit(cycle)
-                link.sample_tx(SWITCH, cycle, time, valid, sof, lambda value=data: value)
+                if valid:
+                    link.sample_tx(SWITCH, cycle, time, valid, sof, lambda value=data: value)
+                else:
+                    link.tx_quiet(SWITCH, cycle)
             await settle
             for side in SIDES:
                 h = handles[side]
                 link = self.switch.ports[side].link
-                if int(h["rst"].value):
+                flags = read_mon[side]()
+                if flags & MON_RST:
                     self.in_reset[side] = True
                     link.sample_tx(ENDPOINT, cycle, 0, 0, 0, None, reset=True)
                     continue
                 self.in_reset[side] = False
-                if int(h["pcs_tx_valid"].value):
-                    link.sample_tx(ENDPOINT, cycle, time, 1, int(h["pcs_tx_sof"].value),
-                                   lambda handle=h["pcs_tx_data"]: int(handle.value))
+                if flags & MON_TX_VALID:
+                    link.sample_tx(ENDPOINT, cycle, time, 1, flags >> 1 & 1, read_tx_data[side])
                 else:
-                    link.sample_tx(ENDPOINT, cycle, 0, 0, 0, None)
-                if int(h["s_axi_bvalid"].value) and int(h["s_axi_bready"].value):
+                    link.tx_quiet(ENDPOINT, cycle)
+                if flags & MON_B:
                     self.b_seen[side][int(h["s_axi_bid"].value)].append((cycle, int(h["s_axi_bresp"].value)))
-                if int(h["s_axi_rvalid"].value) and int(h["s_axi_rready"].value):
+                if flags & MON_R:
                     rid = int(h["s_axi_rid"].value)
                     self.r_open[side][rid].append((int(h["s_axi_rdata"].value), int(h["s_axi_rresp"].value)))
-                    if int(h["s_axi_rlast"].value):
+                    if flags & MON_RLAST:
                         self.r_bursts[side][rid].append(self.r_open[side].pop(rid))
 
     # REGISTERS

@@ -4,6 +4,9 @@ module tb_switch #(
     parameter COHERENT = 0,
     parameter LAYOUT   = 1
 ) (
+    output wire [5:0] a_mon,
+    output wire [5:0] b_mon,
+    output wire [5:0] c_mon,
     input wire clk,
     input wire a_rst,
     input wire [`GSL_ID_W-1:0] a_s_axi_awid,
@@ -315,6 +318,32 @@ module tb_switch #(
   wire a_rst_inst = a_rst | power_on;
   wire b_rst_inst = b_rst | power_on;
   wire c_rst_inst = c_rst | power_on;
+
+  // MONITOR FLAGS
+  assign a_mon = {
+      a_rst,
+      a_s_axi_rlast,
+      a_s_axi_rvalid & a_s_axi_rready,
+      a_s_axi_bvalid & a_s_axi_bready,
+      a_pcs_tx_sof,
+      a_pcs_tx_valid
+  };
+  assign b_mon = {
+      b_rst,
+      b_s_axi_rlast,
+      b_s_axi_rvalid & b_s_axi_rready,
+      b_s_axi_bvalid & b_s_axi_bready,
+      b_pcs_tx_sof,
+      b_pcs_tx_valid
+  };
+  assign c_mon = {
+      c_rst,
+      c_s_axi_rlast,
+      c_s_axi_rvalid & c_s_axi_rready,
+      c_s_axi_bvalid & c_s_axi_bready,
+      c_pcs_tx_sof,
+      c_pcs_tx_valid
+  };
 
   // INSTANCE A, COHERENCE PORT UNUSED
   wire a_coh_snp_tx_ready;
