@@ -292,10 +292,10 @@ class CohEnv(Env):
     def _m_axi_start(self, side, cycle, channel):
         super()._m_axi_start(side, cycle, channel)
         if self.m_axi_hooks:
-            sig = self.ports[side].sig
+            read = self.ports[side].read
             prefix = "m_axi_aw" if channel == "aw" else "m_axi_ar"
-            addr = int(sig(prefix + "addr").value)
-            user = int(sig(prefix + "user").value)
+            addr = read(prefix + "addr")
+            user = read(prefix + "user")
             for hook in self.m_axi_hooks:
                 hook(side, cycle, channel, addr, user)
 

@@ -339,6 +339,7 @@ class SidePorts:
         self.pcs_rx_data = sig("pcs_rx_data")
         self.pcs_rx_err = sig("pcs_rx_err")
         self.pcs_link_up = sig("pcs_link_up")
+        self.readers = {}
         self.cycle = 0
         self.frees = []
         self.free_names = []
@@ -346,6 +347,14 @@ class SidePorts:
         self.m_aw_prev = 0
         self.m_ar_prev = 0
         self.reset_cycles = 0
+
+
+    def read(self, name):
+        """int(sig(name).value), by the fast reader."""
+        read = self.readers.get(name)
+        if read is None:
+            read = self.readers[name] = reader(self.sig(name))
+        return read()
 
 
 class Env:
@@ -686,12 +695,12 @@ class Env:
     # S_AXI SCOREBOARD
 
     def _axi_monitor(self, side, cycle, flags):
-        sig = self.ports[side].sig
+        read = self.ports[side].read
         if flags >> 2 & 1:
-            txn = Txn("write", side, int(sig("s_axi_awid").value), int(sig("s_axi_awaddr").value),
-                      int(sig("s_axi_awlen").value), int(sig("s_axi_awsize").value),
-                      int(sig("s_axi_awburst").value), cycle, user=int(sig("s_axi_awuser").value),
-                      lock=int(sig("s_axi_awlock").value), atop=int(sig("s_axi_awatop").value))
+            txn = Txn("write", side, read("s_axi_awid"), read("s_axi_awaddr"),
+                      read("s_axi_awlen"), read("s_axi_awsize"),
+                      read("s_axi_awburst"), cycle, user=read("s_axi_awuser"),
+                      lock=read("s_axi_awlock"), atop=read("s_axi_awatop"))
             txn.info = self.req[side].infos["write"].popleft() if self.req[side].infos["write"] else None
             txn.fuzzy = self.fuzzy[side]
             txn.link_state = self.link_state[side]
@@ -707,13 +716,13 @@ class Env:
                 self.error(f"{side}: W beat taken without an AW at cycle {cycle}")
             else:
                 txn = self.aw_open[side][0]
-                txn.wbeats.append((int(sig("s_axi_wdata").value), int(sig("s_axi_wstrb").value)))
+                txn.wbeats.append((read("s_axi_wdata"), read("s_axi_wstrb")))
                 txn.wcycles.append(cycle)
                 row = txn.piece_ends.get(len(txn.wbeats) - 1)
                 if row is not None:
                     self.write_pieces[side] += 1
                     self.lat_pending[side].append([cycle, "write", row, not txn.fuzzy, txn])
-                last = int(sig("s_axi_wlast").value)
+                last = read("s_axi_wlast")
                 count = txn.length + 1
                 if last != (len(txn.wbeats) == count):
                     self.error(f"{side}: WLAST {last} on beat {len(txn.wbeats)} of {count}")
@@ -721,10 +730,10 @@ class Env:
                     self.aw_open[side].popleft()
                     self._write_complete_w(txn)
         if flags >> 4 & 1:
-            txn = Txn("read", side, int(sig("s_axi_arid").value), int(sig("s_axi_araddr").value),
-                      int(sig("s_axi_arlen").value), int(sig("s_axi_arsize").value),
-                      int(sig("s_axi_arburst").value), cycle, user=int(sig("s_axi_aruser").value),
-                      lock=int(sig("s_axi_arlock").value))
+            txn = Txn("read", side, read("s_axi_arid"), read("s_axi_araddr"),
+                      read("s_axi_arlen"), read("s_axi_arsize"),
+                      read("s_axi_arburst"), cycle, user=read("s_axi_aruser"),
+                      lock=read("s_axi_arlock"))
             txn.info = self.req[side].infos["read"].popleft() if self.req[side].infos["read"] else None
             txn.fuzzy = self.fuzzy[side]
             peer = PEER[side]
@@ -756,10 +765,10 @@ class Env:
                 for index, piece in enumerate(txn.expect.pieces):
                     self.lat_pending[side].append([cycle, "read", piece.row, index == 0 and not txn.fuzzy, txn])
         if flags >> 5 & 1:
-            self._b_seen(side, cycle, int(sig("s_axi_bid").value), int(sig("s_axi_bresp").value))
+            self._b_seen(side, cycle, read("s_axi_bid"), read("s_axi_bresp"))
         if flags >> 6 & 1:
-            self._r_seen(side, cycle, int(sig("s_axi_rid").value), int(sig("s_axi_rdata").value),
-                         int(sig("s_axi_rresp").value), int(sig("s_axi_rlast").value))
+            self._r_seen(side, cycle, read("s_axi_rid"), read("s_axi_rdata"),
+                         read("s_axi_rresp"), read("s_axi_rlast"))
 
     def _piece_ends(self, txn):
         """Beat index ending each remote piece, with its row."""
@@ -968,16 +977,16 @@ class Env:
             self.m_outstanding[side]["aw"] -= 1
 
     def _m_axi_start(self, side, cycle, channel):
-        sig = self.ports[side].sig
+        read = self.ports[side].read
         prefix = "m_axi_aw" if channel == "aw" else "m_axi_ar"
-        addr = int(sig(prefix + "addr").value)
-        axid = int(sig(prefix + "id").value)
-        length = int(sig(prefix + "len").value)
-        size = int(sig(prefix + "size").value)
-        burst = int(sig(prefix + "burst").value)
-        lock = int(sig(prefix + "lock").value)
-        cache = int(sig(prefix + "cache").value)
-        prot = int(sig(prefix + "prot").value)
+        addr = read(prefix + "addr")
+        axid = read(prefix + "id")
+        length = read(prefix + "len")
+        size = read(prefix + "size")
+        burst = read(prefix + "burst")
+        lock = read(prefix + "lock")
+        cache = read(prefix + "cache")
+        prot = read(prefix + "prot")
         self.m_axi_issues[side].append((cycle, channel, addr, axid))
         self.checks["m_axi"] += 1
         if axid >> 10:
