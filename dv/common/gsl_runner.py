@@ -115,6 +115,9 @@ def coverage_config(build_dir):
 
 def _build(runner, build_dir, toplevel, sources, parameters, includes):
     sources = list(sources) + [coverage_config(build_dir)]
+    key = _build_key(toplevel, sources, parameters, includes)
+    if not REFERENCE and _current(build_dir, toplevel, key):
+        return
     reference = None
     if REFERENCE and not (build_dir / "Vtop.mk").exists():
         candidate = Path(REFERENCE).resolve() / build_dir.name
@@ -134,6 +137,8 @@ def _build(runner, build_dir, toplevel, sources, parameters, includes):
         runtime.store()
 
     runner._execute = verilate_and_make
+    stamp = build_dir / BUILD_STAMP
+    stamp.unlink(missing_ok=True)
     try:
         runner.build(
             sources=[str(s) for s in sources],
@@ -146,6 +151,37 @@ def _build(runner, build_dir, toplevel, sources, parameters, includes):
         )
     finally:
         runner.__dict__.pop("_execute", None)
+    stamp.write_text(key)
+
+
+# BUILD CHECK
+# Verilator and make find a finished build current by themselves, but starting
+# them costs about a third of a CPU second per case. The stamp names the exact
+# build command, and a build is taken as current while its binary is newer than
+# every source that Verilator read and every file that it wrote.
+BUILD_STAMP = ".gsl_build_key"
+
+
+def _build_key(toplevel, sources, parameters, includes):
+    command = [toplevel, str(RTL), *map(str, sources), *map(str, includes or ()), *VERILATOR_ARGS, *MAKE_ARGS,
+               *(f"{name}={value}" for name, value in sorted((parameters or {}).items()))]
+    return hashlib.sha1("\n".join(command).encode()).hexdigest()
+
+
+def _current(build_dir, toplevel, key):
+    stamp = build_dir / BUILD_STAMP
+    binary = build_dir / toplevel
+    listing = build_dir / "Vtop__verFiles.dat"
+    try:
+        if stamp.read_text() != key:
+            return False
+        built = binary.stat().st_mtime_ns
+        outputs = [path.stat().st_mtime_ns for path in build_dir.glob("Vtop*")]
+        read = [line.rsplit('"', 2)[1] for line in listing.read_text().splitlines() if line.startswith("S ")]
+        inputs = [Path(path).stat().st_mtime_ns for path in read]
+    except (OSError, IndexError):
+        return False
+    return bool(read) and max(outputs + inputs) <= built
 
 
 # RUNTIME OBJECTS
