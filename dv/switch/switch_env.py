@@ -19,7 +19,7 @@ for folder in (HERE.parent / "top", HERE.parent / "model", HERE.parent / "common
 from gsl_axiram import ExclusiveRam  # noqa: E402
 from gsl_env import (  # noqa: E402
     CTRL_LINK_EN, CTRL_LINK_RESET, R_CTRL, R_LINK_HOLD, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL,
-    R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Requester, reader,
+    R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO, Requester, quiet_gc, reader,
 )
 from gsl_model import GslModel, SparseBytes, Window  # noqa: E402
 from gsl_tb import CycleWatchdog  # noqa: E402
@@ -111,6 +111,7 @@ class SwitchEnv:
     # SETUP
 
     async def start(self, reset_cycles=8):
+        quiet_gc()
         dut = self.dut
         for side in SIDES:
             for name in (f"cocotb.tb_switch.{side}_s_axi", f"cocotb.tb_switch.{side}_m_axi",

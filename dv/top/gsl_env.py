@@ -1,3 +1,4 @@
+import gc
 import logging
 import random
 import sys
@@ -144,6 +145,18 @@ def reader(handle):
         except ValueError:
             return int(handle.value)
     return read
+
+
+def quiet_gc():
+    """Collect cycles less often.
+
+    A test allocates a few objects every cycle and keeps its flit logs to the end,
+    so at the default thresholds the collector takes a few percent of the run.
+    Objects made before the test starts are frozen out of its passes.
+    """
+    gc.collect()
+    gc.freeze()
+    gc.set_threshold(50000, 20, 20)
 
 
 def clog2(value):
@@ -450,6 +463,7 @@ class Env:
     # SETUP
 
     async def start(self, reset_cycles=8):
+        quiet_gc()
         for side in ("a", "b"):
             for name in (f"cocotb.tb_pair.{side}_s_axi", f"cocotb.tb_pair.{side}_m_axi",
                          f"cocotb.apb_host.{side}_s_apb"):
