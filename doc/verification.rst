@@ -93,7 +93,9 @@ Checks in every test
   ``err_uncor``.
 * A locally completed write in the ``0b10xxxx`` or ``0b11xxxx`` ``AWATOP``
   group returns one R beat of zero data with ``RLAST``.
-* Every test has a cycle watchdog and starts from a random initial state.
+* Every test has a cycle watchdog. A simulation starts from a random initial
+  state, and a later case of a group from the state the case before left,
+  after its own ``rst``.
 
 Around a reset the scoreboard also accepts SLVERR, or the status the request
 would have had on the other side of the state change, for requests in flight.
