@@ -23,7 +23,11 @@ module gsl_cpl_regq_sva #(
 
   // ORDER
   // Entries leave the head in push order, unchanged.
+  // The property reads registered copies of the head and fill, because a queue
+  // that a property reads is copied whole by Verilator at every evaluation.
   logic [WIDTH-1:0] model[$];
+  logic             model_any = 1'b0;
+  logic [WIDTH-1:0] model_head = '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -32,11 +36,12 @@ module gsl_cpl_regq_sva #(
       if (pop && (model.size() != 0)) void'(model.pop_front());
       if (push) model.push_back(push_data);
     end
+    model_any  <= model.size() != 0;
+    model_head <= (model.size() != 0) ? model[0] : '0;
   end
 
   a_order :
-  assert property (@(posedge clk) disable iff (rst)
-      pop |-> (model.size() != 0) && (head_data == model[0]));
+  assert property (@(posedge clk) disable iff (rst) pop |-> model_any && (head_data == model_head));
 
 endmodule
 
