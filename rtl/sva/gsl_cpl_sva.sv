@@ -191,12 +191,22 @@ module gsl_cpl_sva #(
   int unsigned read_sum[IDS];
   int unsigned read_sent;
   logic [IDS-1:0] atomic_seen;
+  logic [IDS-1:0] write_any;  // write_open[i] != 0
+  logic r_expected;
+  logic r_count_right;
   wire b_done = s_axi_bvalid && s_axi_bready;
   wire r_done = s_axi_rvalid && s_axi_rready;
-  wire b_expected = write_open[s_axi_bid] != 0;
-  wire r_expected = read_beats[s_axi_rid].size() != 0;
+  wire b_expected = write_any[s_axi_bid];
   wire r_checked = !atomic_seen[s_axi_rid];
-  wire r_count_right = !r_expected || (s_axi_rlast == (read_sent + 1 == read_beats[s_axi_rid][0]));
+
+  // R burst lookup
+  // A plain wire is folded into the property that reads it, and every table
+  // behind it is then copied at each evaluation. The queue reads are kept in
+  // this block, which is not folded, and B reads the bit vector write_any.
+  always_comb begin
+    r_expected = read_beats[s_axi_rid].size() != 0;
+    r_count_right = !r_expected || (s_axi_rlast == (read_sent + 1 == read_beats[s_axi_rid][0]));
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -205,12 +215,20 @@ module gsl_cpl_sva #(
       foreach (read_sum[i]) read_sum[i] <= 0;
       read_sent   <= 0;
       atomic_seen <= '0;
+      write_any   <= '0;
     end else begin
       if (at_wpc_valid && at_wpc_atomic_r) atomic_seen[at_wpc_id] <= 1'b1;
-      if (at_wpc_valid && at_wpc_last) write_open[at_wpc_id] <= write_open[at_wpc_id] + 1;
-      if (b_done && b_expected) write_open[s_axi_bid] <= write_open[s_axi_bid] - 1;
+      if (at_wpc_valid && at_wpc_last) begin
+        write_open[at_wpc_id] <= write_open[at_wpc_id] + 1;
+        write_any[at_wpc_id]  <= 1'b1;
+      end
+      if (b_done && b_expected) begin
+        write_open[s_axi_bid] <= write_open[s_axi_bid] - 1;
+        write_any[s_axi_bid]  <= write_open[s_axi_bid] != 1;
+      end
       if (b_done && b_expected && at_wpc_valid && at_wpc_last && (at_wpc_id == s_axi_bid)) begin
         write_open[s_axi_bid] <= write_open[s_axi_bid];
+        write_any[s_axi_bid]  <= 1'b1;
       end
       if (at_rpc_valid) begin
         if (at_rpc_last) begin
