@@ -278,12 +278,16 @@ module gsl_rx_exec_sva #(
   // WRITE ORDER
   // Accepted writes and atomics pass the AW stage in arrival order, and each
   // plain AW on m_axi carries the row and source of the write issued last.
+  // The properties read registered copies of the queue heads and fills, because a
+  // queue that a property reads is copied whole by Verilator at every evaluation.
   logic [SW-1:0] lane_slot[$];
   logic [55:0]   lane_write[$];
   logic [55:0]   aw_expect[$];
-  logic [SW-1:0] lane_head;
-  logic [55:0]   lane_head_write;
-  logic [55:0]   aw_head;
+  logic          lane_any = 1'b0;
+  logic [SW-1:0] lane_head = '0;
+  logic [55:0]   lane_head_write = '0;
+  logic          aw_any = 1'b0;
+  logic [55:0]   aw_head = '0;
   wire           aw_plain = m_axi_awvalid && m_axi_awready && !m_axi_awid[10];
 
   always_ff @(posedge clk) begin
@@ -307,19 +311,18 @@ module gsl_rx_exec_sva #(
         lane_write.push_back({dec_src, dec_row});
       end
     end
-  end
-
-  always_comb begin
-    lane_head = (lane_slot.size() != 0) ? lane_slot[0] : '0;
-    lane_head_write = (lane_write.size() != 0) ? lane_write[0] : '0;
-    aw_head = (aw_expect.size() != 0) ? aw_expect[0] : '0;
+    lane_any        <= lane_slot.size() != 0;
+    lane_head       <= (lane_slot.size() != 0) ? lane_slot[0] : '0;
+    lane_head_write <= (lane_write.size() != 0) ? lane_write[0] : '0;
+    aw_any          <= aw_expect.size() != 0;
+    aw_head         <= (aw_expect.size() != 0) ? aw_expect[0] : '0;
   end
 
   a_lane_in_order :
   assert property (@(posedge clk) disable iff (off) issue_valid || skip_valid |->
-                   lane_slot.size() != 0 && (issue_valid ? issue_slot : skip_slot) == lane_head);
+                   lane_any && (issue_valid ? issue_slot : skip_slot) == lane_head);
   a_aw_in_order :
-  assert property (@(posedge clk) disable iff (off) aw_plain |-> aw_expect.size() != 0 &&
+  assert property (@(posedge clk) disable iff (off) aw_plain |-> aw_any &&
                    m_axi_awaddr[53:8] == aw_head[45:0] && m_axi_awid[9:0] == aw_head[55:46]);
 
 endmodule
