@@ -95,8 +95,11 @@ module gsl_coh_tx_sva #(
   // GO TRACKER
   // Every GO pushed is granted once, in push order, with its own transaction
   // and line, and the tracker count matches the GOs not yet granted.
+  // The properties read registered copies of the queue's head and fill, because a
+  // queue that a property reads is copied whole by Verilator at every evaluation.
   logic [`GSL_CM_W-1:0] go_expect[$];
-  logic [`GSL_CM_W-1:0] go_expect_head;
+  int                   go_expect_count = 0;
+  logic [`GSL_CM_W-1:0] go_expect_head = '0;
   wire go_granted = cm_res_grant && (cm_res_hdr[3:0] == `GSL_OP_GO);
 
   always_ff @(posedge clk) begin
@@ -110,21 +113,19 @@ module gsl_coh_tx_sva #(
         go_expect.push_back(go_msg);
       end
     end
-  end
-
-  always_comb begin
-    go_expect_head = (go_expect.size() != 0) ? go_expect[0] : '0;
+    go_expect_count <= go_expect.size();
+    go_expect_head  <= (go_expect.size() != 0) ? go_expect[0] : '0;
   end
 
   a_go_granted_held :
   assert property (@(posedge clk) disable iff (rst || link_rst) go_granted |->
-                   go_expect.size() != 0);
+                   go_expect_count != 0);
   a_go_granted_in_order :
   assert property (@(posedge clk) disable iff (rst || link_rst) go_granted |->
                    cm_res_hdr[`GSL_CH_TXN] == go_expect_head[`GSL_CM_TXN] &&
                    cm_res_hdr[64+`GSL_LINE_W+5:64+6] == go_expect_head[`GSL_CM_LINE]);
   a_go_none_lost :
-  assert property (@(posedge clk) disable iff (rst || link_rst) 32'(go_count) == go_expect.size());
+  assert property (@(posedge clk) disable iff (rst || link_rst) 32'(go_count) == go_expect_count);
 
   // ORDER
   // Acceptance stamps are kept here apart from the design's wait masks. No
