@@ -87,7 +87,7 @@ These run outside `make ci`:
 
 | target | what it runs |
 |---|---|
-| `make perf` | the full-size rate cases at seeds 73 to 79 and the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case), and repeats of `make test` cases at another size or seed (`test_packing.py::test_completions_full`, `test_backpressure_and_reset_full`, `test_top.py::test_random_traffic[2]`) |
+| `make perf` | the full-size rate cases of `test_perf.py` at seeds 73 to 79, the rate cases of `test_completer.py` at every seed, the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case), and repeats of `make test` cases at another size, seed, delay or ppm sign: `test_time.py::test_sync_agreement` at 1,000 cycles and at 5,000 cycles with the endpoint 100 ppm fast, `test_tsync.py::test_agreement[1000--100-12]`, `test_packing.py::test_completions_full` and `test_backpressure_and_reset_full`, and `test_top.py::test_random_traffic[2]` |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
 | `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
 | `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, runs one row per unit with that unit's netlist in instance A of the pair, and a top row with the whole memory-build netlist in instance A (Gate level) |
@@ -106,17 +106,22 @@ fault changes, so `make mutants` is quickest right after `make test`.
 `make test`, then `make mutants` beside `make coverage`, and `make formal`
 last and alone. `make test` hands the longest cases out first, from the
 measured case times in `dv/durations.tsv` (written by
-`dv/common/durations.py` from a run's `build/pytest.xml`). The last
-`.ci/run` on a clean clone, on eight otherwise idle cores, passed in 31
-minutes (1,873 s): `make test` 21 minutes (418 passed, 29 skipped, 3 strict
-expected failures), `make mutants` 6 (30 rows run, all killed), `make
-coverage` 6 and `make formal` 34 proofs, all passing. In that run formal
-started with the mutants and coverage beside it at the lower priority, and
-its longest proof (`tag_use`) took 598 s of its 600 s time-out, so formal
-runs last and alone again. Run that way, from the step times of the same
-run, `make ci` takes about 34 minutes, above the half-hour target (Known
-issues). The skipped cases are the rate
-seeds and the repeated cases of `make perf`, the `make soak` cases and one long time-sync case.
+`dv/common/durations.py` from a run's `build/pytest.xml`). Most short
+top-level cases run in groups, one simulation for the cases of one section
+of a test file, each case with its own seed and its own `rst`.
+
+The CI limit is 120 minutes, and `make ci` is held to 90 minutes on a
+two-core machine. `.ci/run` on a clean clone with an empty `HOME`, held to
+cores 0 and 1 by a cpuset and `taskset -c 0,1` (so `JOBS` is 2), passed in
+58 minutes (3,485 s) while layouts ran on the other six cores: `make test`
+35 minutes (257 passed, 38 skipped, 2 strict expected failures) with
+`make lint` and `make elab` beside it, `make mutants` 16 (30 rows run, all
+killed, 1,843 CPU seconds) beside `make coverage` (12 s), and `make formal`
+7 (34 proofs, all passing, the longest 150 s). That run was of the tests
+before the bound checker change that followed, which only takes CPU time
+off. On eight cores, the last clean-clone run before these cuts took 31
+minutes. The skipped cases are the rate seeds and the repeats of
+`make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
 
@@ -129,7 +134,7 @@ seeds and the repeated cases of `make perf`, the `make soak` cases and one long 
 | freed credit to credit unit on `pcs_tx`, full load | at most 32 cycles | at most 25 | `make test` (`dv/link`, `dv/top`) |
 | sustained 256-byte writes, 1 in 10,000 flits corrupted, 150-cycle delay each way | 90% of flit bandwidth | 91.0% | `make test` (`test_top.py::test_throughput`) |
 | the same at 200 cycles each way, the replay buffer's 1 us loop | 90% of flit bandwidth | 90.6%, at most 214 of 256 replay flits unacknowledged | `make test` (`test_perf.py::test_link_writes[200]`) |
-| two timebases after three exchanges, delays 100 to 5,000 cycles, clocks 100 ppm apart | within one cycle | at most 0.558 cycle (1.396 ns) | `make test` (`test_time.py::test_sync_agreement`) |
+| two timebases after three exchanges, delays 100 to 5,000 cycles, clocks 100 ppm apart | within one cycle | at most 0.558 cycle (1.396 ns), at 5,000 cycles with the endpoint 100 ppm slow; 0.550 to 0.552 in the `make perf` cases | `make test` (`test_time.py::test_sync_agreement` at 100 cycles, both signs, and at 5,000 cycles), `make perf` (1,000 cycles, both signs, and 5,000 cycles with the endpoint fast) |
 | the same, numerical model over delays, phases and both ppm signs | within one cycle | at most 0.665 cycle | `make test` (`dv/model/test_timemodel.py`) |
 | two-way 256-byte remote writes at full size, 200-cycle local memory | 90% of flit bandwidth | 90.8% at each completer, every seed | `make test` (seed 71), `make perf` (73 to 79) (`test_perf.py::test_completer_writes_remote`) |
 | two-way 256-byte remote reads at full size, 200-cycle local memory | 90% of flit bandwidth | 90.7% at each completer, every seed | `make test` (seed 71), `make perf` (73 to 79) (`test_perf.py::test_completer_reads_remote`) |
@@ -192,7 +197,7 @@ and fast (BC) corners.
 | `u_mgmt` | 4,659 | 598 | 1,003.3 / 33.8 | 1,382.2 / 26.4 | 0 | yes | pass |
 | `u_csr` | 8,512 | 1,128 | 942.5 / 62.4 | 1,314.6 / 39.6 | 0 | yes | pass |
 | `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
-| `u_coh` (coherent build) | 15,801 | 2,255 | 886.1 / 32.6 | 1,340.3 / 22.5 | 0 | yes | pass |
+| `u_coh` (coherent build) | 15,924 | 2,270 | 840.1 / 41.9 | 1,211.2 / 28.2 | 2 | yes | fail: on the current RTL two M5 spacing violations were left after the router's 64 iterations, both between `clk` and an `xr_rsp` pin on the next track at the die edge. The run before the coherence port change passed (15,801 cells, 0 violations) |
 | `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the second detailed routing pass (6,722 violations after the first). A third run from synthesis on the current RTL reached detailed routing and was stopped for time in its first pass; after global routing it had 36,701 cells, no overflow, and 820.3 ps setup and 16.1 ps hold slack, the worst over both corners |
 | `u_axi_tx` | | | | | | | not finished: the first run failed global routing (overflow 1,038, pins behind a macro column); with its own floorplan, taken from the first run's synthesis to global routing alone, no overflow at 20.2% average use, 47,479 cells, WC setup 342.7 ps and hold 20.0 ps (BC, worst of both corners); detailed routing not run. A third run from synthesis on the current RTL needed 6,226 hold buffers after the clock tree (47,858 cells, 274.0 ps setup and 20.0 ps hold slack) and was stopped for time in the extra iterations of global routing |
 | `u_link_tx` | | | | | | | not finished: the first run failed hold repair after the clock tree (RSZ-0060, macro clock pins late on long leaf nets); with clock wires above 40 um buffered, the clock tree from the same placement needed 487 hold buffers, and after global routing (no overflow) it had 51,888 cells, WC setup 414.1 ps and hold 32.3 ps, BC setup 1,129.9 ps and hold 5.2 ps; detailed routing not run |
@@ -201,7 +206,8 @@ and fast (BC) corners.
 | `u_rx_exec.u_win` | 13,504 | 1,761 | 582.8 / 75.9 | 1,013.4 / 44.3 | 0 | yes | pass |
 | `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
 | `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
-| `u_xfr_tx.u_row`, `u_xfr_tx` without `u_row` | | | | | | | not laid out |
+| `u_xfr_tx.u_row` | | | | | | | not finished: the first run had 55,350 cells after global routing, no overflow at 49.0% average use (M2 59.6%), and 745.4 ps setup and 15.9 ps hold slack, the worst over both corners. It was stopped in its first detailed routing pass (17,362 violations at 70%, 17.2 GB) to keep memory for other jobs |
+| `u_xfr_tx` without `u_row` | | | | | | | not laid out |
 
 ## Gate level
 
@@ -290,19 +296,14 @@ and `gsl_rx_exec` (the free slot search).
 
 Targets missed and checks not yet in place:
 
-- `make ci` time. The half-hour target on eight cores is missed: the last
-  clean-clone run took 31 minutes with formal overlapping the mutants, and
-  about 34 are expected with formal last and alone, as it runs now. `make
-  test` alone takes 21 minutes for 450 cases (10,030 CPU seconds), of which
-  the top-level rule files added since the run before take about 1,250.
-
 - Locally completed requests. With the testbench's default mix, in which 2%
   of requests are coherent-flagged and complete locally in the memory build,
   two-way 256-byte throughput falls just under 90% on one side at some seeds:
   `test_perf.py` `test_completer_reads[71]` and
   `test_completer_writes[71, 75, 77]`, and `test_completer.py`
-  `test_write_rate[71, 77, 79]` (89.8% to 89.98%, strict expected failures,
-  seed 71 in `make test` and the others in `make perf`). Each locally
+  `test_write_rate[71, 77, 79]` (89.8% to 89.98%, strict expected failures;
+  `make test` runs seed 71 of the `test_perf.py` cases, and `make perf` the
+  others and every seed of `test_completer.py`). Each locally
   completed request takes the `s_axi` slot of one flit, and this cannot be
   removed while the write latency stays exactly 14 cycles. A local write's W
   beats lie between two remote pieces, W takes one beat per cycle, and a
@@ -331,11 +332,13 @@ Targets missed and checks not yet in place:
   taken through global routing with buffered clock wires (design notes,
   Layout), with no detailed routing since. `u_cpl` has not been run. Of the
   eight blocks of the three large units, `u_rx_exec.u_win` passes,
-  `u_rx_exec.u_atomic` is as above, and the other six have not been run.
-  The `u_coh` layout is of RTL older than the coherence port change and the
-  last change to its drop path. Detailed routing takes most of the time: its first
-  pass took 41 minutes for the 15,801 cells of `u_coh` on a shared machine,
-  and `u_coh` needed five passes.
+  `u_rx_exec.u_atomic` is as above, `u_xfr_tx.u_row` has had one run,
+  stopped in detailed routing, and the other five have not been run.
+  `u_coh` on the current RTL fails with two router violations at the clock
+  pin (table above); the pins are placed on every M5 track, and a next run
+  would keep the neighbouring tracks of `clk` free. Detailed routing takes
+  most of the time, and a block of about 55,000 cells peaks above 17 GB
+  there, so it needs the machine alone.
 - The port budgets of `make pnr` take each delay from the clock at a
   register of the unit, so the neighbouring unit is assumed to have the same
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
@@ -496,8 +499,13 @@ Weaknesses:
   `coh_go_tx`, a combinational path from the GO port's valid and 48-bit line
   address to the snoop port's ready. It keeps a snoop from being taken in the
   cycle of an earlier GO to its line, because the two ports now take
-  handshakes in different cycles of the flit stream. This path has not been
-  synthesized or timed, and `u_coh` was laid out before it existed.
+  handshakes in different cycles of the flit stream. In the `make pnr` run
+  of `u_coh`, timed with OpenROAD's `find_timing_paths` on its placement and
+  global routing databases, it is the unit's worst setup path after placement, with 824.0 ps
+  of slack at WC and 1,184.3 ps at BC (805.7 ps and 1,172.9 ps after global
+  routing), from a line bit of `coh_go_tx`. The claim paths between
+  `gsl_coh_tx` and the transmit calendar have 1,176.3 ps at WC
+  (`xt_cm_go_slot` to `cm_claim_go`).
 - The time bench's step check is not modular, so a forced negative offset
   that takes the timebase below zero is reported as a 2^64 ns step.
 - The switch model does not answer time-sync requests and does not check
