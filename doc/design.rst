@@ -1536,8 +1536,8 @@ Not laid out, or not finished:
   final checks have not been run.
 * ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
   and was not started.
-* ``u_coh`` was run again on the current RTL (``syn/pnr/pnr.sh build/pnr
-  u_coh`` with ``PNR_CORES=2``, 95 minutes, 5.4 GB). It has 15,924 cells
+* ``u_coh`` was run again on the current RTL (``syn/pnr/pnr.sh`` with
+  ``PNR_CORES=2``, 95 minutes, 5.4 GB). It has 15,924 cells
   (2,270 um2), 840.1 ps setup and 41.9 ps hold slack at WC and 1,211.2 ps and
   28.2 ps at BC, and every net is routed, but the router left two M5 spacing
   violations after 64 iterations (2,319, 274, 150 and 3 after the first four).
@@ -1545,8 +1545,8 @@ Not laid out, or not finished:
   bottom edge of the die, where pins sit on every M5 track, so the unit fails.
   After placement the path from the ``coh_go_tx`` line to
   ``coh_snp_tx_ready`` is the worst setup path of the unit (824.0 ps at WC).
-* ``u_xfr_tx.u_row`` (``syn/pnr/pnr.sh build/pnr u_xfr_tx.u_row`` with
-  ``PNR_CORES=5``) had 54,602 cells after placement with 838.4 ps setup and
+* ``u_xfr_tx.u_row`` (``syn/pnr/pnr.sh`` with ``PNR_CORES=5``, beside
+  ``u_coh`` and test runs) had 54,602 cells after placement with 838.4 ps setup and
   41.2 ps hold slack, 55,345 after the clock tree (817.8 ps and 14.0 ps), and
   55,350 after global routing, with no overflow at 49.0% average use (M2
   59.6%, M3 58.6%) and 745.4 ps setup and 15.9 ps hold slack, the worst over

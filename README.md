@@ -398,6 +398,29 @@ Targets missed and checks not yet in place:
   is still not claimed while the link is down, or for a count that waits
   across a replay or an owed init flit. "Nothing before the first grant" is
   proved as credits staying zero until it.
+- Gate level on the final RTL. `gsl_cpl`, `gsl_link_rx`, `gsl_coh` and
+  `gsl_rx_exec` changed after their gate rows ran, and the top row ran before
+  those changes. `make gates` has not been run on the current RTL.
+- Test run time. These costs were found while cutting the CPU time of
+  `make ci` and are not removed:
+  - A mutant row that names a whole test file rebuilds its model for every
+    case after the first, because the copied build's time stamps do not
+    hold, so the rows name single cases.
+  - The runner makes every net public in the unit benches, which costs
+    about 15% of each unit build.
+  - Per cycle, the reference model writes memory one byte at a time, the
+    exclusive-access RAM model writes about ten signals, and the switch
+    bench polls each outstanding request every four cycles.
+  - In the coherent build Verilator folds the loop behind `a_snoop_after_go`
+    into the property and copies the GO and pool tables at every
+    evaluation. The other checkers keep queue reads out of their properties,
+    which relies on how Verilator 5.052 folds procedural outputs.
+  - The four coherent register cases of `test_regs.py` and
+    `test_coverage.py` build `tb_pair` with `COHERENT=1`, the same RTL
+    configuration as the coherent pair testbench, at about three CPU minutes.
+  - The cocotb runner selects a case by the end of its name, so in a group a
+    case whose name ends with another's would run as well (none does). A
+    group fails when a named case did not run, not when an extra one did.
 - `gsl_link_rx` keeps a lone first beat across a link reset, so the first
   beat of the new link counts one bad flit in INIT.
 - Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. Coverage about doubles the compile time of each
