@@ -119,8 +119,10 @@ cores 0 and 1 by a cpuset and `taskset -c 0,1` (so `JOBS` is 2), passed in
 killed, 1,843 CPU seconds) beside `make coverage` (12 s), and `make formal`
 7 (34 proofs, all passing, the longest 150 s). That run was of the tests
 before the bound checker change that followed, which only takes CPU time
-off. On eight cores, the last clean-clone run before these cuts took 31
-minutes. The skipped cases are the rate seeds and the repeats of
+off. On eight cores, with the checker change and nothing else running, the
+same run passed in 17 minutes (1,006 s): `make test` 10.6 minutes, `make
+mutants` 3.1 and `make formal` about 3. The last eight-core run before these
+cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
 `make perf`, the `make soak` cases and one long time-sync case.
 
 ## Measured results
@@ -169,12 +171,12 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 | `gsl_mgmt` | 204/204 | 88/91 (96.7%) |
 | `gsl_credit` | 62/62 | 20/20 |
 | `gsl_link_tx` | 198/198 | 98/98 |
-| `gsl_link_rx` | 92/92 | 37/37 |
+| `gsl_link_rx` | 94/94 | 39/39 |
 | `gsl_crc32` | 5/5 | 4/4 |
 | `gsl_xfr_tx` | 428/428 | 181/181 |
 | `gsl_xfr_rx` | 522/522 | 232/232 |
 | `gsl_axi_tx` | 269/269 | 145/145 |
-| `gsl_cpl` | 487/487 | 234/234 |
+| `gsl_cpl` | 493/493 | 236/236 |
 | `gsl_rx_exec` | 496/496 | 267/267 |
 | `gsl_atomic` | 257/257 | 135/135 |
 | `gsl_coh` | 201/201 | 87/87 |
