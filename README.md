@@ -118,9 +118,10 @@ cores 0 and 1 by a cpuset and `taskset -c 0,1` (so `JOBS` is 2), passed in
 `make lint` and `make elab` beside it, `make mutants` 16 (30 rows run, all
 killed, 1,843 CPU seconds) beside `make coverage` (12 s), and `make formal`
 7 (34 proofs, all passing, the longest 150 s). That run was of the tests
-before the bound checker change that followed, which only takes CPU time
-off. On eight cores, with the checker change and nothing else running, the
-same run passed in 17 minutes (1,006 s): `make test` 10.6 minutes, `make
+before the bound checker change that followed. The change cut single cases
+by up to 29% of their CPU time, and the final tests were not run on two
+cores. On eight cores, on the final tests with nothing else running,
+`.ci/run` passed in 17 minutes (1,006 s): `make test` 10.6 minutes, `make
 mutants` 3.1 and `make formal` about 3. The last eight-core run before these
 cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
 `make perf`, the `make soak` cases and one long time-sync case.
