@@ -1552,6 +1552,13 @@ Not laid out, or not finished:
   59.6%, M3 58.6%) and 745.4 ps setup and 15.9 ps hold slack, the worst over
   both corners. The first pass of detailed routing peaked at 17.2 GB and was
   stopped at 70% (17,362 violations) to keep memory for other jobs.
+* ``u_xfr_rx.u_msg.u_row`` (``syn/pnr/pnr.sh`` with ``PNR_CORES=8``, the
+  machine otherwise idle) had 52,414 cells after placement with 357.9 ps
+  setup and 52.2 ps hold slack, 52,973 after the clock tree (355.5 ps and
+  38.4 ps), and after global routing no overflow at 25.7% average use and
+  259.4 ps setup and 48.6 ps hold slack, the worst over both corners. It got
+  there 25 minutes after it started and was stopped for time in its first
+  detailed routing pass.
 * ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight
   blocks listed under Area. ``u_rx_exec.u_atomic`` (``syn/pnr/pnr.sh
   build/pnr u_rx_exec.u_atomic`` with ``PNR_CORES=2``) was in its second

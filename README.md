@@ -208,7 +208,8 @@ and fast (BC) corners.
 | `u_rx_exec.u_atomic` | | | | | | | not finished: the first run was stopped in the second detailed routing pass (5,658 violations after the first). A third run from synthesis, with the same RTL, reached the same database after global routing (23,947 cells, no overflow, 806.8 ps setup and 5.7 ps hold slack) and was stopped for time in its first detailed routing pass (1,139 violations at half of it) |
 | `u_rx_exec.u_win` | 13,504 | 1,761 | 582.8 / 75.9 | 1,013.4 / 44.3 | 0 | yes | pass |
 | `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
-| `u_xfr_rx.u_msg.u_row`, `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
+| `u_xfr_rx.u_msg.u_row` | | | | | | | not finished: the first run, with the machine alone, had 52,973 cells after global routing, no overflow at 25.7% average use, and 259.4 ps setup and 48.6 ps hold slack, the worst over both corners, 25 minutes after it started. It was in its first detailed routing pass when it was stopped for time |
+| `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
 | `u_xfr_tx.u_row` | | | | | | | not finished: the first run had 55,350 cells after global routing, no overflow at 49.0% average use (M2 59.6%), and 745.4 ps setup and 15.9 ps hold slack, the worst over both corners. It was stopped in its first detailed routing pass (17,362 violations at 70%, 17.2 GB) to keep memory for other jobs |
 | `u_xfr_tx` without `u_row` | | | | | | | not laid out |
 
@@ -335,8 +336,9 @@ Targets missed and checks not yet in place:
   taken through global routing with buffered clock wires (design notes,
   Layout), with no detailed routing since. `u_cpl` has not been run. Of the
   eight blocks of the three large units, `u_rx_exec.u_win` passes,
-  `u_rx_exec.u_atomic` is as above, `u_xfr_tx.u_row` has had one run,
-  stopped in detailed routing, and the other five have not been run.
+  `u_rx_exec.u_atomic` is as above, `u_xfr_tx.u_row` and
+  `u_xfr_rx.u_msg.u_row` have had one run each, stopped in detailed
+  routing, and the other four have not been run.
   `u_coh` on the current RTL fails with two router violations at the clock
   pin (table above); the pins are placed on every M5 track, and a next run
   would keep the neighbouring tracks of `clk` free. Detailed routing takes
