@@ -901,7 +901,9 @@ and starts with its ``GRANT``. The endpoint sends
 no protocol flit before it has accepted that grant in sequence, and then sends
 its own ``GRANT`` as the first message of its first protocol flit. Each side
 sends its ``GRANT`` only once its ingress buffers are empty and no ``m_axi``
-write from before the link reset still needs their data. From then on credits
+write from before the link reset still needs their data. An atomic's write
+takes its value from the atomic unit, so it does not hold back the
+``GRANT``. From then on credits
 come back only in credit units: a receiver adds the modular difference between
 each count and the last count it saw, from every flit that passes CRC, in or
 out of sequence, after the bootstrap stage has begun. Counts start at zero
@@ -962,7 +964,10 @@ flits received in ``INIT`` are dropped.
 ``DOWN`` is left only after the link has been enabled and up for
 ``LINK_HOLD`` cycles in a row. Nothing is sent in ``DOWN`` and everything
 received is dropped, so init flits of an earlier handshake still on the wire
-are not taken for new ones. ``LINK_HOLD`` must exceed the round trip of the
+are not taken for new ones. An init flit is taken in the link state of the
+cycle in which it is checked, three cycles after its last beat on
+``pcs_rx``, so one that ends in the last three cycles of ``DOWN`` is taken in
+``INIT``. ``LINK_HOLD`` must exceed the round trip of the
 link plus the peer's eight closing init flits.
 
 After a side has left ``INIT``, every init flit with ``seen`` set that arrives
@@ -1001,7 +1006,9 @@ credits, credit counts, unissued ingress entries and the capability vectors.
 It completes every outstanding tag with SLVERR (see the link-reset flush) and
 marks every completer operation in flight on ``m_axi`` dead, so its response
 is dropped. Operations already issued on ``m_axi`` run to completion there,
-with their write data. CSRs, the window table and the timebase keep their
+with their write data. So does an atomic that has passed the write lane, once
+its wait for earlier writes' B ends, and their responses are dropped. Other
+requests that have left REQ ingress never reach ``m_axi``. CSRs, the window table and the timebase keep their
 state.
 
 Reset-prepare
@@ -1015,6 +1022,7 @@ are still executed. A side that has received ``RSTPREP_REQ`` sends
 ``RSTPREP_RSP`` once it has no outstanding tag. The starting side takes a link
 reset once it has no outstanding tag and has received ``RSTPREP_RSP``. The
 peer then sees init flits with ``seen`` clear and takes its own link reset.
+An ``RSTPREP_RSP`` or ``CAP_RSP`` that answers no request is ignored.
 
 Replay
 ------
@@ -1051,12 +1059,15 @@ Sender:
 * A protocol flit is stored in the replay buffer when it is sent. It counts
   against the buffer from the cycle it is scheduled, so a flit is scheduled
   only while unacknowledged plus scheduled flits stay within ``REPLAY_DEPTH``.
-* On a NAK (the NAK bit of a good flit, with its ack), no new flit is
-  scheduled. Flits already scheduled leave at their times. The replay sends
-  every unacknowledged flit, oldest first, with the replayed bit set, and its
+* On a NAK (the NAK bit of a good flit, with its ack), no new protocol flit
+  is scheduled. Flits already scheduled leave at their times. The
+  continuation flits of a row message are scheduled with its header. The
+  replay sends every unacknowledged flit, oldest first, with the replayed bit
+  set, and its
   first beat is on ``pcs_tx`` exactly ``T_REPLAY`` cycles after the last beat of
-  the NAK-carrying flit on ``pcs_rx``. Flits acknowledged during the replay are
-  still sent. New flits are scheduled again after the replay.
+  the NAK-carrying flit on ``pcs_rx``. Replayed flits follow each other back
+  to back, except for the empty flit slot of every 4,096. Flits acknowledged
+  during the replay are still sent. New flits are scheduled again after the replay.
 * A NAK during a replay stops the replay after the flit in progress, and the
   replay restarts from the oldest unacknowledged flit ``T_REPLAY`` cycles after
   that NAK.
@@ -1090,8 +1101,8 @@ Further link-layer rules:
 * Every NAK's replay starts exactly ``T_REPLAY`` cycles after it and sends at
   least its first flit, even when NAKs come closer than that.
 * The replay timer counts from the first beat of the oldest unacknowledged
-  flit's last transmission and is held during a replay and for 8 cycles after
-  it.
+  flit's last transmission. It does not expire during a replay or in the 8
+  cycles after it.
 * The first replay with a given oldest flit is not a retry. Any ack progress
   clears the retry count.
 * An idle flit is sent in every free slot while the credit counts differ from
@@ -1111,9 +1122,9 @@ Further link-layer rules:
 * After a replay of ``k`` flits with new flits waiting, the first beat of the
   first new flit follows the first beat of the last replayed flit by
   ``max(2, 13 - 2k)`` cycles. A replay of six flits or more is followed
-  without a gap. A shorter one leaves ``11 - 2k`` empty cycles on ``pcs_tx``
-  (9 for a single flit), because no new flit is scheduled until 18 cycles
-  after the NAK is checked and a new flit reaches ``pcs_tx`` 14 cycles after
+  without a gap. A shorter one leaves ``11 - 2k`` cycles without a protocol
+  flit on ``pcs_tx`` (9 for a single flit), because no new protocol flit is
+  scheduled until 18 cycles after the NAK is checked and a new flit reaches ``pcs_tx`` 14 cycles after
   it is scheduled.
 
 Slot calendar and latencies
@@ -1161,7 +1172,7 @@ one flit, so that flit leaves without a remote request.
 
 Idle flits are placed only in calendar positions with no reservation: for an
 ack (coalescing above), a NAK, or a credit count not yet sent. In every 4,096
-flit slots one is left empty. On a NAK no new flit is scheduled.
+flit slots one is left empty. On a NAK no new protocol flit is scheduled.
 
 Measured figures:
 
@@ -1317,7 +1328,7 @@ reset is being applied ``s_axi`` takes no new AW or AR.
 
 After a link reset, every tag that was outstanding or quarantined at that
 moment stays out of use for ``RESET_QUAR`` x 256 cycles, and a late response
-for such a tag is dropped. Completers drop any response older than their own
+for such a tag is dropped and recorded as ``UNEXP_CPL``. Completers drop any response older than their own
 response lifetime (``RESP_LIFETIME``), so no response to a request from
 before the link reset can complete a later request with the same tag, even
 when only this side's link was reset. ``RESET_QUAR`` must exceed the peer's
@@ -1405,7 +1416,8 @@ read and an exclusive single-beat write with the same ID.
   failed read is never followed by a write, so memory is not changed.
 
 Completions: AtomicStore gets ``CPL``, the others ``CPL_A`` with the original
-value. A window miss gives DECERR. No A permission, a misaligned address or
+value. A window miss gives DECERR, also for a misaligned address. No A
+permission, a misaligned address or
 an ``m_axi`` error gives SLVERR as a ``CPL``.
 
 Hazards. The hazard table holds the 256-byte row of every atomic from its
@@ -1414,7 +1426,10 @@ arrival until its write has completed (or it has ended without one).
 * Reads, writes and atomics that arrive later and whose row is held wait at
   issue until the row is released. Requests to other rows are not held by
   the table, but writes and atomics issue in arrival order and reads issue in
-  arrival order, so a request behind a waiting one waits too.
+  arrival order, so a request behind a waiting one waits too. An atomic
+  issues when it passes the write lane into the atomic unit. It waits there
+  for the B of earlier writes while later writes, and atomics to other rows,
+  may reach ``m_axi`` first.
 * An atomic starts its read only when every write that arrived before it has
   returned B.
 * Two atomics to one row are never in flight together. The later one waits
@@ -1473,7 +1488,9 @@ Resets
 ``rst`` on, and until it falls, every ready and valid output is low, ``pcs_tx_valid`` is low and ``irq``,
 ``err_cor`` and ``err_uncor`` are low. In the first cycle after ``rst`` falls,
 ``s_axi`` may take an AW or AR, which completes with SLVERR because the link
-is ``DOWN``, and APB accesses work.
+is ``DOWN``, and APB accesses work. ``rst`` must be asserted together with
+the resets of the ``s_axi`` master and the ``m_axi`` slave, as the AXI4
+interface reset requires.
 
 A link reset is described above. In its cycle ``s_axi_awready`` and
 ``s_axi_arready`` are low. An access presented in the first cycle after it is
@@ -1551,7 +1568,7 @@ Errors
      - none
      - dropped
      - ``CNT_RSP_DROP``
-   * - window miss or permission refusal
+   * - window miss, permission refusal or misaligned atomic
      - none at this side
      - DECERR or SLVERR completion
      - ``CNT_REFUSED``
@@ -1575,7 +1592,7 @@ Registers
 
 All registers are 32 bits at word addresses. Access types: RO read only, RW
 read-write, W1C write 1 to clear, W1P write 1 for a one-cycle pulse (reads 0),
-WC any write clears. Unlisted bits read zero. Writes to read-only registers
+WC any write clears, whatever ``pstrb``. Unlisted bits read zero. Writes to read-only registers
 and bits are ignored and complete without ``pslverr``.
 
 .. list-table::
@@ -1788,7 +1805,8 @@ and bits are ignored and complete without ``pslverr``.
        (accepted), 0x108 ``CNT_CRC_ERR``, 0x10C ``CNT_NAK_TX``, 0x110
        ``CNT_REPLAY``, 0x114 ``CNT_DUP``, 0x118 ``CNT_TIMEOUT``, 0x11C
        ``CNT_LATE_RSP``, 0x120 ``CNT_MGT_POISON``, 0x124 ``CNT_MGT_UNKNOWN``,
-       0x128 ``CNT_CREDIT_STALL``, 0x12C ``CNT_LINK_RESET``, 0x130
+       0x128 ``CNT_CREDIT_STALL``, 0x12C ``CNT_LINK_RESET`` (every link
+       reset, whatever its cause), 0x130
        ``CNT_RSP_DROP``, 0x134 ``CNT_REFUSED``
    * - 0x140 to 0x14C
      - atomic counters
@@ -1911,8 +1929,9 @@ interval tick adds one to the count. Every later completed exchange adds its
 offset to the sum, and if the count then equals the window length (1 before
 the second rate update, 2^J after it), the increment becomes
 ``increment + (sum >>> (K+J))`` and a new window opens at this exchange. A
-window whose last exchange is lost closes, and the next completed exchange
-opens a new one. The two start-up windows and every later window each span
+window whose closing exchange, the one that would end it, is lost closes, and
+the next completed exchange opens a new one. An exchange lost inside a window
+only leaves its offset out of the sum. The two start-up windows and every later window each span
 2^(K+J) cycles, so the rate is always a shift of the drift over that span.
 
 ``tb_locked`` is set after three completed exchanges in a row whose offset

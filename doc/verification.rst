@@ -1355,8 +1355,6 @@ wrote what a user of the block would expect:
 * A write of ``CTRL.RSTPREP`` outside ``ACTIVE`` does nothing, also in
   ``RSTPREP``, since the specification starts reset-prepare only from a
   write in ``ACTIVE``.
-* A WC register is cleared by a write whose byte strobes are all clear,
-  because the access type says any write clears.
 * ``ATOM_PEAK`` counts the entries still in use when it is written.
 * A limit written while in use applies at once: ``TAG_TIMEOUT`` to tags
   already outstanding, ``LINK_HOLD``, ``NAK_TIMER`` and ``REPLAY_TIMER``
@@ -1686,9 +1684,9 @@ the following:
   this window.
 * An atomic flushed with SLVERR after it was sent may have been executed or
   not, so only the serial order of the words is checked for it.
-* Whether an atomic that holds a hazard entry at issue, or waits in REQ
-  ingress, still runs after a link reset is not given either.
-  ``full_table_at_link_reset`` accepts both but allows each word to change
+* An atomic that has passed the write lane still runs after a link reset, and
+  one that waits in REQ ingress does not (Link state and link reset), but
+  ``full_table_at_link_reset`` accepts both outcomes for each and allows each word to change
   once at most. In the run only the atomic whose read was held reached
   memory.
 * ``CNT_ATOM_WAIT`` is checked against bounds: at least the cycles from the
@@ -2002,7 +2000,8 @@ the sections above.
      - ``tsync_stale`` (``test_errors.py``), ``tsync_wrong_number``
    * - known ``MGT`` type with another payload count than its own, and
        ``RSTPREP_RSP`` with no request sent
-     - not given
+     - not given for the payload count. The ``RSTPREP_RSP`` is ignored
+       (Reset-prepare), which the case does not check
      - ``mgt_payload_count``
    * - completion for a tag neither outstanding nor quarantined: ``CPL``,
        ``CPL_A``, ``CPL_D``, a second completion, a tag above the build's
@@ -3470,7 +3469,7 @@ shares.
        ``link_reset_mid_turnaround``
    * - the offset, rounded down, and its step 44 cycles after the response
      - every time test, ``lock_offset_edges`` (exact offsets of either sign)
-   * - rate windows, a window whose last exchange is lost closes
+   * - rate windows, a window whose closing exchange is lost closes
      - every time test, ``window_loss_positions``, ``rate_window_j_edges``
    * - ``tb_locked`` after three offsets strictly inside the increment,
        cleared by a larger one

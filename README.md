@@ -485,8 +485,8 @@ Weaknesses:
 - At 100 cycles of delay the layout size's replay buffer limits the traffic
   test during sync to 0.10 writes per cycle each way. Load near line rate
   during sync runs only at 8 cycles of delay.
-- A replay of k flits, k below 6, leaves `pcs_tx` empty for 11 - 2k cycles
-  before new flits resume (specification, Replay; `test_link.py`).
+- A replay of k flits, k below 6, leaves `pcs_tx` without a protocol flit
+  for 11 - 2k cycles before new flits resume (specification, Replay; `test_link.py`).
 - A completer response can still be sent up to `EXEC_OPS` cycles after its
   age passes `RESP_LIFETIME` x 256, as the specification states. With
   `RESP_LIFETIME` = 0, which the specification does not cover, a slot
@@ -508,16 +508,11 @@ Weaknesses:
   top-level stimulus of `make test`, counters are
   never taken to their 2^32 wrap, and `CNT_CREDIT_STALL` is checked only as
   counting, not exactly.
-- The specification leaves open, and no test decides: whether a row
-  message's continuation flit counts as already scheduled when a NAK arrives
-  (the design holds it until after the replay), which wins when a W1C or
-  write-to-clear lands in the cycle the same error or count is recorded,
-  `RETRY_LIMIT` at 0,
-  `CTRL.LINK_RESET` written in `DOWN`, whether written link resets and
-  `LINK_EN` clears count in `CNT_LINK_RESET` (the tests assume they do),
-  whether init flits count in `CNT_FLIT_TX`, whether the replay timer is
-  paused or restarted during a replay, the ack latency, the rounding of a
-  negative `TSYNC_OFFSET`, and an unsolicited capability answer.
+- The specification leaves open, and no test decides: which wins when a W1C
+  or write-to-clear lands in the cycle the same error or count is recorded,
+  `RETRY_LIMIT` at 0, `CTRL.LINK_RESET` written in `DOWN`, whether init
+  flits count in `CNT_FLIT_TX`, the ack latency, and the rounding of a
+  negative `TSYNC_OFFSET`.
 - Other registers of `gsl_axi_tx` have no reset and keep their old value
   in their next-state logic (`beat_addr_reg`, `beat_next_reg`,
   `piece_addr_reg`, and `split_left_reg` and `split_addr_reg` of the read
