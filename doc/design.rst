@@ -466,6 +466,18 @@ matching window in the second. Permissions are sampled with the bounds, so
 a table write between the stages never mixes an old bound with a new
 control word.
 
+A request enters the first stage in the cycle after it leaves REQ ingress,
+when the table holds every ``cs_win_we`` up to the cycle it left. A read and
+a write or atomic that leave together enter it in two cycles, the write
+first, so the read's lookup (``lookup_prior``) must not see a table write of
+the write's lookup cycle. ``gsl_win_table`` keeps the entry that such a write
+replaced for one cycle, with a one-hot register naming it
+(``prior_entry_reg``), and the read is compared against that copy in place of
+the entry. Both requests then see the table of the write's cycle, whatever
+their arrival order. The select comes from registers, so the copy adds one
+multiplexer behind each entry's comparison, one gate level of the first
+stage in a generic-gate mapping at 16 and at 64 windows.
+
 Response rows. ``gsl_rx_exec`` keeps read data in two ``EXEC_OPS`` x
 1024-bit arrays (128 rows at full size, 64 at layout size), one per beat,
 indexed by read slot. The ``rsp0``/``rsp1`` reservation for a

@@ -1853,7 +1853,9 @@ and bits are ignored and complete without ``pslverr``.
      - RW
      - 0
      - [0] valid, [1] R, [2] W, [3] A (atomics), [4] non-coherent. A write
-       stores base, limit and this word into entry ``WIN_INDEX``.
+       stores base, limit and this word into entry ``WIN_INDEX``. Requests
+       that leave REQ ingress from the cycle after its ``pready`` see the new
+       entry, and earlier ones the old.
 
 Writes to ``WIN_BASE_*`` and ``WIN_LIMIT_*`` go to staging registers. A
 write to ``WIN_CTRL`` stores the staged base and limit with the written

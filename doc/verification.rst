@@ -915,8 +915,9 @@ builds of the other tests in their folder.
      - ``directed``, ``window_permissions``, ``coh_refuse_log``,
        ``atomics_at_window_edges``
    * - a window entry changed under traffic applies to the requests that
-       arrive after the change
-     - ``window_change_traffic``
+       arrive after the change, and a read and an atomic that leave REQ
+       ingress in one cycle see the table in arrival order (``WIN_CTRL``)
+     - ``window_change_traffic``, ``window_write_between_lookups``
    * - ``m_axi`` bursts, ``AxADDR = {10'b0, A}``, ``AWID`` the source
        agent, ``ARID`` a read slot
      - every test, ``address_edges`` (top of the 54-bit space)
@@ -4872,12 +4873,13 @@ not run again with it.
    * - ``gsl_win_table``
      - ``WINDOWS=4``, bounds and rows on three free bits
      - the result in the cycle after a lookup equals a reference lookup of the
-       table as it stood in the lookup cycle: hit, permission and
-       non-coherent flag (``a_hit``, ``a_allowed``, ``a_noncoh``;
-       ``a_accept_hit``, ``a_read_miss_not_issued``)
+       table as it stood in the lookup cycle, or in the cycle before with
+       ``lookup_prior``: hit, permission and non-coherent flag (``a_hit``,
+       ``a_allowed``, ``a_noncoh``; ``a_accept_hit``,
+       ``a_read_miss_not_issued``)
      - abc pdr
      - unbounded
-     - PASS, 6 s
+     - PASS, 4 s
    * - ``gsl_rx_exec``
      - ``EXEC_OPS=4``, ``WINDOWS=2``, ``ATOM_ENTRIES=2``, rows on two free
        bits
@@ -4934,7 +4936,9 @@ Assumptions, each a rule of the specification or of the neighbouring unit:
 * ``gsl_rx_exec_wr``: at most ``TOKENS`` writes whose rows are not freed are
   pushed, and DAT ingress answers each row read once. Strobes, ``hold``,
   ``dead``, ``push_skew``, ``AWREADY`` and ``WREADY`` are free.
-* ``gsl_win_table``: a lookup asks for one kind of access.
+* ``gsl_win_table``: a lookup asks for one kind of access, and
+  ``lookup_prior`` is low in the cycle after ``rst``, where the completer
+  makes no lookup.
 * ``gsl_rx_exec``: the windows are written before the first request, a second
   REQ ingress head is offered only with the first, DAT ingress answers each
   row read once, and the calendar grants only what is offered (RSP1 only
@@ -4952,8 +4956,11 @@ Assumptions, each a rule of the specification or of the neighbouring unit:
 
 Write order is proved on the write lane (``gsl_rx_exec_wr``) and the lookup
 on the window table, both unbounded. The lookup pipeline of ``gsl_rx_exec``
-between them is three registers in arrival order, which is covered by the
-checker assertions in simulation. The write lane is proved at eight tokens,
+between them is three registers, covered by the checker assertions in
+simulation. A read that leaves REQ ingress with a write or atomic enters it
+one cycle behind that request with ``lookup_prior`` set
+(``a_skew_after_pair``), which is the case the proof's reference takes from
+the table of the cycle before. The write lane is proved at eight tokens,
 as in ``gsl_rx_exec``, and eight slots. ``abc pdr`` left it undecided after
 600 s at that size, so the harness carries invariants that close the
 induction in one step: the DAT, AW and W pointers stay in that order within

@@ -197,7 +197,9 @@ module gsl_rx_exec #(
   // POP
   // At most one read and one write or atomic leave REQ ingress in a cycle. When
   // both go, the write takes the lookup first and the read follows a cycle
-  // later, which its shorter path absorbs.
+  // later, which its shorter path absorbs. The read is looked up against the
+  // table of the write's cycle, so a table write between the two is seen by
+  // both or neither, whatever their arrival order.
   wire rd_free_ok;
   wire [SW-1:0] rd_free_slot;
   wire wr_free_ok;
@@ -293,6 +295,7 @@ module gsl_rx_exec #(
       .lookup_write  (lk1_wclass && !lk1_atomic),
       .lookup_atomic (lk1_atomic),
       .lookup_coh    (lk1_lane_reg[L_COH]),
+      .lookup_prior  (lk1_skew_reg),
       .result_hit    (win_hit),
       .result_allowed(win_allowed),
       .result_noncoh (win_noncoh)

@@ -62,6 +62,8 @@ module gsl_rx_exec_sva #(
     input logic             bord_head_linked,
     input logic             bord_head_owned,
     // LOOKUP AND ISSUE
+    input logic             lookup_valid,
+    input logic             lookup_skew,
     input logic             win_hit,
     input logic             dec_rd,
     input logic             dec_wr,
@@ -251,6 +253,13 @@ module gsl_rx_exec_sva #(
   assert property (@(posedge clk) disable iff (off)
       grant1 |-> (entry0[E_WRITE] != entry1[E_WRITE]) || (entry0[SW-1:0] != entry1[SW-1:0]));
 
+  // PAIR LOOKUP
+  // The second lookup of a pair sees the table of the cycle before, which is
+  // that of the first only if the first came in exactly that cycle.
+  a_skew_after_pair :
+  assert property (@(posedge clk) disable iff (off)
+      lookup_valid && lookup_skew |-> $past(lookup_valid && !lookup_skew));
+
   // WINDOW MISS
   // The lookup result of each request is kept by slot, and nothing issues on
   // m_axi whose lookup missed every window.
@@ -383,6 +392,8 @@ bind gsl_rx_exec gsl_rx_exec_sva #(
     .bord_pop        (u_bord.do_pop),
     .bord_head_linked(u_bord.linked_reg[u_bord.head]),
     .bord_head_owned (u_bord.src_flat[u_bord.head*10+:10] == u_bord.ev_src_reg),
+    .lookup_valid    (lk1_valid_reg),
+    .lookup_skew     (lk1_skew_reg),
     .win_hit         (win_hit),
     .dec_rd          (dec_rd),
     .dec_wr          (dec_wr),

@@ -15,7 +15,8 @@ module win_harness #(
     input wire                    is_read,
     input wire                    is_write,
     input wire                    is_atomic,
-    input wire                    coh
+    input wire                    coh,
+    input wire                    prior
 );
 
   localparam IW = $clog2(WINDOWS);
@@ -45,6 +46,7 @@ module win_harness #(
       .lookup_write  (is_write),
       .lookup_atomic (is_atomic),
       .lookup_coh    (coh),
+      .lookup_prior  (prior),
       .result_hit    (hit),
       .result_allowed(allowed),
       .result_noncoh (noncoh)
@@ -63,9 +65,20 @@ module win_harness #(
     end
   end
 
-  // The completer asks for one kind of access per lookup.
+  // The completer asks for one kind of access per lookup, and never for the
+  // table of the previous cycle in the cycle after rst, since it makes no
+  // lookup then.
+  reg rst_past_reg = 1'b1;
+
+  always @(posedge clk) begin
+    rst_past_reg <= rst;
+  end
+
   always @(*) begin
     assume ($countones({is_read, is_write, is_atomic}) <= 1);
+    if (rst_past_reg) begin
+      assume (!prior);
+    end
   end
 
   // REFERENCE TABLE
@@ -88,6 +101,19 @@ module win_harness #(
     end
   end
 
+  // The table as it stood in the previous cycle
+  reg [          RB-1:0] prev_base_reg [0:WINDOWS-1];
+  reg [          RB-1:0] prev_limit_reg[0:WINDOWS-1];
+  reg [`GSL_WCTRL_W-1:0] prev_ctrl_reg [0:WINDOWS-1];
+
+  always @(posedge clk) begin
+    for (w = 0; w < WINDOWS; w = w + 1) begin
+      prev_base_reg[w]  <= base_reg[w];
+      prev_limit_reg[w] <= limit_reg[w];
+      prev_ctrl_reg[w]  <= ctrl_reg[w];
+    end
+  end
+
   // REFERENCE LOOKUP
   // The lowest valid window whose bounds hold the row decides.
   reg                    want_hit;
@@ -99,7 +125,12 @@ module win_harness #(
     want_hit = 1'b0;
     found = {`GSL_WCTRL_W{1'b0}};
     for (w = WINDOWS - 1; w >= 0; w = w - 1) begin
-      if (ctrl_reg[w][`GSL_WC_VALID] && base_reg[w] <= row && row <= limit_reg[w]) begin
+      if (prior) begin
+        if (prev_ctrl_reg[w][`GSL_WC_VALID] && prev_base_reg[w] <= row && row <= prev_limit_reg[w]) begin
+          want_hit = 1'b1;
+          found = prev_ctrl_reg[w];
+        end
+      end else if (ctrl_reg[w][`GSL_WC_VALID] && base_reg[w] <= row && row <= limit_reg[w]) begin
         want_hit = 1'b1;
         found = ctrl_reg[w];
       end
@@ -123,7 +154,8 @@ module win_harness #(
 
   // PROPERTIES
   // The result in the cycle after a lookup is that of the table as it stood
-  // in the lookup cycle, so a row outside every valid window is a miss.
+  // in the lookup cycle, or with prior in the cycle before, so a row outside
+  // every valid window is a miss.
   always @(posedge clk) begin
     if (started && !rst && checked_reg) begin
       a_hit : assert (hit == want_hit_reg);
