@@ -101,12 +101,14 @@ synth:
 
 # PNR
 # Layout of single units at the layout size with the stock OpenROAD flow, outside CI.
+# The port budgets come from a finished make synth LAYOUT=1 in PNR_SYNTH.
 PNR_UNITS ?= u_credit u_mgmt u_csr u_time u_coh
 PNR_DIR := $(BUILD)/pnr
+PNR_SYNTH ?= $(BUILD)/synth/layout
 
 .PHONY: pnr
 pnr:
-	syn/pnr/pnr.sh $(PNR_DIR) $(PNR_UNITS)
+	PNR_SYNTH=$(PNR_SYNTH) syn/pnr/pnr.sh $(PNR_DIR) $(PNR_UNITS)
 
 # GATES
 # Gate-level runs at the layout size in Icarus, outside CI. The reset check takes

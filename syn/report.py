@@ -23,15 +23,11 @@ def read(path):
 
 def unit_stat(folder, unit, units):
     stat = json.loads(read(folder / f"{unit}.stat.json"))
-    name = "\\gsl_top" if unit == "top" else None
-    modules = stat["modules"]
-    if name is None:
-        if len(modules) != 1:
-            fail(f"{unit}: expected one module in the statistics")
-        name = next(iter(modules))
-    module = modules.get(name)
+    # A unit's cut children are modules of their own, and the design entry
+    # counts them in.
+    module = stat["modules"].get("\\gsl_top") if unit == "top" else stat.get("design")
     if module is None:
-        fail(f"{unit}: no statistics for {name}")
+        fail(f"{unit}: no statistics")
     by_type = module.get("num_cells_by_type", {})
     boxes = sum(count for kind, count in by_type.items() if kind.lstrip("\\").startswith("gsl_"))
     macros = sum(count for kind, count in by_type.items() if kind.lstrip("\\").startswith("fake"))
@@ -94,6 +90,35 @@ def build_report(out, build):
     for unit, slack, start, end in worst_paths:
         lines.append(f"  {unit:<12}{slack:>9.1f}  {start}  ->  {end}")
     lines.append("")
+
+    # PORT BUDGETS
+    lines += budgets(folder)
+    return lines
+
+
+def budgets(folder):
+    blocks = read(folder / "design.blocks").split()
+    summary = read(folder / "budget" / "summary.txt").splitlines()
+    rows = {}
+    for line in summary[1:]:
+        fields = line.split()
+        if len(fields) != 10:
+            fail(f"budget summary: cannot parse {line!r}")
+        rows[fields[0]] = fields[1:]
+    lines = ["Port budgets of make pnr in ps, and ports on no timed path, passed through or unused, or short"]
+    lines.append(f"  {'block':<24}{'inputs':>8}{'min':>6}{'max':>6}{'outputs':>9}{'min':>6}{'max':>6}"
+                 f"{'untimed':>9}{'passed':>8}{'negative':>10}")
+    for block in blocks:
+        if block not in rows:
+            fail(f"no port budget for {block}")
+        read(folder / "budget" / f"{block}.sdc")
+        inputs, in_low, in_high, outputs, out_low, out_high, untimed, passed, negative = rows[block]
+        lines.append(f"  {block:<24}{inputs:>8}{in_low:>6}{in_high:>6}{outputs:>9}{out_low:>6}{out_high:>6}"
+                     f"{untimed:>9}{passed:>8}{negative:>10}")
+    shares = read(folder / "budget" / "negative.txt").splitlines()[1:]
+    lines.append("Boundaries with a side left negative (driver, receivers, split, slack of each side, worst net)")
+    lines += [f"  {line}" for line in shares] or ["  none"]
+    lines.append("")
     return lines
 
 
@@ -103,7 +128,7 @@ def main():
     size = "layout size (LAYOUT=1)" if layout == "1" else "full size (LAYOUT=0)"
     lines = [
         f"Gongola-SUL synthesis at {size}, ASAP7 RVT SS NLDM, clock 2.5 ns",
-        "Yosys and OpenSTA before placement, data pins only, no wire load",
+        "Yosys and OpenSTA before placement, data pins only, no wire load, 20% of the period outside gsl_top (rst too)",
         "",
     ]
     for build in sys.argv[3:]:

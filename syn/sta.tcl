@@ -1,5 +1,6 @@
 # Environment: GSL_LIBS, GSL_MACRO_LIBS, GSL_NETLISTS, GSL_TOP, GSL_PERIOD,
-# GSL_UNITS, GSL_PATHS, GSL_OUT.
+# GSL_UNITS, GSL_PATHS, GSL_OUT, and GSL_BLOCKS and GSL_BUDGETS for the port
+# budgets.
 
 # READ
 foreach lib [concat $::env(GSL_LIBS) $::env(GSL_MACRO_LIBS)] {
@@ -11,22 +12,11 @@ foreach netlist $::env(GSL_NETLISTS) {
 link_design $::env(GSL_TOP)
 
 # CONSTRAINTS
+# The ports of gsl_top, rst among them, get 20% of the period outside.
 set period $::env(GSL_PERIOD)
 create_clock -name clk -period $period [get_ports clk]
-set data_inputs {}
-foreach port [all_inputs] {
-  set name [get_full_name $port]
-  if { $name != "clk" && $name != "rst" } {
-    lappend data_inputs $port
-  }
-}
-set_input_delay 0 -clock clk $data_inputs
-set_output_delay 0 -clock clk [all_outputs]
-
-# Timing exception: rst is a false path. Its net is unbuffered before
-# placement, so its fanout would dominate every path. It is timed in layout,
-# after the reset tree is built.
-set_false_path -from [get_ports rst]
+set_input_delay [expr {0.2 * $period}] -clock clk [all_inputs -no_clocks]
+set_output_delay [expr {0.2 * $period}] -clock clk [all_outputs]
 
 # ENDPOINTS BY UNIT
 # An endpoint belongs to the unit named by the first level of its path.
@@ -63,4 +53,6 @@ foreach unit [concat $::env(GSL_UNITS) top ports] {
   report_checks -path_delay max -to $endpoints($unit) -fields {fanout cap slew} \
     -digits 1 > $out.$unit.worst.txt
 }
+
+source syn/budget.tcl
 exit

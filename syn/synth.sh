@@ -57,11 +57,13 @@ for build in "$@"; do
     echo $(($(date +%s) - start)) > $0/$1.seconds
   ' "$dir" < "$dir/jobs"
 
-  # TIMING, whole design from the unit netlists
+  # TIMING, whole design from the unit netlists, and the port budgets of
+  # every block of make pnr (budget/<block>.sdc)
   start=$(date +%s)
   GSL_LIBS="$libs" GSL_MACRO_LIBS="$macro_libs" GSL_TOP=gsl_top \
     GSL_NETLISTS="$(sed "s#.*#$dir/&.v#" "$dir/jobs" | tr '\n' ' ')" \
     GSL_UNITS="$(cat "$dir/design.units" | tr '\n' ' ')" GSL_PATHS=10 GSL_OUT=$dir/sta \
+    GSL_BLOCKS="$(cat "$dir/design.blocks" | tr '\n' ' ')" GSL_BUDGETS=$dir/budget \
     sta -no_init -exit syn/sta.tcl > "$dir/sta.log" 2>&1 || {
     echo "timing of $build failed, see $dir/sta.log" >&2
     exit 1

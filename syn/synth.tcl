@@ -1,9 +1,9 @@
 yosys -import
 
 # Environment: GSL_SRC, GSL_COHERENT, GSL_LAYOUT, GSL_UNIT (an instance in
-# gsl_top, "top" for the glue logic with every unit as a box, or "list" to write
-# the unit instances only), GSL_LIBS, GSL_SEQ_LIB, GSL_MACRO_LIBS, GSL_PERIOD,
-# GSL_OUT.
+# gsl_top, "top" for the glue logic with every unit as a box, or "list" to
+# write the unit instances and the blocks of make pnr only), GSL_LIBS,
+# GSL_SEQ_LIB, GSL_MACRO_LIBS, GSL_PERIOD, GSL_OUT.
 set unit $::env(GSL_UNIT)
 set out $::env(GSL_OUT)
 
@@ -33,9 +33,42 @@ foreach cell [split [string trim [tee -q -s result.string select -list gsl_top/t
   set names($inst) $name
   lappend units $inst
 }
+
+# CUT CHILDREN
+# The children that the layout config cuts out of a unit (gsl_cut_<unit>)
+# stay modules of their own, so the whole-design timing sees their ports.
+# Blocks go by their layout names, in which a unit inside a generate block
+# (g_coh.u_coh) has its own name only.
+set blocks {}
+foreach inst $units {
+  lappend blocks [lindex [split $inst .] end]
+}
+set config [open syn/pnr/config.mk]
+foreach line [split [read $config] "\n"] {
+  if { ![regexp {^gsl_cut_(\S+) := (.*)$} $line -> parent children] } {
+    continue
+  }
+  foreach child $children {
+    set found [tee -q -s result.string select -list-mod "*\$gsl_top.$parent.$child"]
+    set module [lindex [split [string trim $found] "\n"] 0]
+    if { $module == "" } {
+      error "no module for cut child $parent.$child"
+    }
+    set name [lindex [split $module "\$"] 0]
+    yosys rename $module $name
+    chtype -map $module $name
+    setattr -mod -set keep_hierarchy 1 $name
+    lappend blocks $parent.$child
+  }
+}
+close $config
+
 if { $unit == "list" } {
   set file [open $out.units w]
   puts $file [join [lsort $units] "\n"]
+  close $file
+  set file [open $out.blocks w]
+  puts $file [join [lsort $blocks] "\n"]
   close $file
   exit 0
 }

@@ -2,9 +2,11 @@ set period 2500
 create_clock -name clk -period $period [get_ports clk]
 
 # PORT BUDGETS
-# Every port gets the flow's customary 20% of the period on the far side of
-# the block boundary. Whole paths between units, and across the cuts inside a
-# unit, are timed by make synth.
+# The maximum delay of each port comes from the whole-design timing of make
+# synth LAYOUT=1, which splits every net between blocks so that the two sides
+# add up to one period (GSL_BUDGET, the block's fragment). A port on no timed
+# path there, or one that only passes through the block, keeps 20% of the
+# period, and the fragment lists it in a comment.
 # Outputs must hold for 20 ps and inputs are assumed to hold as long, so the
 # minimum budgets of two neighbouring units agree.
 #
@@ -29,6 +31,7 @@ set_input_delay -max $max_delay -clock clk -reference_pin $reference $inputs
 set_input_delay -min $min_delay -clock clk -reference_pin $reference $inputs
 set_output_delay -max $max_delay -clock clk -reference_pin $reference $outputs
 set_output_delay -min [expr {-$min_delay}] -clock clk -reference_pin $reference $outputs
+source $::env(GSL_BUDGET)
 
 # rst is synchronous and is timed like any other input, with no exception,
 # because every register must leave reset in the same cycle. The flow buffers

@@ -1,5 +1,7 @@
 #!/bin/bash
 # Usage: syn/pnr/pnr.sh <build dir> <unit>...
+# PNR_SYNTH names the output of make synth LAYOUT=1, which holds the port
+# budgets of every block.
 set -eu
 
 build=$1
@@ -10,6 +12,7 @@ build=$(cd "$build" && pwd)
 min_free=${PNR_MIN_FREE_GB:-6}
 jobs=${PNR_JOBS:-1}
 cores=${PNR_CORES:-$(( $(nproc) / jobs ))}
+synth=$(realpath -m "${PNR_SYNTH:-build/synth/layout}")
 status=0
 
 # UNIT TABLE
@@ -33,6 +36,14 @@ run_unit() {
   summary="$build/$unit.summary"
   : > "$summary"
 
+  # PORT BUDGETS
+  budget=$synth/$( [ "$unit" = u_coh ] && echo coh || echo mem )/budget/$unit.sdc
+  if [ ! -f "$budget" ]; then
+    echo "$unit not started: no port budgets in $budget, run make synth LAYOUT=1" >&2
+    echo "$unit not started, no port budgets" >> "$summary"
+    return 1
+  fi
+
   # MEMORY
   free_gb=$(free -g | awk '/^Mem:/ { print $7 }')
   if [ "$free_gb" -lt "$min_free" ]; then
@@ -47,7 +58,7 @@ run_unit() {
     rm -rf "$build/$kind/asap7/$unit"
   done
   if ! /usr/bin/time -v -o "$build/$unit.time" \
-    make -f "$FLOW_HOME/Makefile" NUM_CORES="$cores" DESIGN_CONFIG="$root/syn/pnr/config.mk" GSL_UNIT="$unit" \
+    env GSL_BUDGET="$budget" make -f "$FLOW_HOME/Makefile" NUM_CORES="$cores" DESIGN_CONFIG="$root/syn/pnr/config.mk" GSL_UNIT="$unit" \
     WORK_HOME="$build" POST_FINAL_REPORT_TCL="$build/final.tcl" finish > "$build/$unit.log" 2>&1; then
     echo "layout of $unit failed, see $build/$unit.log" >&2
     echo "$unit flow failed" >> "$summary"
