@@ -3,14 +3,17 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import gsl_codec as codec
+from gsl_apb import ApbPort
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_ROOT, CTRL_RSTPREP, ERRC_PEER_RESET, ERRC_REPLAY, R_CTRL, R_FIRST_ERR, R_NAK_TIMER,
-    R_CNT, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT,
+    R_CNT, R_RESET_QUAR, R_RESP_LIFETIME, R_STATUS, R_TAG_TIMEOUT, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL,
+    R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
 )
 from gsl_linkmodel import PEER
-from gsl_model import LINK_ACTIVE, LINK_RSTPREP
+from gsl_model import LINK_ACTIVE, LINK_RSTPREP, GslModel, Window
 from gsl_atomicmodel import ATOP_COMPARE, ATOP_LOAD, ATOP_STORE, ATOP_SWAP
 from gsl_traffic import Traffic
 from cocotb_errors import (
@@ -1702,4 +1705,170 @@ async def tsync_wrong_number(dut):
                   f"expected every exchange done and two stale")
     for side in SIDES:
         await expect_status(env, side, cor=0, uncor=0)
+    await env.finish()
+
+
+# WINDOW TABLE WRITTEN BETWEEN TWO LOOKUPS
+
+RACE_WINDOW = 8                             # above the environment's own windows
+RACE_BASE = 0x150000                        # rows 0x1500 and 0x1501, in the hole of the address map
+RACE_DELAY = 40
+RACE_OFFSETS = range(-4, 21)
+
+
+async def keep_writing(env, side, stop):
+    """Full-row writes to rows no other request touches, so the peer keeps sending CPL flits."""
+    traffic = Traffic(env, side, random.Random(env.rng.getrandbits(32)), full_rows=True, sequential=True,
+                      regions=[("rw", 1)])
+    traffic.next_row = 0x600
+    while not stop["done"]:
+        await traffic.run(8, write=True)
+
+
+async def timed_write(port, edges, addr, value):
+    """An APB write whose setup phase is in the cycle after the given number of edges. Returns the
+    number of edges from the start to the cycle with pready."""
+    for _ in range(edges):
+        await RisingEdge(port.clk)
+    result = await port.write(addr, value)
+    return edges + 1 + result.waits
+
+
+def outcome(env, side, after, tag, accepted):
+    """Status of the completion the side sent for a tag: OKAY for the accepting kind, else the
+    refusal status."""
+    for record in env.link.tx_log[side]:
+        if record.cycle <= after or record.flit.ftype != codec.FT_PROT or record.flit.replayed:
+            continue
+        for message in record.messages:
+            if message.op in codec.COMPLETIONS and message["tag"] == tag:
+                if message.op == accepted and message["status"] == codec.ST_OKAY:
+                    return codec.ST_OKAY
+                if message.op == codec.OP_CPL and message["status"] != codec.ST_OKAY:
+                    return message["status"]
+                return f"{codec.OP_NAMES[message.op]} status {message['status']}"
+    return None
+
+
+def race_request(env, kind, tag):
+    """Units of one request of b to a, the read to the first row and the atomic to the second, with
+    the completion that accepts it."""
+    if kind == "read":
+        return codec.encode_read(tag, AGENT["b"], AGENT["a"], RACE_BASE), codec.OP_CPL_D
+    return (codec.encode_atomic(tag, AGENT["b"], AGENT["a"], RACE_BASE + 0x108, codec.AK_SWAP, 0, True, False,
+                                [env.rng.getrandbits(64)]), codec.OP_CPL_A)
+
+
+@cocotb.test()
+async def window_write_between_lookups(dut):
+    """One window of a covers two rows with R, W and A. A flit of b ends an RD_S of the first row and
+    then an ATOM to the second, and later the same two in the other order. A WIN_CTRL write that
+    clears the valid bit completes at offsets from -4 to 20 cycles of the flit's last beat on a's
+    pcs_rx, and then one that grants the window. The two requests see the table in arrival order:
+    both the old table, the first the old and the second the new, or both the new, and the sweep
+    runs from both new to both old."""
+    env = await setup(dut, link_hold=LINK_HOLD, delay=RACE_DELAY)
+    await env.bring_up()
+    for side in SIDES:
+        await clear_status(env, side)
+    port = ApbPort(env.dut, "a_s_apb", env.ports["a"].clk)
+    rows = {"read": RACE_BASE >> 8, "atomic": (RACE_BASE >> 8) + 1}
+    granted = Window(RACE_BASE, RACE_BASE + 0x1FF)
+    withdrawn = Window(RACE_BASE, RACE_BASE + 0x1FF, valid=False)
+    await env.csr_write("a", R_WIN_INDEX, RACE_WINDOW)
+    await env.csr_write("a", R_WIN_BASE_LO, granted.base & 0xFFFFFF00)
+    await env.csr_write("a", R_WIN_BASE_HI, granted.base >> 32)
+    await env.csr_write("a", R_WIN_LIMIT_LO, granted.limit & 0xFFFFFF00)
+    await env.csr_write("a", R_WIN_LIMIT_HI, granted.limit >> 32)
+
+    # statuses from the model, per table and kind
+    tables = {}
+    for name, window in (("granted", granted), ("withdrawn", withdrawn)):
+        model = GslModel()
+        model.set_window("a", RACE_WINDOW, window)
+        tables[name] = {kind: model.completer_status("a", row, kind) for kind, row in rows.items()}
+
+    injector = Injector(env, "b", spacing=60)
+    stop = {"done": False}
+    writer = cocotb.start_soon(keep_writing(env, "a", stop))
+    trial = {}
+
+    def launched(record):
+        # beat 1 of the flit is on b's pcs_tx now, so its last beat reaches a's pcs_rx in RACE_DELAY cycles
+        item = trial.get("item")
+        if item is None or not item.done or "task" in trial:
+            return None
+        trial["flit"] = record
+        trial["now"] = env.now("a")
+        arrival = record.cycle + 1 + RACE_DELAY
+        edges = arrival + trial["offset"] - 2 - trial["now"]
+        trial["task"] = cocotb.start_soon(timed_write(port, edges, R_WIN_CTRL, trial["after"].ctrl))
+        return None
+    chain(env, "b", launched)
+
+    orders = (("read", "atomic"), ("atomic", "read"))
+    changes = (("granted", "withdrawn"), ("withdrawn", "granted"))
+    tag = 0x80
+    results = []
+    for order in orders:
+        for before, after in changes:
+            for offset in RACE_OFFSETS:
+                await env.csr_write("a", R_WIN_CTRL, (granted if before == "granted" else withdrawn).ctrl)
+                await env.cycles(20, "a")
+                mark = env.now("a")
+                units, tags, accepts = [], [], []
+                for kind in order:
+                    request, accepted = race_request(env, kind, tag)
+                    units += request
+                    tags.append(tag)
+                    accepts.append(accepted)
+                    tag += 1
+                trial.clear()
+                trial.update(offset=offset, after=granted if after == "granted" else withdrawn)
+                trial["item"] = injector.send(units, frees={"req": 2, "dat": 1},
+                                              select=without(("read", "write", "dcpl")))
+                await injector.wait(limit=4000)
+                if "task" not in trial:
+                    env.error(f"{order}: no flit of b carried the two requests for offset {offset}")
+                    continue
+                ready = trial["now"] + await trial["task"]
+                await wait_for(env, lambda: all(outcome(env, "a", mark, t, k) is not None
+                                                for t, k in zip(tags, accepts)), 2000, "both completions of a")
+                arrivals = [r.cycle for r in env.link.rx_log["a"] if r.tx is trial["flit"] and r.accepted]
+                if not arrivals:
+                    env.error(f"{order}: a did not accept the flit with the two requests for offset {offset}")
+                    continue
+                got = tuple(outcome(env, "a", mark, t, k) for t, k in zip(tags, accepts))
+                results.append((order, before, ready - arrivals[0], got))
+    stop["done"] = True
+    await writer
+
+    names = {"both new": 0, "first old, second new": 1, "both old": 2}
+    for order in orders:
+        for before, after in changes:
+            old = tuple(tables[before][kind] for kind in order)
+            new = tuple(tables[after][kind] for kind in order)
+            allowed = {old: "both old", (old[0], new[1]): "first old, second new", new: "both new"}
+            what = f"{order[0]} then {order[1]}, window {before} then {after}"
+            sweep = sorted((offset, got) for kinds, first, offset, got in results if kinds == order and first == before)
+            env.log.info(f"{what}, WIN_CTRL pready offset from the last beat and statuses: {sweep}")
+            for offset, got in sweep:
+                if got not in allowed:
+                    env.error(f"{what}, WIN_CTRL pready {offset} cycles after the flit: completed {got}, old "
+                              f"table {old}, new table {new}")
+            seen = [allowed.get(got) for _, got in sweep]
+            if not sweep or seen[0] != "both new" or seen[-1] != "both old":
+                env.error(f"{what}: the sweep does not run from both new to both old ({seen})")
+            ranks = [names.get(name, -1) for name in seen]
+            if ranks != sorted(ranks):
+                env.error(f"{what}: a later WIN_CTRL write took effect from an earlier request ({seen})")
+    if port.errors:
+        env.error(port.errors[0])
+
+    # every completion went to tags b never issued
+    await env.drain()
+    await expect_status(env, "a", cor=0, uncor=0)
+    await expect_status(env, "b", cor=0, uncor=1 << ERRU_UNEXP_CPL)
+    for side in SIDES:
+        await expect_counter(env, side, "LINK_RESET", 0)
     await env.finish()

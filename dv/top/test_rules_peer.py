@@ -91,3 +91,9 @@ def test_ingress_and_the_unit_stream():
     })
 
 
+# WINDOW TABLE AND ARRIVAL ORDER
+
+def test_window_table_and_arrival_order():
+    run_cases("window_table_and_arrival_order", {
+        "window_write_between_lookups": 657,
+    })
