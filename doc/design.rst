@@ -252,7 +252,12 @@ credit counts not yet sent) and init flits only where it is low. On a NAK (or
 replay timer) ``gsl_link_tx`` raises ``lt_stop``. While it is high
 ``gsl_xfr_tx`` grants nothing. The replay starts on ``pcs_tx`` exactly
 ``T_REPLAY`` cycles after the NAK-carrying flit's last beat on ``pcs_rx``,
-which is 21 cycles after ``lr_peer_nak``. ``lt_stop`` rises in the cycle of
+which is 21 cycles after ``lr_peer_nak``. The NAK is compared with
+``wire_newest_reg``, which is loaded in the cycle before a new flit's first
+beat, so it names the newest new flit whose first beat is on ``pcs_tx`` in
+the cycle of ``lr_peer_nak`` or before it. A flit launched but not yet begun
+does not make the NAK count, and when it does count the replay still runs to
+the newest flit launched. ``lt_stop`` rises in the cycle of
 ``lr_peer_nak`` or of the replay timer expiring, and falls 18 cycles later.
 After a replay of six flits or more it falls later, in the cycle whose grant
 puts the first new flit directly behind the last replayed flit. The calendar
@@ -302,7 +307,11 @@ number against the flit before, which has been decided by then. The second
 decides, and both outcomes of ack coalescing are prepared ahead of it so
 that the decision only selects one. A beat with ``sof`` while beat 1 is
 expected ends the pending flit as bad and starts a new one, so a lost beat
-costs one flit.
+costs one flit. ``link_rst`` clears both check stages and a first beat
+pending from an earlier cycle, so nothing received before a link reset is
+counted or passed on after it. A first beat in the cycle of ``link_rst``
+begins a flit of the new link, and any other beat in that cycle is dropped,
+so no flit is split by the reset.
 
 REQ ingress. ``xr_req0`` is the oldest request and ``xr_req1`` the next.
 ``ex_req_pop`` removes 0, 1 or 2 of them in the cycle. A write or atomic is

@@ -1117,6 +1117,9 @@ Further link-layer rules:
 * On ``pcs_rx`` a beat with ``sof`` where beat 1 is expected makes the pending
   flit bad and starts a new flit. Each beat without ``sof`` where beat 0 is
   expected counts as one bad flit. Nothing is counted in ``DOWN``.
+* A flit whose beat 0 is on ``pcs_rx`` in the cycle of a link reset or later
+  belongs to the new link. One whose beat 0 came earlier is dropped with the
+  old link and never counted.
 * At a link reset a flit whose beat 0 is on ``pcs_tx`` is finished; other flits
   still in the transmit pipeline are not sent.
 * After a replay of ``k`` flits with new flits waiting, the first beat of the

@@ -619,6 +619,21 @@ Where a case injects a fault it also checks that the fault was applied.
      - flits corrupted both ways at once under writes, four times, so that
        NAKs arrive in good flits that their receiver discards. Each still
        starts a replay ``T_REPLAY`` after it
+   * - ``nak_check_at_first_beat``
+     - an idle flit of A corrupted on a quiet link, eleven times, so that
+       B's NAK finds no flit of A unacknowledged, and a 256-byte write from A
+       whose first beat is aimed 0 to 14 cycles after the NAK's last beat.
+       When that beat is on ``pcs_tx`` by the check, three cycles after the
+       NAK, both of the write's flits are replayed ``T_REPLAY`` after the
+       NAK, and ``CNT_REPLAY``, ``REPLAY`` and ``err_cor`` count one replay.
+       When it comes later the NAK is ignored and nothing is counted. B
+       accepts each flit once and counts each replayed copy as a duplicate
+   * - ``half_flit_at_link_loss``
+     - beat 0 of a flit of B on A's ``pcs_rx``, then ``pcs_link_up`` low at
+       both sides for 32 cycles from the next cycle, with ``LINK_DOWN``
+       masked. After the link reset and the new bring-up ``CNT_CRC_ERR`` has
+       not risen, ``BAD_FLIT`` is clear, and ``irq`` and ``err_cor`` stay low
+       at A
    * - ``replay_depth_limit``
      - 100 cycles of wire delay, writes from A and a corrupted flit in every
        150. A never starts a flit with more than ``REPLAY_DEPTH`` flits
@@ -737,7 +752,9 @@ of every top-level test.
      - ``dv/link``; here only within ``ACK_CFG.T`` plus 48 cycles
    * - replay ``T_REPLAY`` after a NAK from the oldest unacknowledged flit,
        NAK ignored with nothing unacknowledged (Replay)
-     - every test, ``test_nak_before_send`` (soak regression)
+     - every test, ``test_nak_before_send`` (soak regression),
+       ``nak_check_at_first_beat``, ``dv/link`` ``test_nak_before_first_beat``
+       (first beat 0 to 3 cycles after the NAK check)
    * - a replay runs to the newest flit scheduled (Replay)
      - ``counters_exact``, ``nak_in_discarded_flit``, ``replay_depth_limit``
    * - NAK during a replay (Replay)
@@ -761,6 +778,11 @@ of every top-level test.
        ``reset_prepare``, ``retry_limit*``, ``protocol_errors``,
        ``quarantine_threshold``, ``link_reset_bring_up_states``,
        ``link_up_glitches``, ``ctrl_partial_writes``
+   * - a first beat waiting on ``pcs_rx`` at a link reset is dropped with
+       the old link and counts no bad flit, and one in the cycle of the link
+       reset begins a flit of the new link (Link state and link reset)
+     - ``half_flit_at_link_loss``, ``dv/link`` ``test_link_reset_half_flit``
+       and ``test_link_reset_first_beat``, proof ``rx_fields``
    * - capability exchange, vectors cleared by a link reset (Link state,
        Management messages)
      - ``peer_cap``, ``bring_up_replays``, ``cap_request_any_index``,
@@ -3645,6 +3667,11 @@ continuation flit of a row message, and new messages follow its units
      - ``lr_peer_nak`` while a replay is running
      - ``gsl_link_tx_cov``, ``c_nak_during_replay``
      - ``replay_under_load``, ``nak_during_replay``, ``coh_random``
+   * - NAK ignored before a first beat
+     - ``lr_peer_nak`` that finds every flit begun on ``pcs_tx``
+       acknowledged while a launched flit has not begun
+     - ``gsl_link_tx_cov``, ``c_nak_before_first_beat``
+     - ``dv/link`` ``test_nak_before_first_beat``
    * - atomics by operation, size and hazard
      - each of the 8 AtomicStore and 8 AtomicLoad operations, AtomicSwap and
        AtomicCompare, at 32 and 64 bits, allocated while another entry holds
@@ -4274,11 +4301,13 @@ Each proof was also run once by hand against a planted fault, outside
    * - ``gsl_link_tx``
      - ``REPLAY_DEPTH=8``, ``SEQ_W=4``
      - the first replayed beat leaves ``T_REPLAY - 3`` cycles after a NAK that
-       leaves a flit unacknowledged, unless every flit is acknowledged when the
-       replay buffer is read (``replay_time``, with ``nak_to_replayed_beat``)
+       leaves a flit unacknowledged, a flit counting from the cycle its first
+       beat is on ``pcs_tx``, unless every flit scheduled is acknowledged when
+       the replay buffer is read, and no other NAK starts a replay
+       (``replay_time``, with ``nak_to_replayed_beat`` and ``nak_ignored``)
      - abc pdr
      - unbounded
-     - pass, 40 s
+     - pass, 221 s
    * - ``gsl_link_tx``
      - ``REPLAY_DEPTH=4``, ``SEQ_W=3``, any ``RETRY_LIMIT``
      - ``lt_retry_limit`` rises with the replay start exactly when

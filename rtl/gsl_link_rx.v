@@ -49,7 +49,9 @@ module gsl_link_rx #(
 
   // FRAMING
   // A beat with sof while beat 1 is expected ends the pending flit as bad
-  // and starts a new one, so a lost beat costs one flit.
+  // and starts a new one, so a lost beat costs one flit. A first beat in the
+  // cycle of a link reset begins a flit of the new link. Any other beat there
+  // is dropped with the old link, so the reset never splits a flit.
   reg                    beat0_pending_reg;
   reg  [`GSL_DATA_W-1:0] beat0_data_reg;
   reg                    beat0_err_reg;
@@ -63,6 +65,8 @@ module gsl_link_rx #(
       beat0_pending_reg <= 1'b0;
     end else if (pcs_rx_valid) begin
       beat0_pending_reg <= pcs_rx_sof;
+    end else if (link_rst) begin
+      beat0_pending_reg <= 1'b0;
     end
   end
 
@@ -83,7 +87,7 @@ module gsl_link_rx #(
   reg [            1:0] frame_bad_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || link_rst) begin
       check1_reg    <= 1'b0;
       check2_reg    <= 1'b0;
       frame_bad_reg <= 2'b00;

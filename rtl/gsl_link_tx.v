@@ -81,7 +81,7 @@ module gsl_link_tx #(
   reg  [SEQ_W-1:0] acked_reg;  // last sequence number the peer acknowledged
   reg  [SEQ_W-1:0] oldest_reg;  // acked_reg + 1
   reg  [SEQ_W-1:0] newest_reg;  // last sequence number taken from the packer
-  reg  [SEQ_W-1:0] wire_newest_reg;  // last new flit whose first beat has left
+  reg  [SEQ_W-1:0] wire_newest_reg;  // last new flit whose first beat is on pcs_tx or has left
 
   wire [SEQ_W-1:0] ack_distance = lr_peer_ack - acked_reg;
   wire [SEQ_W-1:0] unacked_count = newest_reg - acked_reg;
@@ -114,9 +114,11 @@ module gsl_link_tx #(
   reg timer_fire_reg;
   reg timer_last_reg;  // start_line_reg[START_LEAD-1] came from the timer
 
-  wire acked_all = (newest_reg == acked_reg);
-  wire acking_all = lr_peer_ack_valid && (newest_reg == lr_peer_ack);
-  wire nak_trigger = lr_peer_nak && !acked_all && !acking_all &&
+  // A NAK is checked against the flits begun on pcs_tx. A flit launched but
+  // not yet begun leaves once, since the peer expects its number.
+  wire sent_acked = (wire_newest_reg == acked_reg);
+  wire sent_acking = lr_peer_ack_valid && (wire_newest_reg == lr_peer_ack);
+  wire nak_trigger = lr_peer_nak && !sent_acked && !sent_acking &&
       (!start_line_reg[START_LEAD-1] || timer_last_reg);
   wire nak_replaces = nak_trigger && start_line_reg[START_LEAD-1];
   wire trigger = linked && (nak_trigger || timer_fire_reg);
@@ -141,6 +143,7 @@ module gsl_link_tx #(
   wire [3:0] unused_busy = xt_busy_ahead[3:0];
   // verilator lint_on UNUSEDSIGNAL
 
+  wire acked_all = (newest_reg == acked_reg);
   wire packer_free = !xt_busy_ahead[4] && !xt_busy_ahead[5] && !xt_flit_valid;
   wire slot_free = packer_free && !launch_hist_reg[0];
   wire start_flits = start_now && !acked_all;
@@ -480,10 +483,9 @@ module gsl_link_tx #(
   reg  [     TAIL_W-1:0] beat1_reg;
   reg                    beat1_pending_reg;
   reg                    out_protocol_reg;
-  reg                    out_replayed_reg;
   reg                    out_nak_reg;
   reg                    out_init_seen_reg;
-  reg  [      SEQ_W-1:0] out_seq_reg;
+  reg  [    INDEX_W-1:0] out_index_reg;
 
   // A flit whose first beat has left is finished even across a link reset.
   wire                   beat0_load = b_second_reg && !link_rst;
@@ -505,10 +507,9 @@ module gsl_link_tx #(
       out_data_reg      <= b_body_reg[`GSL_DATA_W-1:0];
       beat1_reg         <= b_body_reg[`GSL_BODY_W-1:`GSL_DATA_W];
       out_protocol_reg  <= b_protocol_reg;
-      out_replayed_reg  <= b_replayed_reg;
       out_nak_reg       <= b_nak_reg;
       out_init_seen_reg <= b_init_seen_reg;
-      out_seq_reg       <= b_seq_reg;
+      out_index_reg     <= b_seq_reg[INDEX_W-1:0];
     end else if (beat1_pending_reg) begin
       out_data_reg <= {crc, beat1_reg};
     end
@@ -542,7 +543,7 @@ module gsl_link_tx #(
   ) u_send_stamp (
       .clk  (clk),
       .we   (stamp_write),
-      .waddr(out_seq_reg[INDEX_W-1:0]),
+      .waddr(out_index_reg),
       .wdata(now_reg),
       .re   (1'b1),
       .raddr(stamp_addr),
@@ -551,7 +552,7 @@ module gsl_link_tx #(
 
   // The oldest flit must have left once, and its entry must not be written
   // in the cycle it is read. Replays mask the timer until their stamps settle.
-  wire stamp_clash = stamp_write && (out_seq_reg[INDEX_W-1:0] == stamp_addr);
+  wire stamp_clash = stamp_write && (out_index_reg == stamp_addr);
   wire stamp_ok = (wire_newest_reg != acked_reg) && !stamp_clash;
   wire [STAMP_W-1:0] age_ahead = now_reg - stamp + 1'b1;
   wire oldest_same = (stamp_acked_reg == acked_reg) && !ack_advance;
@@ -574,8 +575,8 @@ module gsl_link_tx #(
       stamp_ok_reg    <= 1'b0;
       timer_fire_reg  <= 1'b0;
     end else begin
-      if (stamp_write && !out_replayed_reg) begin
-        wire_newest_reg <= out_seq_reg;
+      if (beat0_load && b_protocol_reg && !b_replayed_reg) begin
+        wire_newest_reg <= b_seq_reg;
       end
       if (launch_replay) begin
         holdoff_reg <= 4'd8;

@@ -10,12 +10,14 @@ from link_env import (
     S_STOP,
     START_LEAD,
     FT_IDLE,
+    FT_INIT,
     FT_PROT,
     LS_ACTIVE,
     LS_INIT,
     SEQ_MOD,
     T_REPLAY,
     Failure,
+    Flit,
     LinkEnv,
     bit,
     random_faults,
@@ -357,4 +359,149 @@ async def test_init(dut):
         side.free_rate = 0.2
     await env.run(1000)
     await env.drain()
+    finish(env, watchdog)
+
+
+@cocotb.test()
+async def test_nak_before_first_beat(dut):
+    """A NAK checked before a launched flit's first beat is ignored, one checked in that cycle replays it."""
+    env, watchdog = await start(dut, 20000, seed=12, delay=12)
+    a, b = env.a, env.b
+    a.load = 1.0
+    a.budget = 9
+    await env.run(100)
+    await env.drain()
+
+    for lead in (1, 2, 3, 0):
+        # A corrupted idle flit from A gets a NAK carrying the ack of A's
+        # newest flit. A's next two flits are granted so that the first one's
+        # first beat is on pcs_tx `lead` cycles after the NAK is checked.
+        plan = {"replayed": []}
+
+        def to_b(flit, cycle):
+            if flit.type == FT_IDLE and "bad" not in plan:
+                plan["bad"] = cycle
+                return "flip0"
+            if flit.type == FT_PROT and flit.replayed:
+                plan["replayed"].append(flit.seq)
+            elif flit.type == FT_PROT and "first" not in plan:
+                plan["first"] = cycle
+            return "ok"
+
+        def to_a(flit, cycle):
+            if flit.nak and "bad" in plan and "check" not in plan:
+                plan["check"] = cycle + 1 + env.ba.delay + LAT_LRX
+                plan["grant"] = plan["check"] + lead - LAT_CAL
+            return "ok"
+
+        env.ab.fault, env.ba.fault = to_b, to_a
+        replays, dups = a.stats["replay_starts"], b.stats["dup"]
+        found = await env.run(600, until=lambda e: "check" in plan)
+        expect(found and env.cycle <= plan["grant"], "no NAK for the corrupted idle flit in time")
+        while env.cycle < plan["grant"]:
+            await env.run(1)
+        a.budget = a.stats["granted"] + 2
+        await env.run(200)
+        env.ab.fault = env.ba.fault = None
+        await env.drain()
+
+        expect(plan["check"] in a.nak_log, f"lead {lead}: the NAK was not checked at {plan['check']}")
+        expect(plan.get("first") == plan["check"] + lead, f"lead {lead}: first beat at {plan.get('first')}")
+        if lead == 0:
+            expect(len(plan["replayed"]) == 2, f"lead 0: replayed {plan['replayed']}, expected both flits")
+            expect(a.stats["replay_starts"] == replays + 1, "lead 0: one replay expected")
+            expect(b.stats["dup"] == dups + 2, "lead 0: two duplicates expected")
+        else:
+            expect(not plan["replayed"], f"lead {lead}: replayed {plan['replayed']} for an ignored NAK")
+            expect(a.stats["replay_starts"] == replays, f"lead {lead}: replay counted")
+            expect(b.stats["dup"] == dups, f"lead {lead}: the peer received a flit twice")
+    finish(env, watchdog)
+
+
+@cocotb.test()
+async def test_link_reset_half_flit(dut):
+    """A link reset between the two beats of a flit on pcs_rx: the first beat leaves with the old link."""
+    env, watchdog = await start(dut, 10000, seed=13, delay=6)
+    a, b = env.a, env.b
+    for side in env.sides():
+        side.load = 0.5
+        side.free_rate = 0.2
+    await env.run(300)
+    b.load = 0.0
+    b.free_rate = 0.0
+    await env.run(100)
+
+    # beat 1 of A's next new flit is lost, and the link reset comes in the
+    # cycle after beat 0 reaches B
+    cut = []
+
+    def fault(flit, cycle):
+        if not cut and flit.type == FT_PROT and not flit.replayed:
+            cut.append(cycle)
+            return "drop1"
+        return "ok"
+
+    def beat0_at_b(e):
+        return bool(cut) and e.cycle > cut[0] + e.ab.delay
+
+    env.ab.fault = fault
+    expect(await env.run(200, until=beat0_at_b), "no flit to cut")
+    expect(b.rx_pending is not None, "B holds no first beat at the link reset")
+    env.ab.fault = None
+    env.link_reset(env.cycle)
+    bad_at_reset = b.stats["bad"]
+
+    # INIT both ways, then traffic from sequence 0
+    await env.run(120)
+    for side in env.sides():
+        expect(side.init_seen and side.stats["init"] > 0, "init flits not exchanged")
+        side.set_state(LS_ACTIVE, env.cycle + 3)
+        side.budget = side.stats["granted"] + 30
+        side.load = 0.5
+    await env.run(200)
+    await env.drain()
+    expect(b.stats["bad"] == bad_at_reset, f"{b.stats['bad'] - bad_at_reset} bad flits after the link reset")
+    expect(b.delivered_msg == 29 and a.delivered_msg == 29, "traffic after the link reset")
+    finish(env, watchdog)
+
+
+@cocotb.test()
+async def test_link_reset_first_beat(dut):
+    """A first beat on pcs_rx in the cycle of a link reset begins a flit of the new link."""
+    env, watchdog = await start(dut, 10000, seed=14, delay=6)
+    a, b = env.a, env.b
+    for side in env.sides():
+        side.load = 0.5
+        side.free_rate = 0.2
+    await env.run(300)
+    for side in env.sides():
+        side.load = 0.0
+        side.free_rate = 0.0
+    await env.run(100)
+
+    # A is reset first and sends init flits. B's link reset comes in the
+    # cycle the first beat of one of them reaches B, and B takes that flit.
+    env.link_reset(env.cycle, sides=(a,))
+
+    def init_beat0_next(e):
+        queue = e.ab.queue
+        return bool(queue) and queue[0][0] == e.cycle and queue[0][2] and Flit(queue[0][1]).type == FT_INIT
+
+    expect(await env.run(100, until=init_beat0_next), "no init flit from A")
+    env.link_reset(env.cycle, sides=(b,))
+    bad_at_reset = b.stats["bad"]
+    await env.run(LAT_LRX + 2)
+    expect(b.init_seen, "the init flit begun in the cycle of the link reset was not taken")
+
+    # INIT both ways, then traffic from sequence 0
+    await env.run(120)
+    for side in env.sides():
+        expect(side.init_seen and side.stats["init"] > 0, "init flits not exchanged")
+        side.set_state(LS_ACTIVE, env.cycle + 3)
+        side.budget = side.stats["granted"] + 30
+        side.load = 0.5
+    await env.run(200)
+    await env.drain()
+    expect(b.stats["bad"] == bad_at_reset, f"{b.stats['bad'] - bad_at_reset} bad flits after the link reset")
+    expect(b.delivered_msg == 29 and a.delivered_msg == 29, "traffic after the link reset")
     finish(env, watchdog)

@@ -152,7 +152,7 @@ class Side:
         self.cu_now = 0
         self.handoff = None
         self.busy = 0
-        self.rx_pending = None  # framing survives a link reset
+        self.rx_pending = None  # first beat waiting for its second
         self.tx_beat0 = None
         self.idle_run = 2
         self.last_hole = 0
@@ -180,6 +180,7 @@ class Side:
             "replay_gaps": 0,
         }
         self.trigger_log = []
+        self.nak_log = []  # cycles of the NAK checks
         self.after_replay = []  # (cycles from the last replayed flit to the next new one, replay length)
         self.run_length = 0
         self.new_epoch(0)
@@ -452,8 +453,11 @@ class Side:
                 del self.last_send[msg]
 
     def sender_nak(self, cycle, ack):
-        newest = self.newest_at(cycle)
-        if newest == self.acked_hist.get(cycle, self.acked_msg) or newest % SEQ_MOD == ack:
+        # A flit is unacknowledged from the cycle its first beat is on pcs_tx,
+        # LAT_LTX cycles after its handoff.
+        self.nak_log.append(cycle)
+        begun = self.newest_at(cycle - LAT_LTX + 1)
+        if begun == self.acked_hist.get(cycle, self.acked_msg) or begun % SEQ_MOD == ack:
             return  # nothing to replay
         if cycle - 1 in self.triggers:
             return  # taken into the replay triggered a cycle earlier
@@ -490,6 +494,15 @@ class Side:
     # RECEIVER REFERENCE
     def receive(self, cycle, beat):
         """Frame the beats on pcs_rx and predict the outputs three cycles after each flit."""
+        if cycle == self.link_rst_cycle:
+            # A first beat in the cycle of a link reset begins a flit of the
+            # new link. Any other beat there leaves with the old link.
+            self.rx_pending = None
+            if beat is None or not beat[2]:
+                return
+        self.frame(cycle, beat)
+
+    def frame(self, cycle, beat):
         if beat is None:
             return
         _, data, sof, err = beat
@@ -763,9 +776,9 @@ class LinkEnv:
         """gsl_mgmt in place: an init flit received sets the seen bit of the flits sent."""
         side.init_seen = 1
 
-    def link_reset(self, cycle):
-        """Link reset of both sides in `cycle`, as gsl_mgmt raises it, then INIT."""
-        for side in self.sides():
+    def link_reset(self, cycle, sides=None):
+        """Link reset in `cycle`, as gsl_mgmt raises it, then INIT. Both sides unless named."""
+        for side in sides or self.sides():
             side.note("link reset")
             side.link_rst_cycle = cycle
             side.set_state(LS_INIT, cycle)

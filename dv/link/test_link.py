@@ -33,6 +33,9 @@ TESTS = [
     "test_credit_unit_crc",
     "test_full_window",
     "test_init",
+    "test_nak_before_first_beat",
+    "test_link_reset_half_flit",
+    "test_link_reset_first_beat",
 ]
 
 

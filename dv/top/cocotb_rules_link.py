@@ -2,22 +2,23 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
 
 import cocotb_time as timebench
 import gsl_codec as codec
 from gsl_env import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_MGT_POISON, ERRC_PEER_RESET, ERRC_REPLAY, R_AGENT,
-    R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
+    R_CNT, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS, R_FIRST_ERR, R_LINK_HOLD,
     R_PEER_CAP0_HI, R_PEER_CAP0_LO, R_PEER_CAP1_HI, R_PEER_CAP1_LO, R_NAK_TIMER, R_REPLAY_TIMER,
-    R_RESP_LIFETIME, R_RETRY_LIMIT, R_STATUS, T_REPLAY,
+    LAT_WRITE, R_RESP_LIFETIME, R_RETRY_LIMIT, R_STATUS, T_REPLAY,
 )
 from gsl_linkmodel import PEER, Beat
 from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_traffic import Traffic
 from cocotb_errors import (
     ERRU_LINK_DOWN, ERRU_RETRY_LIMIT, ERRU_UNEXP_CPL, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, TSYNC_EN, MgtInjector,
-    back_up, before_fault, clear_status, expect_status, keep_sending, setup, traffic_both,
+    back_up, before_fault, clear_status, drive_w, expect_status, full_row, hold_until_taken, keep_sending, set_aw, setup,
+    traffic_both,
 )
 from cocotb_top import cap_vectors
 
@@ -1923,5 +1924,321 @@ async def peer_cap_cleared(dut):
     if got0 != vec0 or got1 & ~3 != vec1:
         env.error(f"a: PEER_CAP {got0:#x} {got1:#x} after the new bring-up, expected {vec0:#x} {vec1:#x} "
                   f"(bits 1:0 of vector 1 free)")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# NAK CHECK AND LINK LOSS MID FLIT
+
+# last beat of a NAK-carrying flit on pcs_rx to the cycle the NAK is checked
+NAK_CHECK = 3
+# first beat of the write's flit, in cycles after the NAK's last beat. At NAK_CHECK or less the flit
+# has begun by the check, and at 14 or less it was scheduled before the NAK arrived.
+NAK_LEADS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 11, 14)
+# cycles with no flit either way before a fault is aimed
+QUIET_CYCLES = 48
+# cycles of pcs_link_up low at both sides, more than the wire delay, so that no beat sent before
+# the loss arrives after it
+LINK_LOW = 32
+
+
+async def start_of(env, side, cycle):
+    """Returns just after the edge that begins the side's cycle, so that what is written then is
+    on the pins in that cycle."""
+    port = env.ports[side]
+    await ReadOnly()
+    if env.now(side) >= cycle:
+        raise AssertionError(f"{side}: cycle {cycle} has begun already, now {env.now(side)}")
+    while env.now(side) < cycle - 1:
+        await RisingEdge(port.clk)
+        await ReadOnly()
+    await RisingEdge(port.clk)
+
+
+async def quiet_link(env, wire, limit=4000):
+    """Nothing outstanding and no flit either way for QUIET_CYCLES cycles."""
+    start = env.now("a")
+    while env.now("a") - start < limit:
+        if any(env.outstanding[side] for side in SIDES):
+            await env.cycles(16)
+            continue
+        sent = [len(wire.tx[side]) for side in SIDES]
+        await env.cycles(QUIET_CYCLES)
+        if sent == [len(wire.tx[side]) for side in SIDES]:
+            return
+    raise AssertionError(f"link not quiet within {limit} cycles")
+
+
+async def write_at(env, side, raddr, cycle, rng):
+    """A 256-byte write with its AW and W beats offered from the cycle on. Returns the handshake
+    cycles of the AW and of the W beats."""
+    await start_of(env, side, cycle)
+    set_aw(env, side, raddr, raddr >> 8 & 0xF)
+    address = cocotb.start_soon(hold_until_taken(env, side, "s_axi_awvalid", "s_axi_awready"))
+    beats = await drive_w(env, side, full_row(rng))
+    return await address, beats
+
+
+def nak_after(wire, side, cycle):
+    """The first good NAK-carrying flit received by the side after the cycle."""
+    return next((record for record in wire.rx[side] if record.cycle > cycle and record.good and record.flit.nak
+                 and record.flit.ftype != codec.FT_INIT), None)
+
+
+async def watch_level(env, side, name, state):
+    port = env.ports[side]
+    while state["run"]:
+        await RisingEdge(port.clk)
+        await ReadOnly()
+        if level(env, side, name):
+            state["high"].append(env.now(side))
+
+
+class IdleFault:
+    """Corrupts the sender's next idle flit once armed."""
+
+    def __init__(self, env, sender):
+        self.env = env
+        self.armed = False
+        self.cycles = []
+        self.event = Event()
+        env.link.corrupt_when(sender, self._select)
+
+    def _select(self, record):
+        if not self.armed or record.flit.ftype != codec.FT_IDLE:
+            return False
+        self.armed = False
+        self.cycles.append(record.cycle)
+        self.event.set()
+        return True
+
+    async def next(self, limit=1000):
+        self.event.clear()
+        self.armed = True
+        if not await wait_or_cycles(self.env, self.event, limit):
+            raise AssertionError(f"no idle flit to corrupt within {limit} cycles")
+        # the flit is taken in the read-only phase of its beat 1
+        await Timer(1, unit="step")
+        return self.cycles[-1]
+
+
+async def wait_or_cycles(env, event, limit):
+    timer = Timer(limit * env.periods["a"], unit="ps")
+    await First(event.wait(), timer)
+    return event.is_set()
+
+
+async def nak_round(env, wire, fault, lead, raddr, reach, taken, rng):
+    """One corrupted idle flit of A and a write whose first flit is aimed lead cycles after B's NAK.
+    Returns the NAK, the write's handshake cycles and its new flits."""
+    await quiet_link(env, wire)
+    await clear_status(env, "a")
+    corrupted = await fault.next()
+    handshake = corrupted + reach + lead - LAT_WRITE
+    address, beats = await write_at(env, "a", raddr, handshake - taken, rng)
+    await env.cycles(T_REPLAY + 48)
+    nak = nak_after(wire, "a", corrupted)
+    flits = [r for r in wire.tx["a"] if r.cycle > beats[-1] and r.flit.ftype == codec.FT_PROT and not r.flit.replayed]
+    return corrupted, nak, address, beats, flits
+
+
+@cocotb.test()
+async def nak_check_at_first_beat(dut):
+    """Idle flits of A corrupted on a quiet link, so that B's NAK, carried by an idle flit, finds no
+    flit of A unacknowledged but a 256-byte write already scheduled. The write's first beat is aimed
+    0 to 14 cycles after the NAK's last beat on pcs_rx. When it is on pcs_tx by the check, three
+    cycles after that beat, its flits are replayed from T_REPLAY after the NAK, and CNT_REPLAY, the
+    REPLAY status bit and err_cor count one replay. Later, the NAK is ignored and nothing is counted.
+    Either way B accepts each flit once and the write completes once."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    rng = random.Random(env.rng.getrandbits(32))
+    fault = IdleFault(env, "a")
+
+    # calibration, with the write sent after the check
+    await quiet_link(env, wire)
+    corrupted = await fault.next()
+    await wait_for(env, lambda: nak_after(wire, "a", corrupted) is not None, 400, "B's NAK")
+    reach = nak_after(wire, "a", corrupted).cycle - corrupted
+    offered = env.now("a") + 8
+    address, beats = await write_at(env, "a", 0xD000, offered, rng)
+    # the write is granted with its last W beat
+    taken = beats[-1] - offered
+    env.log.info(f"a: idle flit corrupted at cycle {corrupted}, B's NAK ends on pcs_rx {reach} cycles later; a "
+                 f"write offered at {offered} is taken with AW at {address} and W at {beats}")
+
+    outcomes = []
+    for index, lead in enumerate(NAK_LEADS):
+        replays = await env.csr_read("a", R_CNT["REPLAY"])
+        pulses = env.pulses["a"]["err_cor"]
+        corrupted, nak, address, beats, flits = await nak_round(env, wire, fault, lead, 0xD100 + index * 0x100,
+                                                                reach, taken, rng)
+        if nak is None or not flits:
+            env.error(f"a: lead {lead}: no NAK after the idle flit corrupted at cycle {corrupted}, or no flit "
+                      f"of the write")
+            continue
+        check = nak.cycle + NAK_CHECK
+        seen = flits[0].cycle - nak.cycle
+        seqs = [r.flit.seq for r in flits]
+        begun = seen <= NAK_CHECK
+        replayed = [r for r in wire.tx["a"] if r.cycle > nak.cycle and r.flit.replayed]
+        env.log.info(f"a: lead {lead}: idle flit corrupted at {corrupted}, NAK (ack {nak.flit.ack}, type "
+                     f"{nak.flit.ftype}) ends on pcs_rx at {nak.cycle}, AW at {address}, W at {beats}, flits "
+                     f"{seqs} begin at {[r.cycle for r in flits]} ({seen} cycles after the NAK), replayed "
+                     f"{[(r.cycle, r.flit.seq) for r in replayed]}")
+
+        # the case: an idle flit's NAK acknowledging everything before the write, granted by the check
+        if nak.flit.ftype != codec.FT_IDLE or seen != lead or beats[-1] > check \
+                or nak.flit.ack != (seqs[0] - 1) % codec.SEQ_MOD:
+            env.error(f"a: lead {lead} missed the case: NAK type {nak.flit.ftype} ack {nak.flit.ack}, write "
+                      f"granted at {beats[-1]}, its first flit {seqs[0]} {seen} cycles after the NAK")
+            continue
+
+        # replay only of a flit begun by the check
+        count = (await env.csr_read("a", R_CNT["REPLAY"]) - replays) % (1 << 32)
+        status = await env.csr_read("a", R_ERR_COR_STATUS)
+        pulsed = env.pulses["a"]["err_cor"] - pulses
+        again = [r.flit.seq for r in replayed]
+        if begun:
+            want = 1, 1 << ERRC_REPLAY, 1
+            if again != seqs or replayed[0].cycle != nak.cycle + T_REPLAY:
+                env.error(f"a: lead {lead}: flits {seqs} begun by the check, replayed "
+                          f"{[(r.cycle, r.flit.seq) for r in replayed]}, expected all of them from cycle "
+                          f"{nak.cycle + T_REPLAY}")
+        else:
+            want = 0, 0, 0
+            if replayed:
+                env.error(f"a: lead {lead}: flits {again} replayed from cycle {replayed[0].cycle} after a NAK "
+                          f"checked at {check}, before flit {seqs[0]} began at {flits[0].cycle}")
+        if (count, status, pulsed) != want:
+            env.error(f"a: lead {lead}: CNT_REPLAY rose by {count}, ERR_COR_STATUS {status:#x}, {pulsed} err_cor "
+                      f"pulses; expected {want[0]}, {want[1]:#x}, {want[2]}")
+
+        # the peer takes each flit once, and drops the replayed copies as duplicates
+        for record in flits:
+            taken_by_b = [r.cycle for r in wire.rx["b"] if r.cycle > nak.cycle and r.accepted
+                          and r.flit.seq == record.flit.seq]
+            if len(taken_by_b) != 1:
+                env.error(f"b: flit {record.flit.seq} accepted at cycles {taken_by_b}, expected once")
+        duplicates = [r.flit.seq for r in wire.rx["b"] if r.cycle > nak.cycle and r.dup]
+        if duplicates != (again if begun else []):
+            env.error(f"b: lead {lead}: duplicates {duplicates} received, replayed {again}")
+        outcomes.append((lead, seen, seqs[0], "replayed" if again else "once"))
+
+    env.log.info(f"a: (lead, cycles seen, first flit, outcome) {outcomes}")
+    await clear_status(env, "a")
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+class LinkCut:
+    """Stands between the link model and pcs_rx of both sides. Once armed, it takes pcs_link_up of
+    both sides low, at one side in the cycle after beat 0 of the next flit it receives, for low
+    cycles. Every beat due while a side's pcs_link_up is low is dropped, beat 1 of that flit first,
+    as by a PCS that has lost lane lock, and after it the PCS starts on a flit boundary."""
+
+    def __init__(self, env, side, low):
+        self.env = env
+        self.side = side
+        self.low = low
+        self.state = None
+        self.beat0 = None
+        self.flit = None
+        self.down = {}
+        self.up = {}
+        self.dropped = 0
+        self.inner = env.link.next_rx
+        env.link.next_rx = self.next_rx
+
+    def arm(self):
+        self.state = "armed"
+
+    def _drop(self, side, time, whole):
+        direction = self.env.link.dirs[PEER[side]]
+        while direction.in_flight and direction.in_flight[0].due <= time:
+            direction.elastic.append(direction.in_flight.popleft())
+        while direction.elastic and (whole or not direction.elastic[0].sof):
+            direction.elastic.popleft()
+            self.dropped += 1
+        if not whole and not direction.elastic:
+            while direction.in_flight and not direction.in_flight[0].sof:
+                direction.in_flight.popleft()
+                self.dropped += 1
+
+    def next_rx(self, side, cycle, time):
+        if self.state is None or side in self.up:
+            return self.inner(side, cycle, time)
+        link = self.env.link
+        if self.state == "armed":
+            beat = self.inner(side, cycle, time)
+            if side == self.side and beat is not None and beat.sof:
+                self.state = "cut"
+                self.beat0 = cycle
+                self.flit = beat.record.flit
+            return beat
+        if side not in self.down:
+            self.down[side] = cycle
+            link.link_up[side] = 0
+        elif cycle >= self.down[side] + self.low:
+            link.link_up[side] = 1
+            self.up[side] = cycle
+            if len(self.up) == len(SIDES):
+                self.state = None
+            self._drop(side, time, whole=False)
+            return self.inner(side, cycle, time)
+        self._drop(side, time, whole=True)
+        return None
+
+
+@cocotb.test()
+async def half_flit_at_link_loss(dut):
+    """Beat 0 of a flit of B on A's pcs_rx in ACTIVE, then pcs_link_up low at both sides for 32
+    cycles from the next cycle, before beat 1. A takes a link reset with LINK_DOWN (masked), the
+    link comes up again, and the first beat A receives after the loss is B's first init flit. The
+    half flit goes with the old link: CNT_CRC_ERR stays 0, BAD_FLIT stays clear, and neither irq
+    nor err_cor rises at A."""
+    env = await setup(dut)
+    wire = await bring_up_checked(env)
+    await traffic_both(env, 20)
+    await quiet_link(env, wire)
+    await env.csr_write("a", R_ERR_UNCOR_MASK, 1 << ERRU_LINK_DOWN)
+    await clear_status(env, "a")
+    crc_before = await env.csr_read("a", R_CNT["CRC_ERR"])
+    resets_before = await env.csr_read("a", R_CNT["LINK_RESET"])
+    pulses = dict(env.pulses["a"])
+    irq = {"high": [], "run": True}
+    watcher = cocotb.start_soon(watch_level(env, "a", "irq", irq))
+
+    marks = before_fault(env)
+    cut = LinkCut(env, "a", LINK_LOW)
+    cut.arm()
+    await wait_for(env, lambda: len(cut.up) == len(SIDES), 1000, "a flit of B to cut")
+    await back_up(env, marks)
+    await env.cycles(200)
+    irq["run"] = False
+    await watcher
+
+    resets = env.link_resets["a"][marks["a"]:]
+    received = [r for r in wire.rx["a"] if r.cycle > cut.up["a"]]
+    env.log.info(f"a: beat 0 of flit type {cut.flit.ftype} at cycle {cut.beat0}, pcs_link_up low at both sides "
+                 f"from {cut.down} to {cut.up}, {cut.dropped} beats dropped, link resets at {resets}, first flit "
+                 f"received after it of type {received[0].flit.ftype if received else None} at "
+                 f"{received[0].cycle if received else None}")
+    if cut.down.get("a") != cut.beat0 + 1 or not resets or not received or received[0].flit.ftype != codec.FT_INIT:
+        env.error("a: the half flit, the link reset or B's init flit as the next flit received were not seen")
+    crc = await env.csr_read("a", R_CNT["CRC_ERR"])
+    if crc != crc_before:
+        env.error(f"a: CNT_CRC_ERR rose by {(crc - crc_before) % (1 << 32)} after a half flit cut by link loss")
+    count = await env.csr_read("a", R_CNT["LINK_RESET"])
+    if count - resets_before != 1:
+        env.error(f"a: CNT_LINK_RESET rose by {count - resets_before}, expected 1")
+    await expect_status(env, "a", cor=0, uncor=1 << ERRU_LINK_DOWN)
+    for name in ("err_cor", "err_uncor"):
+        if env.pulses["a"][name] != pulses[name]:
+            env.error(f"a: {env.pulses['a'][name] - pulses[name]} {name} pulses, expected none")
+    if irq["high"]:
+        env.error(f"a: irq high in {len(irq['high'])} cycles from cycle {irq['high'][0]}, with LINK_DOWN masked")
+    await env.csr_write("a", R_ERR_UNCOR_MASK, 0)
+    await clear_status(env, "a")
     await traffic_both(env, 20)
     await env.finish()

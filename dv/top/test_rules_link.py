@@ -52,6 +52,22 @@ def test_receiver():
     })
 
 
+# NAK CHECK
+
+def test_nak_check():
+    run_cases("nak_check", {
+        "nak_check_at_first_beat": 457,
+    })
+
+
+# LINK LOSS MID FLIT
+
+def test_link_loss_mid_flit():
+    run_cases("link_loss_mid_flit", {
+        "half_flit_at_link_loss": 459,
+    })
+
+
 # BRING-UP AND CREDITS
 
 def test_bring_up_and_credits_1():

@@ -8,6 +8,9 @@ module gsl_link_rx_sva #(
     input wire             link_rst,
     input wire             linked,
     input wire             flit_done,
+    input wire             beat0_take,
+    input wire             beat0_pending,
+    input wire             check_pending,
     input wire             check2_reg,
     input wire             link_fields,
     input wire             header_nak,
@@ -50,7 +53,8 @@ module gsl_link_rx_sva #(
 
   // RESULTS THREE CYCLES AFTER THE LAST BEAT
   check_two_cycles :
-  assert property (@(posedge clk) disable iff (rst) flit_done |-> ##2 check2_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      flit_done && !link_rst ##1 !link_rst |=> check2_reg);
 
   result_for_every_flit :
   assert property (@(posedge clk) disable iff (rst || link_rst)
@@ -114,6 +118,17 @@ module gsl_link_rx_sva #(
   assert property (@(posedge clk) disable iff (rst)
       link_rst |=> expected_reg == 0 && lr_ack_seq == SEQ_LAST && !lr_flit_valid);
 
+  // No beat from before a link reset is framed or reported after it. A first
+  // beat in the cycle of the reset is kept for the new link.
+  wire no_result = !lr_flit_valid && !lr_init_valid && !lr_peer_ack_valid && !lr_bad_flit && !lr_dup;
+
+  reset_clears_framing :
+  assert property (@(posedge clk) disable iff (rst)
+      link_rst |=> beat0_pending == $past(beat0_take) && !check_pending);
+
+  reset_drops_results :
+  assert property (@(posedge clk) disable iff (rst) link_rst |=> no_result [* 3]);
+
   accept_in_sequence :
   assert property (@(posedge clk) disable iff (rst || link_rst)
       accept |-> linked && flit_seq == restart_next);
@@ -128,6 +143,9 @@ bind gsl_link_rx gsl_link_rx_sva #(
     .link_rst         (link_rst),
     .linked           (linked),
     .flit_done        (flit_done),
+    .beat0_take       (beat0_take),
+    .beat0_pending    (beat0_pending_reg),
+    .check_pending    (check1_reg || check2_reg || (frame_bad_reg != 2'b00)),
     .check2_reg       (check2_reg),
     .link_fields      (link_fields),
     .header_nak       (header[`GSL_FH_NAK]),

@@ -9,7 +9,8 @@ module gsl_link_tx_cov (
     input logic [`GSL_SEQ_W-1:0] replay_seq,
     input logic                  replay_index_zero,
     input logic                  replay_run_reg,
-    input logic                  lr_peer_nak
+    input logic                  lr_peer_nak,
+    input logic                  nak_unsent
 );
 
   // A read after the first one of a replay
@@ -26,6 +27,10 @@ module gsl_link_tx_cov (
   c_nak_during_replay :
   cover property (@(posedge clk) disable iff (rst || link_rst) lr_peer_nak && replay_run_reg);
 
+  // NAK IGNORED BEFORE A FIRST BEAT
+  c_nak_before_first_beat :
+  cover property (@(posedge clk) disable iff (rst || link_rst) lr_peer_nak && nak_unsent);
+
 endmodule
 
 // Checkers with cover properties take no parameters, so that their names in
@@ -39,5 +44,6 @@ bind gsl_link_tx gsl_link_tx_cov u_link_tx_cov (
     .replay_seq       (replay_seq),
     .replay_index_zero(replay_seq[INDEX_W-1:0] == {INDEX_W{1'b0}}),
     .replay_run_reg   (replay_run_reg),
-    .lr_peer_nak      (lr_peer_nak)
+    .lr_peer_nak      (lr_peer_nak),
+    .nak_unsent       ((sent_acked || sent_acking) && !acked_all)
 );

@@ -26,6 +26,7 @@ module gsl_link_tx_sva #(
     input wire                   launch_new,
     input wire                   launch_replay,
     input wire                   trigger,
+    input wire                   timer_fire,
     input wire                   start_now,
     input wire                   start_flits,
     input wire [      SEQ_W-1:0] acked_reg,
@@ -102,17 +103,6 @@ module gsl_link_tx_sva #(
   retry_limit_on_replay :
   assert property (@(posedge clk) disable iff (rst) lt_retry_limit |-> lt_replay_start);
 
-  // A NAK that leaves a flit unacknowledged puts the first replayed beat on
-  // pcs_tx T_REPLAY cycles after the NAK-carrying flit, unless every flit is
-  // acknowledged when the replay buffer is read.
-  wire acked_all = (newest_reg == acked_reg);
-  wire nak_counts = linked && lr_peer_nak && !acked_all &&
-      !(lr_peer_ack_valid && (lr_peer_ack == newest_reg));
-
-  nak_to_replayed_beat :
-  assert property (@(posedge clk) disable iff (rst || link_rst)
-      nak_counts ##NAK_TO_READ !acked_all |-> ##LAT_LTX tx_replayed);
-
   // REPLAY ORDER
   // New flits leave in sequence, and a replay runs upward from the oldest
   // unacknowledged flit.
@@ -144,6 +134,26 @@ module gsl_link_tx_sva #(
   assert property (@(posedge clk) disable iff (rst || link_rst) tx_replayed && !$past(
       start_flits, LAT_LTX
   ) |-> tx_seq == replay_next_seq);
+
+  // NAK CHECK
+  // A flit is unacknowledged from the cycle its first beat is on pcs_tx. A
+  // NAK that leaves one unacknowledged puts the first replayed beat on pcs_tx
+  // T_REPLAY cycles after the NAK-carrying flit, unless every flit scheduled
+  // is acknowledged when the replay buffer is read. Any other NAK starts no
+  // replay.
+  wire [SEQ_W-1:0] sent_newest = (tx_protocol && !pcs_tx_replayed) ? tx_seq : new_next_seq - 1'b1;
+  wire sent_acked = (sent_newest == acked_reg);
+  wire nak_counts = linked && lr_peer_nak && !sent_acked &&
+      !(lr_peer_ack_valid && (lr_peer_ack == sent_newest));
+  wire acked_all = (newest_reg == acked_reg);
+
+  nak_to_replayed_beat :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      nak_counts ##NAK_TO_READ !acked_all |-> ##LAT_LTX tx_replayed);
+
+  nak_ignored :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+      lr_peer_nak && !nak_counts && !timer_fire |-> !trigger);
 
   // RESTART AFTER A LINK RESET
   // Only the flit whose first beat is on pcs_tx finishes, and every replayed
@@ -315,6 +325,7 @@ bind gsl_link_tx gsl_link_tx_sva #(
     .launch_new       (launch_new),
     .launch_replay    (launch_replay),
     .trigger          (trigger),
+    .timer_fire       (timer_fire_reg),
     .start_now        (start_now),
     .start_flits      (start_flits),
     .acked_reg        (acked_reg),

@@ -463,7 +463,7 @@ module link_pair #(
     end
   endgenerate
 
-  // new flits past the packer and not yet counted on the wire
+  // new flits with a first beat on pcs_tx, in stage B and in stage A
   wire [SEQ_W-1:0] new_out = tx_protocol && !tx_replayed;
   wire [SEQ_W-1:0] new_b = (u_tx.b_valid_reg || u_tx.b_second_reg) && u_tx.b_protocol_reg &&
       !u_tx.b_replayed_reg;
@@ -515,13 +515,13 @@ module link_pair #(
         assert ((issued_reg - u_tx.replay_seq_reg + 1'b1) == u_tx.replay_left_reg);
       end
 
-      assert (wire_new_reg == u_tx.wire_newest_reg + 1'b1);
-      assert (issued_reg == u_tx.wire_newest_reg + new_out + new_b + new_a);
+      assert (wire_new_reg + new_out == u_tx.wire_newest_reg + 1'b1);
+      assert (issued_reg == u_tx.wire_newest_reg + new_b + new_a);
       if (new_b) begin
-        assert (u_tx.b_body_reg[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out);
+        assert (u_tx.b_body_reg[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1);
       end
       if (new_a) begin
-        assert (a_body[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_out + new_b);
+        assert (a_body[4+:SEQ_W] == u_tx.wire_newest_reg + 1'b1 + new_b);
       end
 
       if (u_tx.a_valid_reg && (a_body[1:0] == `GSL_FT_PROT)) begin
@@ -936,12 +936,14 @@ module link_pair #(
 
 `ifdef CHECK_REPLAY_TIME
   // REPLAY START
-  // A NAK that leaves a flit unacknowledged starts a replay whose first beat
-  // leaves NAK_TO_BEAT cycles later, unless every flit is acknowledged when
-  // the replay buffer is read.
+  // A flit is unacknowledged from the cycle its first beat is on pcs_tx. A
+  // NAK that leaves one unacknowledged starts a replay whose first beat
+  // leaves NAK_TO_BEAT cycles later, unless every flit scheduled is
+  // acknowledged when the replay buffer is read. Any other NAK starts none.
   reg [NAK_TO_BEAT-1:0] nak_line_reg;  // bit i: NAK i + 1 cycles ago
 
-  wire nak_counts = rv_nak && (issued_reg != lt_acked_seq) && (rv_ack != issued_reg);
+  wire [SEQ_W-1:0] sent_newest = (tx_protocol && !tx_replayed) ? tx_seq : wire_new_reg - 1'b1;
+  wire nak_counts = rv_nak && (sent_newest != lt_acked_seq) && (rv_ack != sent_newest);
   wire flits_left = (issued_reg != lt_acked_seq);
 
   always @(posedge clk) begin
@@ -956,6 +958,9 @@ module link_pair #(
   always @(*) begin
     if (started && nak_line_reg[NAK_TO_BEAT-1]) begin
       assert (tx_replayed);
+    end
+    if (started && rv_nak && !nak_counts && !u_tx.timer_fire_reg) begin
+      assert (!u_tx.trigger);
     end
   end
 `endif

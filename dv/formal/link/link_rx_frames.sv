@@ -7,7 +7,8 @@ module link_rx_frames #(
     input wire        in_valid,
     input wire        in_sof,
     input wire        in_err,
-    input wire [31:0] in_word    // header in a first beat, check field in a second
+    input wire [31:0] in_word,   // header in a first beat, check field in a second
+    input wire        link_reset
 );
 
   localparam CHECK_LO = `GSL_DATA_W - 32;
@@ -45,7 +46,7 @@ module link_rx_frames #(
   ) u_rx (
       .clk              (clk),
       .rst              (rst),
-      .link_rst         (1'b0),
+      .link_rst         (link_reset),
       .ls_state         (`GSL_LS_ACTIVE),
       .pcs_rx_valid     (in_valid),
       .pcs_rx_sof       (in_sof),
@@ -78,7 +79,9 @@ module link_rx_frames #(
   // A flit is a first beat and the next beat. It is good when neither beat
   // has pcs_rx_err, its check field equals its header, and the header has a
   // defined type and zero bits 31:28. A second beat without a first one, and
-  // a first beat that another first beat follows, are bad flits.
+  // a first beat that another first beat follows, are bad flits. A link
+  // reset drops every flit not yet reported and any beat in its own cycle
+  // other than a first beat, which begins a flit of the new link.
   reg pending_reg;
   reg [31:0] header_reg;
   reg header_err_reg;
@@ -94,6 +97,8 @@ module link_rx_frames #(
       pending_reg <= 1'b0;
     end else if (in_valid) begin
       pending_reg <= in_sof;
+    end else if (link_reset) begin
+      pending_reg <= 1'b0;
     end
     if (in_valid && in_sof) begin
       header_reg     <= in_word;
@@ -107,7 +112,7 @@ module link_rx_frames #(
   reg [SEQ_W-1:0] ack_line_reg[0:2];
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || link_reset) begin
       fields_line_reg <= 3'd0;
       bad_line_reg    <= 3'd0;
     end else begin

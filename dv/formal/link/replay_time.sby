@@ -1,4 +1,4 @@
-# seconds 110
+# seconds 220
 [options]
 timeout 600
 mode prove

@@ -426,8 +426,6 @@ Targets missed and checks not yet in place:
   - The cocotb runner selects a case by the end of its name, so in a group a
     case whose name ends with another's would run as well (none does). A
     group fails when a named case did not run, not when an extra one did.
-- `gsl_link_rx` keeps a lone first beat across a link reset, so the first
-  beat of the new link counts one bad flit in INIT.
 - Coverage. Three branch arms of `gsl_mgmt` are never taken: a capability answer for index 0 or 1 marked empty, which only a peer other than `gsl_top` sends, and the DOWN hold count saturating, which needs `LINK_HOLD` at 0xFFFF and 65,535 cycles in DOWN. Coverage about doubles the compile time of each
   test build.
 - Cover points. A GRANT in a continuation slot cannot happen (GRANT is sent
