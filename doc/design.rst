@@ -659,7 +659,13 @@ Stamp points:
   queue of ``gsl_xfr_rx``, eight cycles after the last beat of its flit. The
   time is taken there and moved back by eight increments (``t2`` at the
   root, ``t4`` at the endpoint). The stamp is taken at the queue input
-  because a message can wait in the queue.
+  because a message can wait in the queue. Every stamp waits in a queue of
+  ``MGT_DEPTH`` stamps beside its message. ``gsl_time`` drops the head one
+  cycle after ``gsl_mgmt`` pops a non-replayed time-sync message
+  (``mg_mgt_pop`` with the type and replayed bit of the MGT head), poisoned
+  or not and in any link state. When the root or the endpoint accepts the
+  message in that cycle, the head is copied for the ALU, so a later message
+  on the path never changes a stamp in use.
 
 The offset, the rate window sum and the new increment are worked out by a
 32-bit ALU that does one limb per cycle, with operand multiplexers in front

@@ -3291,6 +3291,24 @@ minutes of simulation, so it is skipped unless ``GSL_LONG=1`` is set. The
 top-level time tests that follow the specification alone are separate
 (``dv/top/test_time.py``).
 
+``test_tsync.py::test_second_message`` puts a second time-sync message on the
+receive path two cycles behind the first, with reads flowing both ways so
+that the flits leave back to back. At A a ``TSYNC_REQ`` is written into a
+flit of B and a second one only into the flit two cycles later. Pairs are
+tried until two have landed that way (16 tries at most), and every answer
+must carry ``t2`` equal to A's timebase at its own request's last beat,
+while the second request of such a pair must go unanswered. At B a ``TSYNC_REQ`` is written
+only into the flit of A two cycles after a ``TSYNC_RSP``, in a run of
+exchanges at K = 10 until three responses have been followed that way (30
+exchanges at most). Every ``TSYNC_OFFSET`` must equal the offset worked out
+from B's timebase at the pins of the exchange's own flits.
+
+The bound checker ``gsl_time_sva`` counts the receive stamps held and runs
+with every test of the pair. A stamp is pushed only with room for it
+(``a_stamp_room``), the head is dropped only while a stamp is held
+(``a_stamp_held``), and every time-sync message handed to ``gsl_time``
+comes with its stamp at the head (``a_message_stamped``).
+
 ``test_time.py::test_tsync_nak_scheduled`` sets up the case of DR-03 on
 purpose: a NAK reaches a side while its time-sync flit is in the calendar.
 The side under test sends 256-byte writes, the peer acknowledges every flit
@@ -3353,7 +3371,7 @@ with a link, each exchange is followed through the sync model as in
 ``test_time.py``, so the stamps, the number, the offset, the step 44 cycles
 after the response, the increment before and after and ``tb_locked`` are
 compared exactly. The table gives the CPU seconds of one run with two pytest
-workers on the shared machine (176 seconds in all, 121 seconds of
+workers on the shared machine (87 seconds in all, 49 seconds of
 wall time).
 
 .. list-table::
@@ -3368,7 +3386,7 @@ wall time).
        adds exactly the written value in every cycle, ``TSYNC_INCR`` reads
        it, and each register write changes the step once, from the old
        value straight to the new one
-     - 2.7
+     - 1.2
    * - ``incr_written_mid_exchange``
      - ``TB_INCR_FRAC`` changed at the locked endpoint with its request on
        the wire, in the middle of a rate window. ``TSYNC_INCR`` reads the
@@ -3376,7 +3394,7 @@ wall time).
        of it. Then the root's ``TB_INCR_FRAC`` is changed with a request on
        the wire: the root adds the new value in every cycle while it
        answers, and ``t2`` and ``t3`` still equal its timebase at the pins
-     - 11.6
+     - 5.6
    * - ``link_reset_before_step``
      - a link reset of the endpoint written after the last beat of a
        response, so that it lands 5, 24 and 43 cycles after the beat. The
@@ -3384,7 +3402,7 @@ wall time).
        beat or add its increment throughout, ``tb_locked`` falls,
        ``TSYNC_INCR`` is kept, and the first request after it is number 1.
        The exchange was dropped at 5 and 24 cycles and applied at 43
-     - 29.3
+     - 12.2
    * - ``link_reset_mid_turnaround``
      - a link reset of the root a few cycles after a request reaches it,
        before its answer can leave, and then one of the endpoint with the
@@ -3392,7 +3410,7 @@ wall time).
        reset and adds its increment in every cycle. The endpoint, in
        ``DOWN`` when the response arrives, never steps. Each time
        ``tb_locked`` falls and the next request is number 1
-     - 21.6
+     - 8.7
    * - ``window_loss_positions``
      - one flit lost by corruption at four points of the rate windows: the
        response of the second exchange after the start (the last of the
@@ -3401,27 +3419,27 @@ wall time).
        exchange that would open the next window. Every later exchange gives
        the model's increment, and B locks again with the counters equal to
        the model's
-     - 19.5
+     - 7.2
    * - ``root_role_both_or_neither``
      - ``TSYNC_CFG.EN`` set on both sides with neither side root (the link
        was in ``BOOT`` when read), then with both root (in ``DOWN``). No
        time-sync message is sent, ``tb_locked``, ``STATUS.TB_LOCKED`` and
        ``TSYNC_STATUS`` bits 9:8 stay clear, and each timebase adds its own
        increment in every cycle
-     - 9.0
+     - 3.2
    * - ``first_request_at_start``
      - starts made by setting ``TSYNC_CFG.EN`` and by clearing
        ``CTRL.ROOT`` on a quiet link, twice each. The first request's first
        beat must follow the end of the register write by 14 to 18 cycles:
        the calendar's 14, up to two cycles for the write to take effect and
        one flit already placed. It came 17 cycles after every write
-     - 7.7
+     - 3.0
    * - ``tb_frac_read_across_step``
      - ``TB_FRAC``, ``TB_NS_LO`` and ``TB_NS_HI`` read at the endpoint
        throughout the 72 cycles after three responses, so that reads fall
        on the cycle of the step. Every time read equals the pins in one
        cycle of the ``TB_FRAC`` access
-     - 9.7
+     - 4.1
    * - ``rate_window_j_edges`` (J = 0 and 7)
      - K = 7 over an 8-cycle wire, 2^K just above the round trip, through
        both start-up windows and into the next. At J = 7 the start-up
@@ -3431,20 +3449,38 @@ wall time).
        agreement check is off in this case, since the specification states
        it only at K = 14 and J = 3, and at J = 0 the rate overshoots after
        a slip
-     - 9.8 and 34.5
+     - 4.5 and 16.4
+   * - ``tsync_requests_back_to_back``
+     - K = 8 over an 8-cycle wire and writes from the endpoint every four
+       cycles, so that its requests share flits with write data. A second
+       ``TSYNC_REQ``, numbered one more, is written into the endpoint's flit
+       that follows one with its own request back to back, three times, and
+       the ``MGT`` credit that the root frees for it is kept from the
+       endpoint. The root drops it and counts it in ``CNT_TSYNC_STALE``, and
+       the response to the first request carries ``t2`` at the last beat of
+       that request's own flit. The agreement check is off, since the wire is
+       shorter than the specified delays
+     - 6.8
+   * - ``tsync_message_after_response``
+     - as above with the writes from the root, and a ``TSYNC_REQ`` written
+       into the root's flit that follows one with its ``TSYNC_RSP``. The
+       endpoint counts the request in ``CNT_TSYNC_STALE``, and each exchange
+       steps the timebase exactly as the model predicts from ``t4`` of the
+       response's flit
+     - 5.8
    * - ``lock_offset_edges``
      - both clocks on one period and in phase, so that ``t4`` is known when
        the root's flit leaves. Responses rewritten to give offsets of
        exactly the increment, one 2^-32 ns less, and the same negative. One
        2^-32 ns inside the increment the lock holds. At the increment it
        falls and ``CNT_TSYNC_UNLOCK`` counts one
-     - 9.4
+     - 3.9
    * - ``lock_run_across_loss``
      - the lock cleared by a response with ``t2`` 20 ns late, then one good
        exchange, one lost by a corrupted response and two more good ones.
        ``tb_locked`` is clear after the first of these and set after the
        second, so the loss neither ends the run of three nor counts in it
-     - 11.6
+     - 4.6
 
 Every case passed in the last run.
 
@@ -3485,11 +3521,13 @@ shares.
      - ``tsync_number_wrap``, ``timebase_kept_across_link_reset``,
        ``rst_one_side``, ``link_reset_before_step``
    * - ``t1`` to ``t4`` at the pins named
-     - every time test, ``dv/time``
+     - every time test, ``dv/time``, ``tsync_requests_back_to_back`` and
+       ``tsync_message_after_response`` (a second time-sync message in the
+       next flit)
    * - the root answers with the request's number and never moves its own
        time, a busy root drops the request
      - every time test, ``tsync_stale``, ``incr_written_mid_exchange``,
-       ``link_reset_mid_turnaround``
+       ``link_reset_mid_turnaround``, ``tsync_requests_back_to_back``
    * - the offset, rounded down, and its step 44 cycles after the response
      - every time test, ``lock_offset_edges`` (exact offsets of either sign)
    * - rate windows, a window whose closing exchange is lost closes

@@ -1,6 +1,8 @@
 // Shared timebase with four-timestamp offset and rate correction.
 `include "gsl_defs.vh"
-module gsl_time (
+module gsl_time #(
+    parameter MGT_DEPTH = 4
+) (
     input  wire                      clk,
     input  wire                      rst,
     input  wire                      link_rst,
@@ -23,6 +25,9 @@ module gsl_time (
     input  wire                      xt_stamp_sent,
     output wire [     `GSL_TB_W-1:0] tm_tx_time,
     input  wire                      xr_tsync_push,
+    input  wire                      mg_mgt_pop,
+    input  wire [   `GSL_UNIT_W-1:0] xr_mgt_hdr,
+    input  wire                      xr_mgt_replayed,
     // TIMEBASE
     output wire [  `GSL_TB_NS_W-1:0] tb_ns,
     output wire [`GSL_TB_FRAC_W-1:0] tb_frac,
@@ -113,16 +118,40 @@ module gsl_time (
       .time_lead(tm_tx_time)
   );
 
-  // RECEIVE STAMP
-  // Taken when the message enters the MGT queue, eight cycles after the last
-  // beat of its flit, and moved back by eight increments in the ALU.
+  // RECEIVE STAMPS
+  // Every time-sync message in the MGT queue has its own stamp, taken as it
+  // enters the queue eight cycles after the last beat of its flit and moved
+  // back by eight increments in the ALU. The stamp queue follows the MGT queue
+  // and drops its head one cycle after the pop, when the message is offered here.
+  // A push in that cycle can land in the slot of the head being dropped, which
+  // is safe because the head is copied at the same edge.
+  localparam SAW = (MGT_DEPTH > 1) ? $clog2(MGT_DEPTH) : 1;
+
+  reg [TW-1:0] stamp_reg[0:MGT_DEPTH-1];
+  reg [SAW-1:0] stamp_write_reg;
+  reg [SAW-1:0] stamp_read_reg;
+  reg stamp_pop_reg;
   reg [TW-1:0] rx_raw_reg;
+  wire [7:0] pop_type = xr_mgt_hdr[`GSL_MH_TYPE];
+  wire stamp_pop = mg_mgt_pop && !xr_mgt_replayed &&
+      ((pop_type == `GSL_MT_TSYNC_REQ) || (pop_type == `GSL_MT_TSYNC_RSP));
+  wire [TW-1:0] stamp_head = stamp_reg[stamp_read_reg];
 
   always @(posedge clk) begin
-    if (rst) begin
-      rx_raw_reg <= {TW{1'b0}};
-    end else if (xr_tsync_push) begin
-      rx_raw_reg <= time_now;
+    if (rst || link_rst) begin
+      stamp_write_reg <= {SAW{1'b0}};
+      stamp_read_reg  <= {SAW{1'b0}};
+      stamp_pop_reg   <= 1'b0;
+    end else begin
+      stamp_write_reg <= stamp_write_reg + {{(SAW - 1) {1'b0}}, xr_tsync_push};
+      stamp_read_reg  <= stamp_read_reg + {{(SAW - 1) {1'b0}}, stamp_pop_reg};
+      stamp_pop_reg   <= stamp_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xr_tsync_push) begin
+      stamp_reg[stamp_write_reg] <= time_now;
     end
   end
 
@@ -386,6 +415,9 @@ module gsl_time (
         limb_reg   <= 2'd0;
         number_reg <= rx_number;
       end
+      if (take_rsp || take_req) begin
+        rx_raw_reg <= stamp_head;
+      end
 
       // ALU sequence
       if (busy_reg) begin
@@ -481,7 +513,7 @@ module gsl_time (
 
   wire unused_time = &{
     1'b0, new_incr_reg[TW-1:IW], offset[15:0], interval_shift[5], mg_tsync_hdr[63:24],
-    mg_tsync_hdr[15:12], mg_tsync_hdr[3:0]
+    mg_tsync_hdr[15:12], mg_tsync_hdr[3:0], xr_mgt_hdr[63:12], xr_mgt_hdr[3:0]
   };
 
 endmodule

@@ -467,7 +467,9 @@ module gsl_top #(
   wire                       tm_ev_stale;
   wire                       tm_ev_unlock;
 
-  gsl_time u_time (
+  gsl_time #(
+      .MGT_DEPTH(MGT_DEPTH)
+  ) u_time (
       .clk             (clk),
       .rst             (rst),
       .link_rst        (link_rst),
@@ -487,6 +489,9 @@ module gsl_top #(
       .xt_stamp_sent   (xt_stamp_sent),
       .tm_tx_time      (tm_tx_time),
       .xr_tsync_push   (xr_tsync_push),
+      .mg_mgt_pop      (mg_mgt_pop),
+      .xr_mgt_hdr      (xr_mgt_hdr),
+      .xr_mgt_replayed (xr_mgt_replayed),
       .tb_ns           (tb_ns),
       .tb_frac         (tb_frac),
       .tm_locked       (tm_locked),

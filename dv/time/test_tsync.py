@@ -42,3 +42,16 @@ def test_agreement(delay, ppm, k):
         extra_env={"TSYNC_DELAY": str(delay), "TSYNC_PPM": str(ppm), "TSYNC_K": str(k),
                    "GSL_LAYOUT": "1"},
     )
+
+
+def test_second_message():
+    gsl_runner.run(
+        "top_layout1",
+        "tb_pair",
+        SOURCES + gsl_runner.sva_sources(),
+        "cocotb_tsync",
+        testcase="second_message",
+        parameters={"COHERENT": 0, "LAYOUT": 1},
+        test_dir=gsl_runner.BUILD / "top_layout1" / "run_tsync_second",
+        extra_env={"GSL_LAYOUT": "1"},
+    )

@@ -9,7 +9,7 @@ from cocotb_time import (
     AGENT, CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, ENDPOINT, INCREMENT, PERIOD, R_AGENT, R_CNT_TSYNC, R_CTRL,
     R_STATUS, R_TB_INCR_FRAC, R_TB_INCR_NS, R_TSYNC_CFG, R_TSYNC_STATUS, ROOT, STEP_LATENCY, STEP_WINDOW, TimeBench,
     R_LINK_HOLD, OneShot, carries, counter, expect_no_link_reset, locked_falls, now_ps, rewrite_response, setup,
-    TSYNC_EN, tsync_config,
+    TSYNC_EN, tsync_config, PEER, TRAFFIC_SLACK, WriteTraffic, open_window,
 )
 
 R_TSYNC_INCR_NS = 0x0BC
@@ -725,4 +725,234 @@ async def root_role_both_or_neither(dut):
         for side in SIDES:
             await bench.csr_write(side, R_CTRL, 0)
         await Timer(200 * PERIOD, unit="ps")
+    bench.finish()
+
+
+# BACK-TO-BACK TIME-SYNC MESSAGES
+
+# A write from the sender every four cycles: a write's header shares a flit with the time-sync
+# message, and its last data units leave room in the next flit.
+WRITE_SPACING = 4
+BACK_TO_BACK_HITS = 3
+BACK_TO_BACK_EXCHANGES = 16
+
+
+class CreditHider:
+    """Keeps from the other side the MGT credits that the receiver frees for extra messages
+    written into the wire, so that no credit unit returns more than was taken."""
+
+    def __init__(self, bench, receiver):
+        self.injected = 0
+        self.seen = 0
+        self.base = None
+        self.shown = 0
+        self.changed = 0
+        bench.link.mutate[receiver] = self
+
+    def __call__(self, record):
+        flit = record.flit
+        if flit.ftype == codec.FT_INIT:
+            # counts start again from zero
+            self.injected = self.seen = self.shown = 0
+            self.base = None
+            return None
+        if not flit.cu:
+            return None
+        counts = codec.unpack_credit_unit(flit.units[0])
+        if self.base is None:
+            if not self.injected:
+                self.seen = counts["mgt"]
+                return None
+            self.base = self.seen
+        freed = (counts["mgt"] - self.base) % codec.SEQ_MOD
+        self.shown = max(self.shown, freed - self.injected)
+        shown = (self.base + self.shown) % codec.SEQ_MOD
+        if shown == counts["mgt"]:
+            return None
+        counts["mgt"] = shown
+        units = list(flit.units)
+        units[0] = codec.pack_credit_unit(counts)
+        self.changed += 1
+        return codec.Flit(ftype=flit.ftype, seq=flit.seq, ack=flit.ack, nak=flit.nak, replayed=flit.replayed,
+                          units=units, high=flit.high)
+
+
+class FollowUp:
+    """Once armed, writes an extra time-sync message into the sender's protocol flit that follows,
+    back to back, a flit carrying the sender's own message of type first. The extra message goes
+    after the last message ending in that flit, and its number is the first one's plus step."""
+
+    def __init__(self, bench, sender, first, extra, step, hider):
+        self.bench = bench
+        self.sender = sender
+        self.first = first
+        self.extra = extra
+        self.step = step
+        self.hider = hider
+        self.period = bench.periods[sender]
+        self.armed = False
+        self.previous = None
+        self.hits = []                      # (flit with the first message, its number, flit with the extra)
+        self.misses = 0
+        bench.link.mutate[sender] = self
+
+    def __call__(self, record):
+        flit = record.flit
+        previous, self.previous = self.previous, None
+        if flit.ftype != codec.FT_PROT or flit.replayed:
+            return None
+        if self.armed:
+            for message, header in record.tsync:
+                if message["mtype"] == self.first and header is record:
+                    self.previous = (record, message["index"])
+        if previous is None:
+            return None
+        before, number = previous
+        parser = self.bench.link.parser[self.sender]
+        follows = flit.seq == (before.flit.seq + 1) % codec.SEQ_MOD and record.time - before.time == 2 * self.period
+        free = None if parser.open or parser.last_end is None else parser.last_end + 1
+        taken = any(op in (codec.OP_MGT, codec.OP_GRANT) for _, op, _ in parser.started)
+        if not follows or free is None or free >= codec.UNITS or taken:
+            self.misses += 1
+            return None
+        units = list(flit.units)
+        units[free] = codec.encode_mgt(self.extra, index=(number + self.step) % 256)[0]
+        self.hits.append((before, number, record))
+        self.hider.injected += 1
+        self.armed = len(self.hits) < BACK_TO_BACK_HITS
+        return codec.Flit(ftype=flit.ftype, seq=flit.seq, ack=flit.ack, nak=flit.nak, replayed=flit.replayed,
+                          units=units, high=flit.high)
+
+
+async def spaced_writes(bench, traffic, stop):
+    period = bench.periods[traffic.side]
+    peer = AGENT[PEER[traffic.side]]
+    operations = []
+    while not stop["done"]:
+        address = peer << 54 | traffic.rng.randrange(0x1000) << 8
+        operations.append(traffic.master.init_write(address, traffic.rng.randbytes(256)))
+        traffic.sent += 1
+        await Timer(WRITE_SPACING * period, unit="ps")
+    for operation in operations:
+        await operation.wait()
+        traffic._check(operation)
+
+
+async def back_to_back(dut, sender, first, extra, step, listeners=()):
+    """Runs exchanges with writes from the sender until the extra message has followed its own
+    message of type first in the next flit BACK_TO_BACK_HITS times. listeners are pairs of an rx
+    and a tx listener of the link."""
+    bench = await setup(dut)
+    # the agreement figure is specified over longer wires than this one
+    bench.compare.judging = False
+    for on_rx, on_tx in listeners:
+        bench.link.rx_listeners.append(on_rx)
+        bench.link.tx_listeners.append(on_tx)
+    for side in SIDES:
+        await open_window(bench, side)
+    traffic = {side: WriteTraffic(bench, side) for side in SIDES}
+    bench.watch.slack = TRAFFIC_SLACK
+    await bench.bring_up()
+    hider = CreditHider(bench, PEER[sender])
+    follow = FollowUp(bench, sender, first, extra, step, hider)
+    stale = {side: await bench.csr_read(side, R_CNT_TSYNC["stale"]) for side in SIDES}
+    stop = {"done": False}
+    task = cocotb.start_soon(spaced_writes(bench, traffic[sender], stop))
+    follow.armed = True
+    start = bench.done()
+    while len(follow.hits) < BACK_TO_BACK_HITS and bench.done() - start < BACK_TO_BACK_EXCHANGES:
+        await bench.until_done(bench.done() + 1, "back-to-back time-sync messages")
+    follow.armed = False
+    await bench.until_done(bench.done() + 1, "the exchange after the last extra message")
+    stop["done"] = True
+    await task
+    await Timer((STEP_WINDOW + 8) * PERIOD, unit="ps")
+    flow = traffic[sender]
+    bench.log.info(f"{sender}: {flow.sent} writes, {flow.okay} OKAY; extra messages after {len(follow.hits)} of "
+                   f"{bench.done() - start} exchanges, {follow.misses} misses, {hider.changed} credit units "
+                   f"rewritten")
+    if flow.bad or flow.okay != flow.sent:
+        bench.error(f"{sender}: {flow.sent} writes, {flow.okay} OKAY, other responses {flow.bad}")
+    if len(follow.hits) < BACK_TO_BACK_HITS:
+        bench.error(f"{sender}: the extra message followed in the next flit only {len(follow.hits)} times in "
+                    f"{BACK_TO_BACK_EXCHANGES} exchanges")
+    return bench, follow, stale
+
+
+@cocotb.test()
+async def tsync_requests_back_to_back(dut):
+    """Writes from the endpoint every four cycles, and a second TSYNC_REQ, numbered one more,
+    written into the endpoint's flit that follows a flit with its own TSYNC_REQ back to back.
+    The root drops the second request and counts it in CNT_TSYNC_STALE, and the response to
+    the first carries t2 = the root's time at the last beat of the first request's flit."""
+    arrivals = {}
+    responses = []
+    requests = []
+
+    def on_rx(side, record, accepted, time, tb):
+        if side == ROOT and tb is not None and carries(record, codec.MT_TSYNC_REQ):
+            arrivals[id(record)] = (time, tb)
+
+    def on_tx(record):
+        if record.side == ROOT and carries(record, codec.MT_TSYNC_RSP):
+            number, t2, _ = response_times(record)
+            responses.append((record.time, number, t2))
+        elif record.side == ENDPOINT and not record.flit.replayed:
+            for message, header in record.tsync:
+                if message["mtype"] == codec.MT_TSYNC_REQ and header is record:
+                    requests.append((record.time, message["index"]))
+
+    bench, follow, stale = await back_to_back(dut, ENDPOINT, codec.MT_TSYNC_REQ, codec.MT_TSYNC_REQ, 1,
+                                              listeners=[(on_rx, on_tx)])
+    for before, number, after in follow.hits:
+        second = (number + 1) % 256
+        time, tb = arrivals.get(id(before), (None, None))
+        answers = [t2 for t, n, t2 in responses if n == number and t > before.time]
+        own = min([t for t, n in requests if n == second and t > before.time], default=float("inf"))
+        dropped = [t for t, n, _ in responses if n == second and before.time < t < own]
+        if tb is None or not answers:
+            bench.error(f"root: request {number} (flit {before.flit.seq}) not seen arriving or not answered")
+            continue
+        late = (answers[0] - tb) / INCREMENT
+        bench.log.info(f"root: request {number} in flit {before.flit.seq} ended on pcs_rx at {time / 1e3:.0f} ns, "
+                       f"request {second} in flit {after.flit.seq} right after it; the response carries t2 "
+                       f"{to_ns(answers[0]):.4f} ns, {late:+.1f} cycles from the root's time at the first flit's "
+                       f"last beat")
+        if answers[0] != tb:
+            bench.error(f"root: TSYNC_RSP {number} carries t2 {to_ns(answers[0]):.4f} ns, the root's time at the "
+                        f"last beat of its request's flit was {to_ns(tb):.4f} ns ({late:+.1f} cycles)")
+        if len(answers) > 1 or dropped:
+            bench.error(f"root: request {number} answered {len(answers)} times, and request {second} from the "
+                        f"next flit {len(dropped)} times before the endpoint sent its own")
+    count = await bench.csr_read(ROOT, R_CNT_TSYNC["stale"])
+    if count - stale[ROOT] != len(follow.hits):
+        bench.error(f"root: CNT_TSYNC_STALE rose by {count - stale[ROOT]} for {len(follow.hits)} requests that "
+                    f"came while it was answering")
+    await bench.check_counters()
+    bench.report(figure=False)
+    bench.finish()
+
+
+@cocotb.test()
+async def tsync_message_after_response(dut):
+    """Writes from the root every four cycles, and a TSYNC_REQ written into the root's flit that
+    follows a flit with its TSYNC_RSP back to back. The endpoint ignores the request and counts
+    it in CNT_TSYNC_STALE, and the exchange uses t4 = the endpoint's time at the last beat of the
+    response's flit: the sync model, fed that t4, predicts the step exactly."""
+    bench, follow, stale = await back_to_back(dut, ROOT, codec.MT_TSYNC_RSP, codec.MT_TSYNC_REQ, 0)
+    watch = bench.watch
+    for before, number, after in follow.hits:
+        applied = number in watch.completed
+        bench.log.info(f"root: response {number} in flit {before.flit.seq}, a request in flit {after.flit.seq} "
+                       f"right after it; exchange {'applied' if applied else 'not applied'} at the endpoint")
+        if not applied:
+            bench.error(f"endpoint: exchange {number}, answered in flit {before.flit.seq}, was not applied")
+    # a TSYNC_REQ at the endpoint is ignored and counted as stale, which the sync model does not see
+    watch.model.counts["stale"] += len(follow.hits)
+    count = await bench.csr_read(ENDPOINT, R_CNT_TSYNC["stale"])
+    if count - stale[ENDPOINT] != len(follow.hits):
+        bench.error(f"endpoint: CNT_TSYNC_STALE rose by {count - stale[ENDPOINT]} for {len(follow.hits)} "
+                    f"requests received")
+    await bench.check_counters()
+    bench.report(figure=False)
     bench.finish()

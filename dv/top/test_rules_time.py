@@ -83,6 +83,17 @@ def test_rate_window_j_edges(j):
     run("rate_window_j_edges", seed=613 + j, delay=8, k=7, j=j)
 
 
+# BACK-TO-BACK TIME-SYNC MESSAGES
+
+# K = 8 over an 8-cycle wire, so that the cases reach the short interval early
+def test_tsync_requests_back_to_back():
+    run("tsync_requests_back_to_back", seed=623, delay=8, k=8)
+
+
+def test_tsync_message_after_response():
+    run("tsync_message_after_response", seed=625, delay=8, k=8)
+
+
 # LOCK
 
 # both clocks on one period, so the rewritten responses land exactly

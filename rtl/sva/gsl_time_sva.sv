@@ -1,7 +1,9 @@
 // Assertions for the timebase and the time-sync exchange.
 `include "gsl_defs.vh"
 
-module gsl_time_sva (
+module gsl_time_sva #(
+    parameter MGT_DEPTH = 4
+) (
     input logic       clk,
     input logic       rst,
     input logic       link_rst,
@@ -17,7 +19,10 @@ module gsl_time_sva (
     input logic       take_rsp,
     input logic       take_req,
     input logic [1:0] updates_reg,
-    input logic [1:0] limb_reg
+    input logic [1:0] limb_reg,
+    input logic       xr_tsync_push,
+    input logic       stamp_pop_reg,
+    input logic       mg_tsync_valid
 );
 
   // EXCHANGE HANDSHAKE
@@ -43,6 +48,25 @@ module gsl_time_sva (
   a_updates_range :
   assert property (@(posedge clk) disable iff (rst) updates_reg != 2'd3);
 
+  // ONE STAMP PER QUEUED MESSAGE
+  int stamps;
+
+  always @(posedge clk) begin
+    if (rst || link_rst) begin
+      stamps <= 0;
+    end else begin
+      stamps <= stamps + int'(xr_tsync_push) - int'(stamp_pop_reg);
+    end
+  end
+
+  a_stamp_room :
+  assert property (@(posedge clk) disable iff (rst || link_rst)
+                   xr_tsync_push |-> (stamps < MGT_DEPTH) || stamp_pop_reg);
+  a_stamp_held :
+  assert property (@(posedge clk) disable iff (rst || link_rst) stamp_pop_reg |-> stamps > 0);
+  a_message_stamped :
+  assert property (@(posedge clk) disable iff (rst || link_rst) mg_tsync_valid |-> stamp_pop_reg);
+
   // LOCK AND RESETS
   a_root_unlocked :
   assert property (@(posedge clk) disable iff (rst) cfg_root |=> !locked_reg || !cfg_root);
@@ -52,7 +76,9 @@ module gsl_time_sva (
 
 endmodule
 
-bind gsl_time gsl_time_sva u_time_sva (
+bind gsl_time gsl_time_sva #(
+    .MGT_DEPTH(MGT_DEPTH)
+) u_time_sva (
     .clk           (clk),
     .rst           (rst),
     .link_rst      (link_rst),
@@ -68,5 +94,8 @@ bind gsl_time gsl_time_sva u_time_sva (
     .take_rsp      (take_rsp),
     .take_req      (take_req),
     .updates_reg   (updates_reg),
-    .limb_reg      (limb_reg)
+    .limb_reg      (limb_reg),
+    .xr_tsync_push (xr_tsync_push),
+    .stamp_pop_reg (stamp_pop_reg),
+    .mg_tsync_valid(mg_tsync_valid)
 );

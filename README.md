@@ -477,8 +477,7 @@ Weaknesses:
 - The GO-order Murphi model leaves out the transmit snoop pool, the
   coherence bundles and the receive output stages.
 - The time-sync stamps rely on the fixed latency from the last `pcs_rx` beat
-  to the MGT queue and on the 4-cycle handover of `gsl_link_tx`. Only one
-  time-sync message per direction may be on that path, and a write to
+  to the MGT queue and on the 4-cycle handover of `gsl_link_tx`. A write to
   `TB_INCR_NS` or `TB_INCR_FRAC` next to a stamp spoils that exchange.
 - At 100 cycles of delay the layout size's replay buffer limits the traffic
   test during sync to 0.10 writes per cycle each way. Load near line rate
