@@ -339,7 +339,11 @@ most.
 MGT ingress and grants. MGT messages enter a four-entry queue read by
 ``gsl_mgmt``. Every ``GRANT`` in the stream pulses ``xr_grant_valid``.
 ``gsl_credit`` applies a grant only in ``BOOT``; ``gsl_mgmt`` treats any other
-grant as a protocol error.
+grant as a protocol error. The agent ID in use (``cr_agent_id``) is a
+register in ``gsl_credit``. The root loads ``AGENT.LOCAL`` into it in every
+``INIT`` cycle and the endpoint loads the ID of its applied grant, so it
+stays fixed from ``BOOT`` until the next bring-up and every header, capability
+vector 0 and ``STATUS.AGENT_ID`` carry the same ID.
 
 Coherence messages (coherent build). ``GO`` and ``SRSP`` entries enter RSP
 ingress with the completions, in stream order. The head goes to ``gsl_cpl``

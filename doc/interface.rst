@@ -1628,7 +1628,10 @@ and bits are ignored and complete without ``pslverr``.
      - RW
      - 0
      - [9:0] ``LOCAL``, this side's agent ID when root; [25:16] ``PEER``, the
-       ID the root assigns to the endpoint
+       ID the root assigns to the endpoint. The root's ID in use is the value
+       of ``LOCAL`` in the last cycle of ``INIT`` (0 until the first
+       ``INIT``), and ``PEER`` is read when the root builds its ``GRANT`` in
+       ``BOOT``. A value written later takes effect at the next bring-up.
    * - 0x010
      - ``STATUS``
      - RO

@@ -4406,8 +4406,8 @@ held constant after reset names one tag, one ID and one issue number of that
 ID's write and read bursts, and the assertions speak only of them.
 
 The same properties are written as concurrent SVA in ``gsl_credit_sva``
-(``a_zero_before_grant``, ``a_agent_set``, ``a_agent_kept``,
-``a_freed_count``), ``gsl_link_tx_sva`` (``credit_unit_cadence``,
+(``a_zero_before_grant``, ``a_agent_local``, ``a_agent_set``, ``a_agent_kept``,
+``a_agent_fixed_after_boot``, ``a_freed_count``), ``gsl_link_tx_sva`` (``credit_unit_cadence``,
 ``credit_unit_in_time``, ``credit_unit_forward``), ``gsl_cpl_sva`` (``a_*_take_free``, ``a_*_return_busy``,
 ``a_b_issued``, ``a_r_issued``, ``a_flush_bound``), ``gsl_cpl_fifo_sva`` and
 ``gsl_cpl_regq_sva`` (``a_order``), and run with the unit and top-level tests
@@ -4876,6 +4876,14 @@ The credit proof found one fault: a grant arriving in the cycle of a link
 reset was not applied to the credits but still set the endpoint's agent ID.
 It was fixed in ``gsl_credit``, and ``dv/credit/test_credit.py`` replays the
 counterexample (``grant_with_link_reset``).
+
+The harness leaves ``AGENT.LOCAL`` free in every cycle, so the proofs show
+that the agent ID in use changes only in ``INIT`` at the root and with an
+applied grant at the endpoint. ``root_agent_until_bring_up`` in
+``dv/credit/test_credit.py`` checks that the root's ID is 0 until the first
+``INIT``, writes ``LOCAL`` in ``ACTIVE``, ``DOWN``, ``BOOT`` and ``CAP``, and
+checks that the root's ID changes only to the value that ``LOCAL`` held in
+the last cycle of the next ``INIT``.
 
 Atomics, coherence and the completer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -73,19 +73,25 @@ module gsl_credit #(
     end
   end
 
-  // The endpoint keeps the agent ID of its last grant through a link reset, until
-  // the next grant replaces it. A grant that meets the link reset is not applied,
-  // so it must not set the agent ID either.
+  // AGENT ID IN USE
+  // The root takes AGENT.LOCAL in INIT and the endpoint the ID of its grant, and
+  // either keeps it until the next bring-up. A grant that meets the link reset
+  // is not applied, so it sets no ID either.
+  wire agent_take_local = cfg_root && (ls_state == `GSL_LS_INIT);
+  wire agent_take_grant = !cfg_root && grant_apply && !link_rst;
+
   always @(posedge clk) begin
     if (rst) begin
       agent_reg <= {`GSL_AGENT_W{1'b0}};
-    end else if (grant_apply && !link_rst && !cfg_root) begin
+    end else if (agent_take_local) begin
+      agent_reg <= cfg_local_agent;
+    end else if (agent_take_grant) begin
       agent_reg <= grant_agent;
     end
   end
 
   assign cr_grant_rx   = grant_rx_reg;
-  assign cr_agent_id   = cfg_root ? cfg_local_agent : agent_reg;
+  assign cr_agent_id   = agent_reg;
   assign cr_grant_cred = {24'd0, OWN_SNP, OWN_MGT, OWN_ING, OWN_ING, OWN_ING};
 
   // RETURNED COUNTS

@@ -5,7 +5,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 LS_DOWN = 0
+LS_INIT = 1
 LS_BOOT = 2
+LS_CAP = 3
 LS_ACTIVE = 4
 OPCODE_GRANT = 13
 
@@ -109,3 +111,48 @@ async def bootstrap_and_returns(dut):
     unit = int(dut.cr_cu.value)
     assert unit & 0xFFF == 3
     assert (unit >> 24) & 0xFFF == 1
+
+
+@cocotb.test()
+async def root_agent_until_bring_up(dut):
+    """The root's agent ID is AGENT.LOCAL as it was in the last cycle of INIT, and a later write
+    waits for the next bring-up, so capability vector 0 and every header carry one ID per link."""
+    await start(dut)
+    dut.cfg_root.value = 1
+    dut.cfg_local_agent.value = 0x0C3
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.cr_agent_id.value) == 0, "root agent ID in use before the first INIT"
+    dut.ls_state.value = LS_INIT
+    await ClockCycles(dut.clk, 3)
+    for state in (LS_BOOT, LS_CAP, LS_ACTIVE):
+        dut.ls_state.value = state
+        await ClockCycles(dut.clk, 2)
+    assert int(dut.cr_agent_id.value) == 0x0C3
+
+    # a write in ACTIVE, and one in DOWN after a link reset
+    dut.cfg_local_agent.value = 0x1E6
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+        assert int(dut.cr_agent_id.value) == 0x0C3, "root agent ID changed in ACTIVE"
+    dut.link_rst.value = 1
+    await RisingEdge(dut.clk)
+    dut.link_rst.value = 0
+    dut.ls_state.value = LS_DOWN
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.cr_agent_id.value) == 0x0C3, "root agent ID changed before the next bring-up"
+
+    # the next bring-up takes the value of INIT
+    dut.cfg_local_agent.value = 0x2A5
+    dut.ls_state.value = LS_INIT
+    await ClockCycles(dut.clk, 2)
+    dut.ls_state.value = LS_BOOT
+    await RisingEdge(dut.clk)
+    dut.cfg_local_agent.value = 0x111
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.cr_agent_id.value) == 0x2A5
+
+    # a write in CAP leaves capability vector 0 and the headers on one ID
+    dut.ls_state.value = LS_CAP
+    dut.cfg_local_agent.value = 0x0F0
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.cr_agent_id.value) == 0x2A5, "root agent ID changed in CAP"

@@ -21,11 +21,14 @@ module gsl_credit_sva (
     input logic [ `GSL_CRED_W-1:0] init_mgt,
     input logic [ `GSL_CRED_W-1:0] init_snp,
     input logic                    cr_grant_rx,
-    input logic                    cfg_root,
+    input logic [   `GSL_LS_W-1:0] ls_state,
+    input logic [`GSL_AGENT_W-1:0] cfg_local_agent,
     input logic                    granted,
-    input logic                    grant_apply,
+    input logic                    agent_take_local,
+    input logic                    agent_take_grant,
     input logic [`GSL_AGENT_W-1:0] grant_agent,
     input logic [`GSL_AGENT_W-1:0] agent,
+    input logic [`GSL_AGENT_W-1:0] cr_agent_id,
     input logic [             1:0] rx_free_req,
     input logic                    rx_free_rsp,
     input logic                    rx_free_dat,
@@ -62,16 +65,27 @@ module gsl_credit_sva (
   assert property (@(posedge clk) disable iff (rst)
       !granted |-> (cr_req == 0) && (cr_rsp == 0) && (cr_dat == 0) && (cr_mgt == 0) && (cr_snp == 0));
 
-  // AGENT ID FROM THE APPLIED GRANT ONLY
+  // AGENT ID FROM INIT OR THE APPLIED GRANT ONLY
+  a_agent_local :
+  assert property (@(posedge clk) disable iff (rst) agent_take_local |=> (agent == $past(
+      cfg_local_agent
+  )));
   a_agent_set :
-  assert property (@(posedge clk) disable iff (rst)
-      grant_apply && !link_rst && !cfg_root |=> (agent == $past(
+  assert property (@(posedge clk) disable iff (rst) agent_take_grant |=> (agent == $past(
       grant_agent
   )));
   a_agent_kept :
   assert property (@(posedge clk) disable iff (rst)
-      !(grant_apply && !link_rst && !cfg_root) |=> $stable(
+      !(agent_take_local || agent_take_grant) |=> $stable(
       agent
+  ));
+  a_agent_in_use :
+  assert property (@(posedge clk) disable iff (rst) cr_agent_id == agent);
+  a_agent_fixed_after_boot :
+  assert property (@(posedge clk) disable iff (rst)
+      (ls_state == `GSL_LS_CAP) || (ls_state == `GSL_LS_ACTIVE) || (ls_state == `GSL_LS_RSTPREP)
+      |=> $stable(
+      cr_agent_id
   ));
 
   // EVERY FREE COUNTED ONCE, IN THE NEXT CYCLE
@@ -100,33 +114,36 @@ module gsl_credit_sva (
 endmodule
 
 bind gsl_credit gsl_credit_sva u_credit_sva (
-    .clk        (clk),
-    .rst        (rst),
-    .link_rst   (link_rst),
-    .xt_take_req(xt_take_req),
-    .xt_take_rsp(xt_take_rsp),
-    .xt_take_dat(xt_take_dat),
-    .xt_take_mgt(xt_take_mgt),
-    .xt_take_snp(xt_take_snp),
-    .cr_req     (cr_req),
-    .cr_rsp     (cr_rsp),
-    .cr_dat     (cr_dat),
-    .cr_mgt     (cr_mgt),
-    .cr_snp     (cr_snp),
-    .init_req   (g_chan[0].init_reg),
-    .init_rsp   (g_chan[1].init_reg),
-    .init_dat   (g_chan[2].init_reg),
-    .init_mgt   (g_chan[3].init_reg),
-    .init_snp   (g_chan[4].init_reg),
-    .cr_grant_rx(cr_grant_rx),
-    .cfg_root   (cfg_root),
-    .granted    (granted_reg),
-    .grant_apply(grant_apply),
-    .grant_agent(grant_agent),
-    .agent      (agent_reg),
-    .rx_free_req(rx_free_req),
-    .rx_free_rsp(rx_free_rsp),
-    .rx_free_dat(rx_free_dat),
-    .rx_free_mgt(rx_free_mgt),
-    .cr_cu      (cr_cu)
+    .clk             (clk),
+    .rst             (rst),
+    .link_rst        (link_rst),
+    .xt_take_req     (xt_take_req),
+    .xt_take_rsp     (xt_take_rsp),
+    .xt_take_dat     (xt_take_dat),
+    .xt_take_mgt     (xt_take_mgt),
+    .xt_take_snp     (xt_take_snp),
+    .cr_req          (cr_req),
+    .cr_rsp          (cr_rsp),
+    .cr_dat          (cr_dat),
+    .cr_mgt          (cr_mgt),
+    .cr_snp          (cr_snp),
+    .init_req        (g_chan[0].init_reg),
+    .init_rsp        (g_chan[1].init_reg),
+    .init_dat        (g_chan[2].init_reg),
+    .init_mgt        (g_chan[3].init_reg),
+    .init_snp        (g_chan[4].init_reg),
+    .cr_grant_rx     (cr_grant_rx),
+    .ls_state        (ls_state),
+    .cfg_local_agent (cfg_local_agent),
+    .granted         (granted_reg),
+    .agent_take_local(agent_take_local),
+    .agent_take_grant(agent_take_grant),
+    .grant_agent     (grant_agent),
+    .agent           (agent_reg),
+    .cr_agent_id     (cr_agent_id),
+    .rx_free_req     (rx_free_req),
+    .rx_free_rsp     (rx_free_rsp),
+    .rx_free_dat     (rx_free_dat),
+    .rx_free_mgt     (rx_free_mgt),
+    .cr_cu           (cr_cu)
 );

@@ -56,16 +56,13 @@ module credit_check #(
     end
   end
 
-  // Configuration only changes under reset.
+  // The role only changes under reset. AGENT.LOCAL may be written at any time.
   reg cfg_root_reg;
-  reg [`GSL_AGENT_W-1:0] cfg_agent_reg;
 
   always @(posedge clk) begin
-    cfg_root_reg  <= cfg_root;
-    cfg_agent_reg <= cfg_local_agent;
+    cfg_root_reg <= cfg_root;
     if (started_reg && !rst) begin
       assume (cfg_root == cfg_root_reg);
-      assume (cfg_local_agent == cfg_agent_reg);
     end
   end
 
@@ -149,6 +146,8 @@ module credit_check #(
     end
     if (rst) begin
       agent_reg <= {`GSL_AGENT_W{1'b0}};
+    end else if (cfg_root && (ls_reg == `GSL_LS_INIT)) begin
+      agent_reg <= cfg_local_agent;
     end else if (grant_apply && !link_rst && !cfg_root) begin
       agent_reg <= xr_grant[`GSL_GR_AGENT];
     end
@@ -158,7 +157,7 @@ module credit_check #(
   always @(*) begin
     if (started_reg && !rst) begin
       assert (cr_grant_rx == grant_seen_reg);
-      assert (cr_agent_id == (cfg_root ? cfg_local_agent : agent_reg));
+      assert (cr_agent_id == agent_reg);
     end
   end
 
