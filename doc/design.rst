@@ -137,6 +137,26 @@ the link state of the specification. Units use it as follows:
 * ``gsl_xfr_tx`` serves only the MGT port in ``BOOT``, so the root's
   ``GRANT`` is the first message of its first protocol flit.
 
+``gsl_mgmt`` has one 16-bit retry timer (``GSL_MGT_RETRY_W``) for the
+capability wait and the reset-prepare wait, which never overlap. It counts
+while a ``CAP_REQ`` or ``RSTPREP_REQ`` is unanswered, restarts each time the
+request is granted, and holds at its last count until the repeat is granted.
+A repeat whose answer arrives while it is offered is still sent, because an
+offer stays fixed until it is granted, but it starts no new wait. The unit
+parameter ``RETRY_W`` narrows the timer for the formal proof.
+
+A side that started reset-prepare and has received the peer's
+``RSTPREP_REQ`` as well holds its link reset until 17 cycles after the grant
+of its ``RSTPREP_RSP`` (``rp_rsp_age_reg``). The answer's flit begins on
+``pcs_tx`` 14 cycles after the grant, and a link reset finishes only a flit
+that has begun.
+
+A ``CAP_REQ`` is held at the head of MGT ingress while the answer to the
+previous one is pending, and in ``BOOT``. The root enters ``CAP`` three cycles
+after ``xr_grant_valid`` of the endpoint's ``GRANT``, which is also the first
+cycle in which a request from the next flit can be taken. The hold in
+``BOOT`` keeps that request from depending on a margin of zero cycles.
+
 Transmit pipeline
 -----------------
 

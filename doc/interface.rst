@@ -819,6 +819,20 @@ Capability vectors:
 Index 1 is the last vector. A request for index 2 or more is answered with an
 empty response that has the last flag set.
 
+``CAP_REQ`` and ``RSTPREP_REQ`` are repeated until they are answered, so a
+dropped request or answer (a poisoned one, for example) delays its handshake
+but never stops it. A request with no answer received is ready for a grant
+again ``T_MGT_RETRY + 1`` cycles after its last grant, and ``T_MGT_RETRY`` is
+65,536 cycles. A ``CAP_REQ`` is repeated only in ``CAP`` and an
+``RSTPREP_REQ`` only in ``RSTPREP``, and a link reset ends the wait. A
+``CAP_RSP`` answers the ``CAP_REQ`` of the index being read once that request
+has been granted, and an ``RSTPREP_RSP`` answers the side's ``RSTPREP_REQ``
+once one has been granted. Any other ``CAP_RSP`` or ``RSTPREP_RSP`` is
+ignored, so when the first answer comes after the repeat, the answer to the
+repeat is ignored. A repeat already waiting for its grant when the answer
+arrives is still sent. An answer that takes longer than ``T_MGT_RETRY`` (a
+long path or a replay) only causes a repeat, which the peer answers again.
+
 Coherence messages
 ~~~~~~~~~~~~~~~~~~
 
@@ -955,8 +969,9 @@ with ``seen`` set have been sent after it, so the peer sees the handshake end
 even when some init flits are lost. ``BOOT`` is left for ``CAP`` once both grants have been exchanged: the
 root on accepting the endpoint's grant, the endpoint on sending its own. In
 ``CAP`` each side reads the peer's capability vectors from index 0 until the
-last flag, one request at a time, and then enters ``ACTIVE``. Capability
-requests are answered in ``CAP``, ``ACTIVE`` and ``RSTPREP``.
+last flag, one request at a time, and then enters ``ACTIVE``. Every
+capability request is answered in ``CAP``, ``ACTIVE`` and ``RSTPREP``, a
+repeated one too (see Management messages).
 
 The link layer takes no sequence or ack fields before ``BOOT``. Protocol
 flits received in ``INIT`` are dropped.
@@ -1016,13 +1031,20 @@ Reset-prepare
 
 Either side starts it by writing ``CTRL.RSTPREP`` in ``ACTIVE``. That side
 enters ``RSTPREP`` and sends ``RSTPREP_REQ``. The peer enters ``RSTPREP`` on
-receiving it. In ``RSTPREP`` new requests from ``s_axi`` complete locally with
-SLVERR, outstanding requests complete or time out, and requests from the peer
-are still executed. A side that has received ``RSTPREP_REQ`` sends
-``RSTPREP_RSP`` once it has no outstanding tag. The starting side takes a link
-reset once it has no outstanding tag and has received ``RSTPREP_RSP``. The
-peer then sees init flits with ``seen`` clear and takes its own link reset.
-An ``RSTPREP_RSP`` or ``CAP_RSP`` that answers no request is ignored.
+receiving it in ``CAP``, ``ACTIVE`` or ``RSTPREP`` and sets
+``STATUS.RSTPREP_RX``, so a peer still reading capability vectors leaves
+``CAP`` for ``RSTPREP`` and reads no more of them. In ``RSTPREP`` new
+requests from ``s_axi`` complete locally with SLVERR, outstanding requests
+complete or time out, and requests from the peer are still executed. A side that has received ``RSTPREP_REQ`` sends
+``RSTPREP_RSP`` once it has no outstanding tag. A repeated ``RSTPREP_REQ``
+is answered again, but requests that arrive while an answer waits for tags
+share that answer. The starting side repeats its ``RSTPREP_REQ`` until it is
+answered (see Management messages), and takes a link reset once it has no
+outstanding tag and has received ``RSTPREP_RSP``. When both sides have
+started, each also answers the peer's request first, and its link reset
+comes no earlier than three cycles after the first beat on ``pcs_tx`` of the
+flit that carries its ``RSTPREP_RSP``. The peer then sees init flits with
+``seen`` clear and takes its own link reset.
 
 Replay
 ------

@@ -787,6 +787,10 @@ of every top-level test.
        Management messages)
      - ``peer_cap``, ``bring_up_replays``, ``cap_request_any_index``,
        ``peer_cap_cleared``
+   * - ``CAP_REQ`` and ``RSTPREP_REQ`` repeated after ``T_MGT_RETRY``,
+       answers to no request ignored, ``RSTPREP_REQ`` kept in ``CAP``
+       (Management messages, Reset-prepare)
+     - ``dv/mgmt`` ``test_mgmt``, proof ``link_reset``
    * - grants, bootstrap order, ``GRANT`` after old writes (Channels and
        credits)
      - ``bring_up``, ``bring_up_replays``, ``grant_waits_for_old_writes``
@@ -3221,6 +3225,47 @@ slots.
    * - ``write_order``
      - no atomic read while a plain write issued before its pass owes B
 
+Unit testbench for gsl_mgmt
+---------------------------
+
+``dv/mgmt`` drives ``gsl_mgmt`` alone, with ``gsl_mgmt_sva`` bound, at the
+shipped retry width. Python stands in for the link layer, the credit
+bootstrap and MGT ingress, and a scheduler grants every offer in the cycle
+after it appears. Each test checks the repeat of a request to the cycle,
+``T_MGT_RETRY + 1`` cycles after its last grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``cap_answer_poisoned``
+     - a poisoned ``CAP_RSP`` 1 is dropped and logged once, ``CAP_REQ`` 1 and
+       no other request is repeated, and its answer leads to ``ACTIVE``
+   * - ``cap_answer_after_repeat``
+     - the first answer to ``CAP_REQ`` 0 is taken while the repeat is offered,
+       and in the cycle of its grant. The exchange moves on to index 1 at
+       once, the answer to the repeat is ignored, and nothing is repeated
+       after ``ACTIVE``
+   * - ``cap_request_in_boot``
+     - a ``CAP_REQ`` that reaches the root in ``BOOT`` is held and answered
+       in ``CAP``
+   * - ``rstprep_answer_poisoned``
+     - a poisoned ``RSTPREP_RSP`` is dropped and logged, ``RSTPREP_REQ`` is
+       repeated, and the answer to the repeat ends in a link reset
+   * - ``rstprep_both_started``
+     - with both sides started, the answer to this side's request comes while
+       a tag is outstanding. Once the tag completes, ``RSTPREP_RSP`` is
+       granted and the link reset follows exactly 17 cycles later
+   * - ``rstprep_request_in_cap``
+     - an ``RSTPREP_REQ`` taken in ``CAP`` sets ``RSTPREP_RX`` and moves the
+       link to ``RSTPREP``. ``RSTPREP_RSP`` waits for the outstanding tag, a
+       repeated request is answered again, and the capability wait ends
+       without a repeat
+   * - ``retry_meets_link_reset``
+     - a link reset during the wait for ``CAP_RSP`` 0 ends it, and after the
+       next bring-up the repeat counts from the new grant
+
 Coherence port cases
 --------------------
 
@@ -4235,12 +4280,14 @@ the gap counter added, and a k-induction at depth 30 fails on replay buffer
 contents that no run reaches.
 
 The link reset is proved on ``gsl_mgmt`` alone (``dv/formal/mgmt``, harness
-``mgmt_reset.sv``), at full size and with every input free. The only
+``mgmt_reset.sv``), at full size except for a 3-bit retry timer
+(``RETRY_W=3``), and with every input free. The only
 assumption is ``rst`` high in the first cycle. The harness computes the
 causes of the specification's table (Link state and link reset) from the
-inputs and ``ls_state``, and keeps three bits of its own from the last link
-reset on: a reset-prepare started by this side in ``ACTIVE``, a
-``RSTPREP_RSP`` taken in ``RSTPREP``, and a grant applied, which makes a
+inputs and ``ls_state``, and keeps state of its own from the last link
+reset on: a reset-prepare started by this side in ``ACTIVE``, an
+``RSTPREP_RSP`` taken after this side's ``RSTPREP_REQ`` was granted, the
+peer's ``RSTPREP_REQ`` and its answer, and a grant applied, which makes a
 later ``GRANT`` unexpected like one outside ``BOOT`` or from a peer of the
 same role. A replay retry limit, a protocol error and the quarantine
 threshold count outside ``DOWN``, where the link is already reset. The
@@ -4249,6 +4296,17 @@ specification gives no number of cycles from a cause to the link reset, and
 retry proof this gives the retry limit's link reset: ``lt_retry_limit``
 rises with the start of the replay that reaches ``RETRY_LIMIT`` retries, and
 ``link_rst`` follows in the next cycle.
+
+The same proof covers the management handshakes. The harness counts the
+cycles since the last grant of the unanswered ``CAP_REQ`` of the index being
+read, and of the unanswered ``RSTPREP_REQ``, and checks that such a request
+is offered again only when the count reaches ``2**RETRY_W``, and then at the
+first free offer with nothing ahead of it but answers. It also checks that
+an ``RSTPREP_REQ`` taken in ``CAP``, ``ACTIVE`` or ``RSTPREP`` leaves the link
+in ``RSTPREP`` with ``RSTPREP_RX`` set, and that no ``CAP_REQ`` is taken in
+``BOOT``. The reset-prepare cause counts only once every ``RSTPREP_REQ``
+received has been answered and 16 cycles have passed since the grant of that
+``RSTPREP_RSP``. ``gsl_mgmt_sva`` states the same at the shipped width.
 
 The results and times below are from ``dv/formal/run.py``, the script of
 ``make formal``, with two proofs at a time on a shared 8-core machine under a
@@ -4285,6 +4343,10 @@ Each proof was also run once by hand against a planted fault, outside
 * ``rx_fields`` expecting the link fields one cycle early fails;
 * ``link_reset`` with the retry limit taken only in ``ACTIVE`` fails at step
   3, where ``lt_retry_limit`` rises in ``INIT`` and no link reset follows.
+  With the request retry due one cycle early it fails at step 28 on an
+  ``RSTPREP_REQ`` repeated before the interval, without the hold of a
+  ``CAP_REQ`` in ``BOOT`` at step 13, and with the reset-prepare link reset
+  taken before the answer to the peer's ``RSTPREP_REQ`` at step 23.
 * ``credit_cadence`` with idle flits no longer asked for by a changed credit
   count fails at step 36 on the cadence, and with the credit unit taking the
   count last sent in place of ``cr_cu`` it fails at step 10 on the count on
@@ -4366,24 +4428,31 @@ Each proof was also run once by hand against a planted fault, outside
      - unbounded
      - pass, 21 s
    * - ``gsl_link_rx``
-     - ``SEQ_W=4``
+     - ``SEQ_W=4``, any link resets
      - ack and NAK of a good idle or protocol flit come exactly three cycles
        after its last beat, no other flit gives any, and every bad flit is
-       counted once (``rx_fields``, with ``link_fields_in_time`` and
-       ``link_fields_only_good``)
+       counted once. Nothing received before a link reset is reported after
+       it, and a first beat in the cycle of the reset begins a flit of the
+       new link (``rx_fields``, with ``link_fields_in_time``,
+       ``link_fields_only_good`` and ``reset_clears_framing``)
      - smtbmc yices, k-induction
      - unbounded (induction depth 8)
-     - pass, 6 s
+     - pass, 1 s
    * - ``gsl_mgmt``
-     - full size, every input free
+     - full size, ``RETRY_W=3``, every input free
      - every link reset cause of the specification raises ``link_rst`` in
        the next cycle, with ``ls_state`` in ``DOWN`` and the cause's error
        reported, and no link reset or error comes without its cause
        (``link_reset``, with ``a_retry_link_reset``, ``a_cause_link_reset``,
-       ``a_link_reset_cause``, ``a_link_reset_down`` and ``a_err_*``)
+       ``a_link_reset_cause``, ``a_link_reset_down`` and ``a_err_*``). An
+       unanswered ``CAP_REQ`` or ``RSTPREP_REQ`` is offered again exactly
+       after the retry interval, an ``RSTPREP_REQ`` is kept in ``CAP``, and
+       no ``CAP_REQ`` is taken in ``BOOT`` (``a_cap_retry*``,
+       ``a_rstprep_retry*``, ``a_rstprep_req_kept``,
+       ``a_cap_req_not_in_boot``)
      - abc pdr
      - unbounded
-     - pass, 7 s
+     - pass, 71 s
 
 Credits and completion tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -132,6 +132,9 @@
 `define GSL_MT_TSYNC_REQ 8'h10
 `define GSL_MT_TSYNC_RSP 8'h11
 
+// management request retry, every 2^W cycles without an answer
+`define GSL_MGT_RETRY_W 16
+
 // coherence header unit 0
 `define GSL_CH_TXN 15:4
 `define GSL_CH_SRC 25:16

@@ -3,7 +3,8 @@
 module gsl_mgmt #(
     parameter COHERENT     = 0,
     parameter TAGS         = 512,
-    parameter REPLAY_DEPTH = 256
+    parameter REPLAY_DEPTH = 256,
+    parameter RETRY_W      = `GSL_MGT_RETRY_W
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -83,6 +84,7 @@ module gsl_mgmt #(
 
   localparam INIT_TAIL = 4'd8;
   localparam CAP_LAST_INDEX = 8'd1;
+  localparam [3:0] RSP_LEFT = 4'd15;
   localparam integer TAG_BITS = $clog2(TAGS);
   localparam integer REPLAY_BITS = $clog2(REPLAY_DEPTH);
   localparam [3:0] TAG_LOG2 = TAG_BITS[3:0];
@@ -118,8 +120,10 @@ module gsl_mgmt #(
   reg                 rp_req_sent_reg;
   reg                 rp_rsp_sent_reg;
   reg                 rp_rsp_rx_reg;
+  reg [          3:0] rp_rsp_age_reg;  // cycles since RSTPREP_RSP was granted
   reg                 cap_rsp_pend_reg;
   reg [          7:0] cap_rsp_index_reg;
+  reg [  RETRY_W-1:0] retry_reg;  // cycles without the answer to a request
   reg [          2:0] offer_reg;
   reg [        127:0] offer_hdr_reg;
   reg [        191:0] offer_inl_reg;
@@ -153,8 +157,9 @@ module gsl_mgmt #(
       (xr_proto_err || cr_proto_err || grant_unexpected);
   wire cause_retry = (state_reg != `GSL_LS_DOWN) && lt_retry_limit;
   wire cause_quar = (state_reg != `GSL_LS_DOWN) && cp_quar_limit;
+  wire rp_rx_answered = !rp_rx_reg || (rp_rsp_sent_reg && (rp_rsp_age_reg == RSP_LEFT));
   wire cause_rstprep = (state_reg == `GSL_LS_RSTPREP) && rp_local_reg && rp_rsp_rx_reg &&
-      !cp_outstanding;
+      !cp_outstanding && rp_rx_answered;
   wire link_rst_now = cause_down || cause_disable || cause_peer || cause_protocol ||
       cause_retry || cause_quar || cause_rstprep || cfg_link_reset;
 
@@ -168,8 +173,10 @@ module gsl_mgmt #(
   wire rx_tsync = (rx_type == `GSL_MT_TSYNC_REQ) || (rx_type == `GSL_MT_TSYNC_RSP);
   wire rx_known = rx_cap_req || rx_cap_rsp || rx_rp_req || rx_rp_rsp || rx_tsync;
 
-  // A capability request waits in ingress while an earlier response is still pending.
-  wire rx_hold = !rx_poison && rx_cap_req && cap_rsp_pend_reg;
+  // A capability request waits in ingress while an earlier response is still
+  // pending, and in BOOT. The root enters CAP three cycles after the
+  // endpoint's GRANT, which is as early as a request in the next flit is taken.
+  wire rx_hold = !rx_poison && rx_cap_req && (cap_rsp_pend_reg || (state_reg == `GSL_LS_BOOT));
   wire rx_take = xr_mgt_valid && !rx_hold && !link_rst_reg;
 
   // OWN CAPABILITY VECTORS
@@ -177,6 +184,13 @@ module gsl_mgmt #(
     37'd0, cr_agent_id, REPLAY_LOG2, TAG_LOG2, (COHERENT != 0), 4'd0, `GSL_PROTO_VERSION
   };
   wire [`GSL_UNIT_W-1:0] own_cap1 = {32'd0, cfg_resp_lifetime, 13'd0, (COHERENT != 0), 1'b1, 1'b1};
+
+  // REQUEST RETRY
+  // A request whose answer has not come after 2^RETRY_W cycles is sent again,
+  // because a poisoned request or answer is dropped without a reply.
+  wire retry_wait = ((state_reg == `GSL_LS_CAP) && cap_wait_reg) ||
+      ((state_reg == `GSL_LS_RSTPREP) && rp_req_sent_reg && !rp_rsp_rx_reg);
+  wire retry_due = (retry_reg == {RETRY_W{1'b1}});
 
   // NEXT MESSAGE TO OFFER
   reg [2:0] pick;
@@ -190,9 +204,10 @@ module gsl_mgmt #(
     end else if (state_reg == `GSL_LS_RSTPREP && rp_rx_reg && !rp_rsp_sent_reg &&
                  !cp_outstanding) begin
       pick = MSG_RP_RSP;
-    end else if (state_reg == `GSL_LS_RSTPREP && rp_local_reg && !rp_req_sent_reg) begin
+    end else if (state_reg == `GSL_LS_RSTPREP && rp_local_reg &&
+                 (!rp_req_sent_reg || retry_due)) begin
       pick = MSG_RP_REQ;
-    end else if (state_reg == `GSL_LS_CAP && !cap_wait_reg) begin
+    end else if (state_reg == `GSL_LS_CAP && (!cap_wait_reg || retry_due)) begin
       pick = MSG_CAP_REQ;
     end else if ((state_reg == `GSL_LS_ACTIVE) && tm_req_valid) begin
       pick = MSG_TIME;
@@ -282,7 +297,9 @@ module gsl_mgmt #(
         end
       end
       `GSL_LS_CAP: begin
-        if (rx_take && !rx_poison && rx_cap_rsp && cap_wait_reg &&
+        if (rx_take && !rx_poison && rx_rp_req) begin
+          state_next = `GSL_LS_RSTPREP;
+        end else if (rx_take && !rx_poison && rx_cap_rsp && cap_wait_reg &&
             (xr_mgt_hdr[`GSL_MH_INDEX] == cap_index_reg) && xr_mgt_hdr[`GSL_MH_LAST]) begin
           state_next = `GSL_LS_ACTIVE;
         end
@@ -372,7 +389,8 @@ module gsl_mgmt #(
         offer_reg <= MSG_NONE;
         case (offer_reg)
           MSG_GRANT: grant_sent_reg <= 1'b1;
-          MSG_CAP_REQ: cap_wait_reg <= 1'b1;
+          // a repeat that its answer overtook starts no wait
+          MSG_CAP_REQ: cap_wait_reg <= (offer_hdr_reg[`GSL_MH_INDEX] == cap_index_reg);
           MSG_CAP_RSP: cap_rsp_pend_reg <= 1'b0;
           MSG_RP_REQ: rp_req_sent_reg <= 1'b1;
           MSG_RP_RSP: rp_rsp_sent_reg <= 1'b1;
@@ -406,13 +424,38 @@ module gsl_mgmt #(
             cap1_reg <= xr_mgt_hdr[`GSL_MH_EMPTY] ? {`GSL_UNIT_W{1'b0}} : xr_mgt_pay[63:0];
           end
         end
-        if (rx_rp_req && (state_reg == `GSL_LS_ACTIVE || state_reg == `GSL_LS_RSTPREP)) begin
+        if (rx_rp_req && serving) begin
           rp_rx_reg <= 1'b1;
+          rp_rsp_sent_reg <= 1'b0;
         end
-        if (rx_rp_rsp && state_reg == `GSL_LS_RSTPREP) begin
+        if (rx_rp_rsp && rp_req_sent_reg) begin
           rp_rsp_rx_reg <= 1'b1;
         end
       end
+    end
+  end
+
+  // RETRY TIMER
+  wire request_sent = offer_taken && ((offer_reg == MSG_CAP_REQ) || (offer_reg == MSG_RP_REQ));
+
+  always @(posedge clk) begin
+    if (rst || link_rst_now || !retry_wait || request_sent) begin
+      retry_reg <= {RETRY_W{1'b0}};
+    end else if (!retry_due) begin
+      retry_reg <= retry_reg + {{(RETRY_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // ANSWER ON THE WIRE
+  // A side that started reset-prepare and has answered the peer's request
+  // takes its link reset 17 cycles after the answer's grant at the earliest.
+  // The answer's flit starts 14 cycles after the grant, and a link reset
+  // finishes only a flit that has begun.
+  always @(posedge clk) begin
+    if (rst || link_rst_now || (offer_taken && (offer_reg == MSG_RP_RSP))) begin
+      rp_rsp_age_reg <= 4'd0;
+    end else if (rp_rsp_age_reg != RSP_LEFT) begin
+      rp_rsp_age_reg <= rp_rsp_age_reg + 4'd1;
     end
   end
 

@@ -9,7 +9,7 @@ from gsl_env import (
     CTRL_LINK_EN, CTRL_LINK_RESET, CTRL_ROOT, CTRL_RSTPREP, ERRC_BAD_FLIT, ERRC_LATE_RSP, ERRC_PEER_RESET,
     ERRC_REPLAY, ERRC_TIMEOUT, R_AGENT, R_TAG_TIMEOUT, R_QUAR_THRESH,
     R_ATOM_PEAK, R_ATOM_STATUS, R_CNT, R_CNT_ATOM, R_CTRL, R_ERR_COR_MASK, R_ERR_COR_STATUS, R_ERR_UNCOR_MASK, R_ERR_UNCOR_STATUS,
-    R_FIRST_ERR, R_LINK_HOLD, R_NAK_TIMER, R_RESET_QUAR, R_PEER_CAP0_HI, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
+    R_FIRST_ERR, R_LINK_HOLD, R_NAK_TIMER, R_RESET_QUAR, R_PEER_CAP0_HI, R_PEER_CAP1_LO, R_REPLAY_TIMER, R_RETRY_LIMIT, R_PEER_CAP0_LO, R_STATUS, R_WIN_BASE_HI, R_WIN_BASE_LO, R_WIN_CTRL, R_WIN_INDEX, R_WIN_LIMIT_HI, R_WIN_LIMIT_LO,
     WINDOWS,
 )
 from gsl_linkmodel import PEER
@@ -17,9 +17,10 @@ from gsl_model import LINK_ACTIVE, LINK_DOWN, LINK_RSTPREP
 from gsl_atomicmodel import ATOP_LOAD
 from cocotb_errors import (
     ERRU_LINK_DOWN, FIRST_UNCOR, FIRST_VALID, R_CNT_TSYNC, R_TSYNC_CFG, R_TSYNC_STATUS, TSYNC_EN, MgtInjector,
-    back_up, before_fault, clear_status, expect_status, full_row, setup, traffic_both,
+    back_up, before_fault, chain, clear_status, expect_counter, expect_status, full_row, setup, traffic_both,
 )
 from cocotb_rules_link import carries, expect_counter_delta, wait_for
+from cocotb_rules_peer import Injector, no_management
 from cocotb_rules_xact import TagLog
 from cocotb_top import atomic_beat, cap_vectors, start_serial
 
@@ -1649,5 +1650,404 @@ async def reset_quar_written_during(dut):
     for row in fresh:
         read_if.release(row)
     await env.drain()
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# AGENT WRITTEN WHILE IN USE
+
+NEW_LOCAL = 0x1E6
+
+
+@cocotb.test()
+async def agent_written_in_active(dut):
+    """a is root and ACTIVE with traffic both ways when AGENT.LOCAL is written three times, the
+    last with 0x1E6. Every request and completion keeps the ID in use, and STATUS.AGENT_ID with it,
+    until a link reset. After the bring-up that follows, the written ID is in use everywhere."""
+    agent = gsl_env.AGENT
+    saved = dict(agent)
+    env = await setup(dut, link_hold=300)
+    await env.bring_up()
+    first = agent["a"]
+    task = cocotb.start_soon(traffic_both(env, 80))
+    for value in (0x2B4, 0x0C3, NEW_LOCAL):
+        await env.cycles(150, "a")
+        await env.csr_write("a", R_AGENT, value | agent["b"] << 16)
+        for _ in range(3):
+            status = await env.csr_read("a", R_STATUS)
+            if status >> 4 & 0x3FF != first:
+                env.error(f"a: STATUS.AGENT_ID {status >> 4 & 0x3FF:#x} after AGENT.LOCAL was written with "
+                          f"{value:#x} in ACTIVE, expected {first:#x} until the next bring-up")
+                break
+            await env.cycles(40, "a")
+    await task
+    await env.drain()
+    check_header_agents(env, 0)
+    if await env.csr_read("a", R_AGENT) != NEW_LOCAL | agent["b"] << 16:
+        env.error("a: AGENT does not read back the value written")
+
+    # the written ID from the next bring-up on
+    marks = before_fault(env)
+    mark = {side: env.now(side) for side in SIDES}
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    agent["a"] = NEW_LOCAL
+    try:
+        await back_up(env, marks)
+        status = await env.csr_read("a", R_STATUS)
+        if status >> 4 & 0x3FF != NEW_LOCAL:
+            env.error(f"a: STATUS.AGENT_ID {status >> 4 & 0x3FF:#x} after the bring-up, expected {NEW_LOCAL:#x}")
+        vec0, _ = cap_vectors(env, "a", 1024)
+        got = await env.csr_read("b", R_PEER_CAP0_LO)
+        if got != vec0:
+            env.error(f"b: PEER_CAP0_LO {got:#x} after the bring-up, expected {vec0:#x}")
+        await traffic_both(env, 30)
+        await env.drain()
+        check_header_agents(env, mark)
+        await env.finish()
+    finally:
+        agent.update(saved)
+
+
+# POISONED HANDSHAKE MESSAGES
+
+T_MGT_RETRY = 65536
+# slot alignment of a repeated request on pcs_tx
+RETRY_SLACK = 64
+# from a dropped handshake message to the end of its handshake, beyond one retry interval
+HANDSHAKE_BOUND = T_MGT_RETRY + 4000
+
+
+def poison(env, sender, mtype, index=None):
+    """Sets the poisoned bit of the first such management message of the sender on the wire.
+    Returns the list that receives its flit record."""
+    hits = []
+
+    def mutate(record):
+        flit = record.flit
+        if hits or flit.ftype != codec.FT_PROT or flit.replayed:
+            return None
+        for message in record.messages:
+            if message.op == codec.OP_MGT and message["mtype"] == mtype and index in (None, message["index"]):
+                changed = codec.flit_from_bytes(flit.to_bytes())
+                changed.units[message.first_unit] |= 1 << 14
+                hits.append(record)
+                env.log.info(f"{sender}: poisoned management type {mtype:#x} index {message['index']} in flit "
+                             f"{flit.seq}, cycle {record.cycle}")
+                return changed.reseal()
+        return None
+    chain(env, sender, mutate)
+    return hits
+
+
+def arrival(env, receiver, hits):
+    found = [r.cycle for r in env.link.rx_log[receiver] if hits and r.tx is hits[0] and r.good]
+    return found[0] if found else None
+
+
+async def active_within(env, side, start, bound, what):
+    while env.now(side) - start <= bound:
+        if await env.link_state_of(side) == LINK_ACTIVE:
+            return env.now(side) - start
+        await env.cycles(16, side)
+    env.error(f"{side}: not ACTIVE {bound} cycles after {what}")
+    return None
+
+
+def copies(env, side, mtype, after, index=None):
+    """First-beat cycles of the side's requests of one type on pcs_tx since a cycle."""
+    return [r.cycle for r in env.link.tx_log[side] if r.cycle > after and r.flit.ftype == codec.FT_PROT
+            and not r.flit.replayed for m in r.messages if m.op == codec.OP_MGT and m["mtype"] == mtype
+            and index in (None, m["index"])]
+
+
+def check_retry(env, side, sent, what):
+    gaps = [later - earlier for earlier, later in zip(sent, sent[1:])]
+    env.log.info(f"{side}: {what} on pcs_tx at {sent}, gaps {gaps}")
+    if len(sent) != 2 or not T_MGT_RETRY <= gaps[0] <= T_MGT_RETRY + RETRY_SLACK:
+        env.error(f"{side}: {what} sent at {sent}, expected once more {T_MGT_RETRY} to "
+                  f"{T_MGT_RETRY + RETRY_SLACK} cycles after the first")
+
+
+async def poison_logged(env, side, before, want=1):
+    count = await env.csr_read(side, R_CNT["MGT_POISON"])
+    if (count - before) % (1 << 32) != want:
+        env.error(f"{side}: CNT_MGT_POISON rose by {(count - before) % (1 << 32)}, expected {want}")
+    await expect_status(env, side, uncor=0, cor_has=(gsl_env.ERRC_MGT_POISON,))
+
+
+async def recover(env):
+    """A link reset written on a after a handshake that did not finish, so the next stage can run."""
+    marks = before_fault(env)
+    await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+    await back_up(env, marks)
+
+
+@cocotb.test()
+async def poisoned_capability_messages(dut):
+    """Bring-up with b's CAP_RSP 1 poisoned on the wire, then, after a link reset, with a's CAP_REQ 0
+    poisoned. The receiver logs MGT_POISON, and both sides reach ACTIVE without software, with the
+    peer's vectors read, after a repeats its request once T_MGT_RETRY cycles later. A stage that
+    does not finish is written down and ended by a link reset."""
+    env = await setup(dut, link_hold=300, watchdog=500000)
+    for side in SIDES:
+        await env.program_windows(side)
+    env.fill_memory()
+    for stage, (sender, mtype, index) in enumerate((("b", codec.MT_CAP_RSP, 1), ("a", codec.MT_CAP_REQ, 0))):
+        receiver = PEER[sender]
+        name = f"{'CAP_RSP' if mtype == codec.MT_CAP_RSP else 'CAP_REQ'} {index}"
+        asked = 1 if stage == 0 else 0
+        before = await env.csr_read(receiver, R_CNT["MGT_POISON"])
+        resets = {side: await env.csr_read(side, R_CNT["LINK_RESET"]) for side in SIDES}
+        hits = poison(env, sender, mtype, index)
+        mark = env.now("a")
+        if stage:
+            marks = before_fault(env)
+            await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_LINK_RESET)
+            await wait_for(env, lambda: len(env.link_resets["b"]) > marks["b"], 4000, "the link reset of b")
+        else:
+            await env.enable_link(windows=False, fill=False)
+        await wait_for(env, lambda: hits and arrival(env, receiver, hits) is not None, 20000, f"the poisoned {name}")
+        start = arrival(env, receiver, hits)
+        finished = True
+        for side in SIDES:
+            took = await active_within(env, side, start, HANDSHAKE_BOUND, f"the poisoned {name}")
+            env.log.info(f"{side}: ACTIVE {took} cycles after the poisoned {name} reached {receiver}")
+            finished = finished and took is not None
+        await poison_logged(env, receiver, before)
+        if not finished:
+            await recover(env)
+            continue
+        for side in SIDES:
+            env.link_state[side] = LINK_ACTIVE
+        check_retry(env, "a", copies(env, "a", codec.MT_CAP_REQ, mark, asked), f"CAP_REQ {asked}")
+        for side in SIDES:
+            vec0, vec1 = cap_vectors(env, PEER[side], 1024)
+            got = [await env.csr_read(side, addr) for addr in (R_PEER_CAP0_LO, R_PEER_CAP1_LO)]
+            if got[0] != vec0 or got[1] & ~3 != vec1:
+                env.error(f"{side}: PEER_CAP0_LO, PEER_CAP1_LO {[hex(v) for v in got]} after the poisoned {name}, "
+                          f"expected {vec0:#x}, {vec1:#x} in bits other than 1:0")
+            status = await env.csr_read(side, R_STATUS)
+            if status >> 4 & 0x3FF != gsl_env.AGENT[side]:
+                env.error(f"{side}: STATUS.AGENT_ID {status >> 4 & 0x3FF:#x} after the poisoned {name}")
+            await expect_counter_delta(env, side, "LINK_RESET", resets[side], stage)
+        env.fuzzy["a"] = env.fuzzy["b"] = False
+        await traffic_both(env, 20)
+        await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def poisoned_rstprep_messages(dut):
+    """CTRL.RSTPREP written on a in ACTIVE, first with b's RSTPREP_RSP poisoned on the wire, then
+    with a's RSTPREP_REQ poisoned. The receiver logs MGT_POISON, and the handshake finishes without
+    software: a repeats its request once T_MGT_RETRY cycles later, each side takes one link reset
+    and both come back to ACTIVE. A stage that does not finish is written down and ended by a link
+    reset."""
+    env = await setup(dut, link_hold=300, watchdog=500000)
+    await env.bring_up()
+    for sender, mtype in (("b", codec.MT_RSTPREP_RSP), ("a", codec.MT_RSTPREP_REQ)):
+        receiver = PEER[sender]
+        name = "RSTPREP_RSP" if mtype == codec.MT_RSTPREP_RSP else "RSTPREP_REQ"
+        await traffic_both(env, 20)
+        await env.drain()
+        await env.cycles(200)
+        for side in SIDES:
+            await clear_status(env, side)
+        resets = {side: await env.csr_read(side, R_CNT["LINK_RESET"]) for side in SIDES}
+        before = await env.csr_read(receiver, R_CNT["MGT_POISON"])
+        hits = poison(env, sender, mtype)
+        mark = env.now("a")
+        marks = before_fault(env)
+        await env.csr_write("a", R_CTRL, CTRL_LINK_EN | CTRL_ROOT | CTRL_RSTPREP)
+        for side in SIDES:
+            env.link_state[side] = LINK_RSTPREP
+        await wait_for(env, lambda: hits and arrival(env, receiver, hits) is not None, 4000, f"the poisoned {name}")
+        start = arrival(env, receiver, hits)
+        try:
+            await back_up(env, marks, limit=HANDSHAKE_BOUND)
+        except AssertionError as failure:
+            states = {side: await env.link_state_of(side) for side in SIDES}
+            rx = {side: (await env.csr_read(side, R_STATUS)) >> 3 & 1 for side in SIDES}
+            env.error(f"reset-prepare with a poisoned {name}: {failure}; link states {states}, RSTPREP_RX {rx}")
+            await poison_logged(env, receiver, before)
+            await recover(env)
+            continue
+        took = {side: env.link_resets[side][marks[side]] - start for side in SIDES}
+        env.log.info(f"link resets {took} cycles after the poisoned {name} reached {receiver}")
+        check_retry(env, "a", copies(env, "a", codec.MT_RSTPREP_REQ, mark), "RSTPREP_REQ")
+        await poison_logged(env, receiver, before)
+
+        # b takes its link reset on a's init flits, so it records PEER_RESET
+        for side in SIDES:
+            want = 1 << ERRC_PEER_RESET if side == "b" else 0
+            if side == receiver:
+                want |= 1 << gsl_env.ERRC_MGT_POISON
+            await expect_status(env, side, cor=want, uncor=0)
+            await expect_counter_delta(env, side, "LINK_RESET", resets[side], 1)
+    await traffic_both(env, 20)
+    await env.finish()
+
+
+# RESET-PREPARE REQUEST IN CAP
+
+@cocotb.test()
+async def rstprep_req_in_cap(dut):
+    """Both sides in CAP. Every CAP_REQ 1 of a reaches b as an unknown management type until b has
+    sent its RSTPREP_REQ, so a's answer comes late. b reads a's vectors, enters ACTIVE and writes
+    CTRL.RSTPREP at once, and its RSTPREP_REQ reaches a in CAP. a sets RSTPREP_RX, goes from CAP to
+    RSTPREP, sends RSTPREP_RSP with no tag outstanding, and both sides finish the reset-prepare."""
+    env = await setup(dut, link_hold=300, delay=100)
+    for side in SIDES:
+        await env.program_windows(side)
+    env.fill_memory()
+    asked = []
+    withheld = []
+
+    def withhold(record):
+        flit = record.flit
+        if asked or flit.ftype != codec.FT_PROT or flit.replayed:
+            return None
+        for message in record.messages:
+            if message.op == codec.OP_MGT and message["mtype"] == codec.MT_CAP_REQ and message["index"] == 1:
+                changed = codec.flit_from_bytes(flit.to_bytes())
+                changed.units[message.first_unit] = codec.encode_mgt(0x7E, index=1)[0]
+                withheld.append(record.cycle)
+                return changed.reseal()
+        return None
+
+    def watch(record):
+        if record.side == "b" and carries(record, codec.MT_RSTPREP_REQ):
+            asked.append(record)
+    chain(env, "a", withhold)
+    env.link.tx_listeners.append(watch)
+
+    async def start_rstprep():
+        while await env.link_state_of("b") != LINK_ACTIVE:
+            pass
+        await env.csr_write("b", R_CTRL, CTRL_LINK_EN | CTRL_RSTPREP)
+    marks = {side: len(env.link_resets[side]) for side in SIDES}
+    starter = cocotb.start_soon(start_rstprep())
+    await env.enable_link(windows=False, fill=False)
+
+    # a's link states until its link reset
+    states = []
+    rx_seen = False
+    limit = env.now("a") + 30000
+    while len(env.link_resets["a"]) <= marks["a"] and env.now("a") < limit:
+        status = await env.csr_read("a", R_STATUS)
+        if not states or states[-1] != status & 7:
+            states.append(status & 7)
+        if status >> 3 & 1:
+            rx_seen = True
+    await starter
+    names = {0: "DOWN", 1: "INIT", 2: "BOOT", 3: "CAP", 4: "ACTIVE", 5: "RSTPREP"}
+    env.log.info(f"a: link states {[names.get(s, s) for s in states]}, CAP_REQ 1 withheld at {withheld}, "
+                 f"b's RSTPREP_REQ at {[r.cycle for r in asked]}")
+    if not asked:
+        env.error("b: no RSTPREP_REQ sent")
+    else:
+        got = [r.cycle for r in env.link.rx_log["a"] if r.tx is asked[0] and r.accepted]
+        if not withheld or not got:
+            env.error("a: the RSTPREP_REQ did not arrive in CAP")
+    if LINK_RSTPREP not in states or 3 not in states or states.index(LINK_RSTPREP) < states.index(3) or \
+            LINK_ACTIVE in states[states.index(3):states.index(LINK_RSTPREP)]:
+        env.error(f"a: link states {[names.get(s, s) for s in states]}, expected CAP then RSTPREP")
+    if not rx_seen:
+        env.error("a: STATUS.RSTPREP_RX never set")
+    answers = [r.cycle for r in env.link.tx_log["a"] if carries(r, codec.MT_RSTPREP_RSP)]
+    if not answers:
+        env.error("a: no RSTPREP_RSP sent")
+    if len(env.link_resets["a"]) <= marks["a"]:
+        env.error(f"a: no link reset within 30000 cycles, link state {await env.link_state_of('a')}, "
+                  f"b's {await env.link_state_of('b')}")
+    else:
+        await back_up(env, marks)
+        for side in SIDES:
+            await expect_counter(env, side, "LINK_RESET", 1)
+            await expect_status(env, side, uncor=0)
+        await traffic_both(env, 20)
+    await env.finish()
+
+
+# RESET-PREPARE REQUEST IN RSTPREP
+
+@cocotb.test()
+async def rstprep_req_in_rstprep(dut):
+    """b writes CTRL.RSTPREP with two reads held at a's memory, and a writes it 40 cycles later,
+    before b's RSTPREP_REQ reaches it. a's RSTPREP_REQ reaches b in RSTPREP, and a copy of it comes
+    with the completion of the first read. b sets RSTPREP_RX and sends one RSTPREP_RSP, once the
+    second read has completed, and each side takes one link reset."""
+    env = await setup(dut, link_hold=300, delay=100, scripted=("a",))
+    await env.bring_up()
+    await traffic_both(env, 20)
+    await env.drain()
+    for side in SIDES:
+        await clear_status(env, side)
+    resets = {side: await env.csr_read(side, R_CNT["LINK_RESET"]) for side in SIDES}
+    rows = (0x4C400, 0x4C500)
+    for arid, row in enumerate(rows, 2):
+        env.slave["a"].read_if.hold_rows.add(row >> 8)
+        env.req["b"].read(env.remote("b", row), length=1, arid=arid)
+    await env.cycles(300, "b")
+    held = [env.r_expect["b"][arid][-1] for arid in (2, 3)]
+    injector = Injector(env, "a", spacing=0)
+    marks = before_fault(env)
+    mark = {side: env.now(side) for side in SIDES}
+
+    async def start(side, wait):
+        await env.cycles(wait, side)
+        await env.csr_write(side, R_CTRL, CTRL_LINK_EN | (CTRL_ROOT if side == "a" else 0) | CTRL_RSTPREP)
+    tasks = [cocotb.start_soon(start("b", 0)), cocotb.start_soon(start("a", 40))]
+    for task in tasks:
+        await task
+    for side in SIDES:
+        env.link_state[side] = LINK_RSTPREP
+
+    def requests():
+        return [r for r in env.link.tx_log["a"] if r.cycle > mark["a"] and carries(r, codec.MT_RSTPREP_REQ)]
+    await wait_for(env, lambda: requests(), 2000, "a's RSTPREP_REQ")
+    first = requests()[0]
+    await wait_for(env, lambda: any(r.tx is first for r in env.link.rx_log["b"]), 2000, "a's RSTPREP_REQ at b",
+                   side="b")
+    reached = [r.cycle for r in env.link.rx_log["b"] if r.tx is first][0]
+    await env.cycles(400, "b")
+
+    # b waits for its reads
+    status = await env.csr_read("b", R_STATUS)
+    env.log.info(f"b: CTRL.RSTPREP from {mark['b']}, a's RSTPREP_REQ reached b at {reached}, STATUS {status:#x}")
+    if status & 7 != LINK_RSTPREP or not status >> 3 & 1:
+        env.error(f"b: STATUS {status:#x} after a's RSTPREP_REQ reached it in RSTPREP, expected RSTPREP and "
+                  f"RSTPREP_RX")
+
+    # the copy arrives while the answer waits for the second read
+    copy = injector.send(codec.encode_mgt(codec.MT_RSTPREP_REQ), frees={"mgt": 1}, select=no_management)
+    released = [env.now("b")]
+    env.slave["a"].read_if.release(rows[0] >> 8)
+    await wait_for(env, lambda: copy.done, 2000, "the copy of a's RSTPREP_REQ", side="a")
+    await env.cycles(400, "b")
+    answered = [r.cycle for r in env.link.tx_log["b"] if r.cycle > mark["b"] and carries(r, codec.MT_RSTPREP_RSP)]
+    if answered:
+        env.error(f"b: RSTPREP_RSP sent at {answered} with a read outstanding")
+    released.append(env.now("b"))
+    env.slave["a"].read_if.release(rows[1] >> 8)
+    await back_up(env, marks)
+
+    # one answer, after the last read's completion
+    reset = env.link_resets["b"][marks["b"]]
+    answered = [r.cycle for r in env.link.tx_log["b"] if mark["b"] < r.cycle <= reset
+                and carries(r, codec.MT_RSTPREP_RSP)]
+    completed = [r.cycle for r in env.link.rx_log["b"] if r.cycle > released[1] and r.accepted
+                 and any(m.op == codec.OP_CPL_D for m in r.messages)]
+    env.log.info(f"b: reads released at {released}, the copy of a's RSTPREP_REQ in a's flit at {copy.done}, "
+                 f"the last CPL_D at {completed[:1]}, RSTPREP_RSP at {answered}, link reset at {reset}")
+    if len(answered) != 1 or not completed or answered[0] <= completed[0]:
+        env.error(f"b: RSTPREP_RSP sent at {answered}, expected once after the last CPL_D at {completed[:1]}")
+    for txn in held:
+        if not txn.done or txn.status != gsl_env.ST_OKAY:
+            env.error(f"b: the held read of {txn.addr:#x} ended "
+                      f"{'with status ' + str(txn.status) if txn.done else 'never'}, expected OKAY")
+    for side in SIDES:
+        await expect_counter_delta(env, side, "LINK_RESET", resets[side], 1)
+        await expect_status(env, side, cor=0, uncor=0)
     await traffic_both(env, 20)
     await env.finish()

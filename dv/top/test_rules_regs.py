@@ -86,3 +86,25 @@ def test_bring_up_and_reset_prepare_3():
     })
 
 
+# AGENT ID IN USE
+
+def test_agent_id_in_use():
+    run_cases("agent_id_in_use", {
+        "agent_written_in_active": 555,
+    })
+
+
+# MANAGEMENT HANDSHAKES
+
+def test_poisoned_handshakes():
+    run_cases("poisoned_handshakes", {
+        "poisoned_capability_messages": 557,
+        "poisoned_rstprep_messages": 559,
+    })
+
+
+def test_rstprep_request_in_cap():
+    run_cases("rstprep_request_in_cap", {
+        "rstprep_req_in_cap": 561,
+        "rstprep_req_in_rstprep": 563,
+    })

@@ -1,4 +1,4 @@
-# seconds 10
+# seconds 80
 [options]
 timeout 600
 mode prove

@@ -1,4 +1,4 @@
-// gsl_mgmt with free inputs, checked for the link reset and its causes.
+// gsl_mgmt with free inputs, checked for the link reset, its causes and request retries.
 `include "gsl_defs.vh"
 module mgmt_reset (
     input wire                      clk,
@@ -82,7 +82,13 @@ module mgmt_reset (
   wire                    mg_mgt_poison;
   wire                    mg_mgt_unknown;
 
-  gsl_mgmt u_mgmt (
+  // A short retry interval, so the proof reaches it.
+  localparam RETRY_W = 3;
+  localparam [RETRY_W:0] INTERVAL = {1'b1, {RETRY_W{1'b0}}};
+
+  gsl_mgmt #(
+      .RETRY_W(RETRY_W)
+  ) u_mgmt (
       .clk              (clk),
       .rst              (rst),
       .cfg_link_en      (cfg_link_en),
@@ -153,11 +159,35 @@ module mgmt_reset (
 
   // STATE SINCE THE LAST LINK RESET
   wire [7:0] rx_type = xr_mgt_hdr[`GSL_MH_TYPE];
-  wire rx_rsp = mg_mgt_pop && !xr_mgt_hdr[`GSL_MH_POISON] && (rx_type == `GSL_MT_RSTPREP_RSP);
+  wire rx_good = mg_mgt_pop && !xr_mgt_hdr[`GSL_MH_POISON];
+  wire rx_rsp = rx_good && (rx_type == `GSL_MT_RSTPREP_RSP);
+  wire rx_req = rx_good && (rx_type == `GSL_MT_RSTPREP_REQ);
+  wire rx_cap_req = rx_good && (rx_type == `GSL_MT_CAP_REQ);
+  wire rx_cap_rsp = rx_good && (rx_type == `GSL_MT_CAP_RSP);
+  wire serving = (ls_state == `GSL_LS_CAP) || (ls_state == `GSL_LS_ACTIVE) ||
+      (ls_state == `GSL_LS_RSTPREP);
+
+  wire [7:0] tx_type = mgt_res_hdr[`GSL_MH_TYPE];
+  wire tx_mgt = mgt_res_valid && !mgt_res_stamp && (mgt_res_hdr[`GSL_HDR_OP] == `GSL_OP_MGT);
+  wire tx_rp_req = tx_mgt && (tx_type == `GSL_MT_RSTPREP_REQ);
+  wire tx_rp_rsp = tx_mgt && (tx_type == `GSL_MT_RSTPREP_RSP);
+  wire tx_cap_req = tx_mgt && (tx_type == `GSL_MT_CAP_REQ);
+  wire tx_cap_rsp = tx_mgt && (tx_type == `GSL_MT_CAP_RSP);
 
   reg rp_started_reg;
+  reg rp_sent_reg;  // an RSTPREP_REQ left since the link reset
   reg rp_answered_reg;
+  reg rp_rx_reg;  // an RSTPREP_REQ was received since the link reset
+  reg rp_owed_reg;  // the last one received is not yet answered
+  reg [3:0] rp_rsp_age_reg;  // cycles since the last RSTPREP_RSP was granted, up to 15
   reg granted_reg;  // a grant was applied since the link reset
+  reg [7:0] cap_next_reg;  // capability index being read
+  reg cap_open_reg;  // a CAP_REQ for cap_next_reg left, unanswered
+  reg [RETRY_W:0] rp_wait_reg;  // cycles since the last RSTPREP_REQ left, unanswered
+  reg [RETRY_W:0] cap_wait_reg;  // cycles since the last CAP_REQ left, unanswered
+  reg rp_kept_reg;  // an RSTPREP_REQ was taken in the cycle before
+  reg cap_boot_reg;  // a CAP_REQ was taken in BOOT
+  reg taken_reg;  // an offer was taken in the cycle before
 
   // CAUSES
   wire linked = (ls_state != `GSL_LS_DOWN);
@@ -172,15 +202,24 @@ module mgmt_reset (
       (xr_grant_valid && grant_unexpected));
   wire by_quar = linked && cp_quar_limit;
   wire by_rstprep = (ls_state == `GSL_LS_RSTPREP) && rp_started_reg && rp_answered_reg &&
-      !cp_outstanding;
+      !cp_outstanding && (!rp_rx_reg || (!rp_owed_reg && (rp_rsp_age_reg == 4'd15)));
   wire by_any = by_retry || by_down || by_disable || by_peer || by_protocol || by_quar ||
       by_rstprep || cfg_link_reset;
+
+  wire cap_req_sent = tx_cap_req && mgt_res_grant &&
+      (mgt_res_hdr[`GSL_MH_INDEX] == cap_next_reg);
+  wire cap_answer = rx_cap_rsp && cap_open_reg && (xr_mgt_hdr[`GSL_MH_INDEX] == cap_next_reg);
 
   always @(posedge clk) begin
     if (rst || by_any) begin
       rp_started_reg  <= 1'b0;
+      rp_sent_reg     <= 1'b0;
       rp_answered_reg <= 1'b0;
+      rp_rx_reg       <= 1'b0;
+      rp_owed_reg     <= 1'b0;
       granted_reg     <= 1'b0;
+      cap_next_reg    <= 8'd0;
+      cap_open_reg    <= 1'b0;
     end else begin
       if (cr_grant_rx) begin
         granted_reg <= 1'b1;
@@ -188,10 +227,51 @@ module mgmt_reset (
       if ((ls_state == `GSL_LS_ACTIVE) && cfg_rstprep) begin
         rp_started_reg <= 1'b1;
       end
-      if ((ls_state == `GSL_LS_RSTPREP) && rx_rsp) begin
+      if (tx_rp_req && mgt_res_grant) begin
+        rp_sent_reg <= 1'b1;
+      end
+      if (rx_rsp && rp_sent_reg) begin
         rp_answered_reg <= 1'b1;
       end
+      if (rx_req && serving) begin
+        rp_rx_reg   <= 1'b1;
+        rp_owed_reg <= 1'b1;
+      end else if (tx_rp_rsp && mgt_res_grant) begin
+        rp_owed_reg <= 1'b0;
+      end
+      if (cap_req_sent) begin
+        cap_open_reg <= 1'b1;
+      end
+      if (cap_answer) begin
+        cap_open_reg <= 1'b0;
+        cap_next_reg <= cap_next_reg + 8'd1;
+      end
     end
+  end
+
+  // RETRY WAITS
+  wire rp_open = rp_sent_reg && !rp_answered_reg;
+
+  always @(posedge clk) begin
+    if (rst || by_any || (tx_rp_req && mgt_res_grant) || !rp_open ||
+        (ls_state != `GSL_LS_RSTPREP)) begin
+      rp_wait_reg <= {(RETRY_W + 1) {1'b0}};
+    end else if (rp_wait_reg != INTERVAL) begin
+      rp_wait_reg <= rp_wait_reg + 1'b1;
+    end
+    if (rst || by_any || cap_req_sent || cap_answer || !cap_open_reg) begin
+      cap_wait_reg <= {(RETRY_W + 1) {1'b0}};
+    end else if ((ls_state == `GSL_LS_CAP) && (cap_wait_reg != INTERVAL)) begin
+      cap_wait_reg <= cap_wait_reg + 1'b1;
+    end
+    rp_kept_reg <= !rst && rx_req && serving && !by_any;
+    cap_boot_reg <= !rst && rx_cap_req && (ls_state == `GSL_LS_BOOT);
+    if (rst || by_any || (tx_rp_rsp && mgt_res_grant)) begin
+      rp_rsp_age_reg <= 4'd0;
+    end else if (rp_rsp_age_reg != 4'd15) begin
+      rp_rsp_age_reg <= rp_rsp_age_reg + 4'd1;
+    end
+    taken_reg <= mgt_res_valid && mgt_res_grant;
   end
 
   reg [7:0] cause_reg;  // causes of the cycle before
@@ -221,6 +301,33 @@ module mgmt_reset (
       assert (mg_err_peer_reset == cause_reg[4]);
       assert (mg_err_protocol == cause_reg[3]);
       assert (mg_err_quar == cause_reg[2]);
+    end
+  end
+
+  // An RSTPREP_REQ taken in CAP, ACTIVE or RSTPREP leads to RSTPREP with
+  // RSTPREP_RX set, and a CAP_REQ is not taken in BOOT. A request is offered
+  // again exactly when the retry interval has passed without its answer, or
+  // as soon as the offer port is free after that, and only answers may go
+  // ahead of it. The port is empty for one cycle after each grant.
+  always @(*) begin
+    if (started) begin
+      if (rp_kept_reg) begin
+        assert (ls_state == `GSL_LS_RSTPREP && mg_rstprep_rx);
+      end
+      assert (!cap_boot_reg);
+      if (tx_rp_req && rp_open) begin
+        assert (rp_wait_reg == INTERVAL);
+      end
+      if (rp_wait_reg == INTERVAL) begin
+        assert ((mgt_res_valid && (tx_rp_req || tx_rp_rsp || tx_cap_rsp)) || taken_reg);
+      end
+      if (tx_cap_req && cap_open_reg && (mgt_res_hdr[`GSL_MH_INDEX] == cap_next_reg)) begin
+        assert (cap_wait_reg == INTERVAL);
+      end
+      if (cap_wait_reg == INTERVAL && ls_state == `GSL_LS_CAP) begin
+        assert ((mgt_res_valid && (tx_cap_rsp ||
+                 (tx_cap_req && (mgt_res_hdr[`GSL_MH_INDEX] == cap_next_reg)))) || taken_reg);
+      end
     end
   end
 
