@@ -560,3 +560,23 @@ Weaknesses:
   they are already zero then, so it checks the write and read-back only.
 - The `gsl_cpl` unit tests do not catch the removal of the tag-state recheck
   when a completion is applied; the flush proof does.
+- `mgt_payload_count` does not check that an `RSTPREP_RSP` that answers no
+  request is ignored, and `full_table_at_link_reset` accepts an atomic that
+  runs after a link reset as well as one that does not.
+- The pair environment's NAK check counts a flit whose first beat is on
+  `pcs_tx` in the NAK's check cycle as not yet sent, and it flags a missing
+  replay but never one that should not have happened. Only
+  `nak_check_at_first_beat` checks both sides of that rule exactly.
+- `tsync_requests_back_to_back` and `tsync_message_after_response` put the
+  second time-sync message into a flit on the wire themselves and hide the
+  MGT credit it frees, because the design never sends two in a row. They run
+  at an 8-cycle wire delay, below the delays the agreement target is given
+  for, so they do not check agreement.
+- The poisoned-handshake cases take 33 to 48 s each, since every repeat
+  comes after `T_MGT_RETRY`, 65,536 cycles.
+- When both sides start reset-prepare and the flit that carries the last
+  `RSTPREP_RSP` is corrupted, it is not replayed, because its sender has
+  already taken its link reset. The peer then ends the handshake through its
+  peer-reset cause and records a correctable `PEER_RESET`.
+- `T_MGT_RETRY` is a constant, not a register, so an answer slower than
+  65,536 cycles causes a repeat, which the peer answers again.
