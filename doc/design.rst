@@ -468,6 +468,17 @@ coherent-attach build) proves both facts for ``gsl_axi_tx`` and
 bound checker asserts them in simulation (``a_fetch_spacing``,
 ``a_row_write_late``).
 
+Row-full detection. Whether the last beat completes its row decides the
+write form and the unit count that the calendar places in the same cycle, and
+the port strobes arrive late in that cycle. When a beat is taken, the stage
+therefore registers the held lanes of the next beat's half and whether the
+rest of the row is already full (also gated by the short form of the burst).
+The port strobes then meet a single OR per lane and an AND over the 128
+lanes. The lanes are reduced in four kept groups of 32, because per-unit
+synthesis sees no input delay and would otherwise chain the reduction for
+area. ``a_row_full`` checks the result against the full merge in every
+simulation.
+
 Local completions and the flit rate. A locally completed write still moves
 its W beats through the splitter, in W order between the remote pieces
 around it. The last W beat of a remote piece is taken only in its grant

@@ -301,6 +301,8 @@ module gsl_axi_tx #(
   wire                    remote_ready;
   wire                    row_ready;
   wire                    row_full;
+  wire                    row_short;
+  wire                    short_burst;
   wire [    STAGE_AW-1:0] row_idx;
   wire                    w_take;
   wire                    piece_take;
@@ -322,18 +324,20 @@ module gsl_axi_tx #(
   assign aw_pop = (queue_count_reg != 0) && (!burst_valid_reg || burst_done);
 
   // W SPLITTER
-  wire [11:0] head_low;
-  wire [ 2:0] head_size;
-  wire [11:0] head_first;
-  wire [11:0] head_next;
-  wire [11:0] following;
-  wire        head_single;
+  wire [           11:0] head_low;
+  wire [            2:0] head_size;
+  wire [           11:0] head_first;
+  wire [           11:0] head_next;
+  wire [           11:0] following;
+  wire [`GSL_STRB_W-1:0] following_lanes;
+  wire                   head_single;
 
   assign head_low = queue_low[queue_rd_ptr_reg];
   assign head_size = queue_size[queue_rd_ptr_reg];
   assign head_first = head_low & ~{5'd0, ~(7'h7f << head_size)};
   assign head_next = next_beat(head_first, head_size, queue_wrap_mask[queue_rd_ptr_reg]);
   assign following = next_beat(beat_next_reg, burst_size_reg, burst_wrap_mask_reg);
+  assign following_lanes = beat_lanes(beat_next_reg[6:0], burst_size_reg);
   assign head_single = (queue_len[queue_rd_ptr_reg] == 8'd0);
 
   always @(posedge clk) begin
@@ -361,7 +365,7 @@ module gsl_axi_tx #(
       end else if (w_take) begin
         beat_burst_last_reg <= (beat_left_reg == 8'd1);
         beat_piece_last_reg <= (beat_left_reg == 8'd1) || (beat_next_reg[11:8] != following[11:8]);
-        beat_lanes_reg      <= beat_lanes(beat_next_reg[6:0], burst_size_reg);
+        beat_lanes_reg      <= following_lanes;
         beat_left_reg       <= beat_left_reg - 8'd1;
       end
       if (link_rst || !link_active) begin
@@ -412,11 +416,18 @@ module gsl_axi_tx #(
       .rst          (rst),
       .link_rst     (link_rst),
       .beat_data    (s_axi_wdata),
-      .beat_strb    (s_axi_wstrb & beat_lanes_reg),
+      .beat_strb    (s_axi_wstrb),
+      .beat_lanes   (beat_lanes_reg),
       .beat_half    (beat_addr_reg[7]),
       .beat_hold    (beat_hold),
+      .beat_take    (w_take),
       .piece_end    (piece_take),
+      .burst_start  (aw_pop),
+      .step_lanes   (following_lanes),
+      .step_half    (beat_next_reg[7]),
+      .short_burst  (short_burst),
       .row_full     (row_full),
+      .row_short    (row_short),
       .row_capture  (remote_ready && !burst_atomic_reg),
       .row_grant    (wr_res_valid && wr_res_grant && !burst_atomic_reg),
       .row_ready    (row_ready),
@@ -463,7 +474,8 @@ module gsl_axi_tx #(
   wire                   short_form;
 
   assign row_addr   = {burst_high_reg, beat_addr_reg[11:8]};
-  assign short_form = !burst_atomic_reg && burst_short_reg && row_full;
+  assign short_burst = !burst_atomic_reg && burst_short_reg;
+  assign short_form = row_short;
 
   always @* begin
     hdr_unit0               = {`GSL_UNIT_W{1'b0}};

@@ -9,11 +9,18 @@ module gsl_axi_tx_stage #(
     input  wire                       link_rst,
     // BEAT
     input  wire [    `GSL_DATA_W-1:0] beat_data,
-    input  wire [    `GSL_STRB_W-1:0] beat_strb,      // masked to the beat's lanes
+    input  wire [    `GSL_STRB_W-1:0] beat_strb,
+    input  wire [    `GSL_STRB_W-1:0] beat_lanes,
     input  wire                       beat_half,
     input  wire                       beat_hold,
+    input  wire                       beat_take,
     input  wire                       piece_end,
+    input  wire                       burst_start,
+    input  wire [    `GSL_STRB_W-1:0] step_lanes,     // of the beat after this one
+    input  wire                       step_half,
+    input  wire                       short_burst,
     output wire                       row_full,
+    output wire                       row_short,      // full, in a burst of the short form
     // ROW WRITE
     input  wire                       row_capture,
     input  wire                       row_grant,
@@ -58,8 +65,8 @@ module gsl_axi_tx_stage #(
   wire [`GSL_ROW_STRB_W-1:0] merged_strb;
   wire [     `GSL_ROW_W-1:0] merged_data;
 
-  assign beat_strb_row = beat_half ? {beat_strb, {HALF_BYTES{1'b0}}} :
-      {{HALF_BYTES{1'b0}}, beat_strb};
+  assign beat_strb_row = beat_half ? {beat_strb & beat_lanes, {HALF_BYTES{1'b0}}} :
+      {{HALF_BYTES{1'b0}}, beat_strb & beat_lanes};
   assign merged_strb = beat_strb_row | (hold_empty_reg ? {`GSL_ROW_STRB_W{1'b0}} : hold_strb_reg);
 
   genvar byte_index;
@@ -70,8 +77,6 @@ module gsl_axi_tx_stage #(
           hold_empty_reg ? 8'd0 : hold_data_reg[8*byte_index+:8];
     end
   endgenerate
-
-  assign row_full = &merged_strb;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -89,6 +94,56 @@ module gsl_axi_tx_stage #(
       hold_strb_reg <= merged_strb;
     end
   end
+
+  // ROW FULL
+  // The port strobes arrive late and go on to the calendar in the same cycle,
+  // so each meets only a register, the lanes its beat need not write. The rest
+  // of the row is reduced when the beat before is taken. A burst starts with
+  // an empty hold register, so its first beat never completes a row.
+  reg  [     HALF_BYTES-1:0] skip_reg;
+  reg                        rest_full_reg;
+  reg                        rest_short_reg;
+  wire [`GSL_ROW_STRB_W-1:0] step_held;
+  wire [     HALF_BYTES-1:0] step_skip;
+  wire [     HALF_BYTES-1:0] step_other;
+  wire                       step_full;
+
+  assign step_held = beat_hold ? merged_strb :
+      hold_empty_reg ? {`GSL_ROW_STRB_W{1'b0}} : hold_strb_reg;
+  assign step_skip = step_half ? step_held[HALF_BYTES+:HALF_BYTES] : step_held[0+:HALF_BYTES];
+  assign step_other = step_half ? step_held[0+:HALF_BYTES] : step_held[HALF_BYTES+:HALF_BYTES];
+
+  assign step_full = (&step_other) && (&(step_lanes | step_skip));
+
+  always @(posedge clk) begin
+    if (rst || piece_end || burst_start) begin
+      skip_reg       <= {HALF_BYTES{1'b0}};
+      rest_full_reg  <= 1'b0;
+      rest_short_reg <= 1'b0;
+    end else if (beat_take) begin
+      skip_reg       <= step_skip;
+      rest_full_reg  <= step_full;
+      rest_short_reg <= step_full && short_burst;
+    end
+  end
+
+  // Each group of lanes is kept as a net of its own. Synthesis sees no input
+  // delay, so it would otherwise chain the whole reduction for area.
+  localparam GROUP_LANES = 32;
+  localparam GROUPS = HALF_BYTES / GROUP_LANES;
+
+  (* keep *) wire [GROUPS-1:0] group_full;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      assign group_full[group] = &(beat_strb[GROUP_LANES*group+:GROUP_LANES] |
+          skip_reg[GROUP_LANES*group+:GROUP_LANES]);
+    end
+  endgenerate
+
+  assign row_full  = rest_full_reg && (&group_full);
+  assign row_short = rest_short_reg && (&group_full);
 
   // PORT SHARING
   // A fetch always reads in the cycle after its request, so the pending write

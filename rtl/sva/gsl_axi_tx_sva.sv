@@ -48,6 +48,8 @@ module gsl_axi_tx_sva (
     input wire                   at_rpc_local,
     input wire                   piece_last,
     input wire                   row_ready,
+    input wire                   row_full,
+    input wire [`GSL_ROW_STRB_W-1:0] row_merged,
     input wire                   row_pending,
     input wire                   row_fetch,
     input wire                   row_lockout
@@ -126,6 +128,8 @@ module gsl_axi_tx_sva (
   assert property (@(posedge clk) disable iff (rst) row_take |=> !row_take);
   a_fetch_spacing :
   assert property (@(posedge clk) disable iff (rst) xt_wrow_req |=> !xt_wrow_req);
+  a_row_full :
+  assert property (@(posedge clk) disable iff (rst) row_full == &row_merged);
   a_fetch_answer :
   assert property (@(posedge clk) disable iff (rst || link_rst) xt_wrow_req |-> ##2 at_wrow_valid);
 
@@ -184,6 +188,8 @@ bind gsl_axi_tx gsl_axi_tx_sva u_sva (
     .at_rpc_local (at_rpc_local),
     .piece_last   (piece_last),
     .row_ready    (row_ready),
+    .row_full     (row_full),
+    .row_merged   (u_stage.merged_strb),
     .row_pending  (u_stage.pending_valid_reg),
     .row_fetch    (u_stage.fetch_valid_reg),
     .row_lockout  (u_stage.lockout_reg)
