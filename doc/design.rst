@@ -820,9 +820,8 @@ a GO to its line is valid on ``coh_go_tx``, and the GO presented with it
 stays ahead. ``coh_snp_tx_ready`` thus depends combinationally on
 ``coh_go_tx_valid`` and both 48-bit lines. At the slow corner this
 port-to-port path takes 383 ps at full size and 395 ps at the layout size,
-which leaves 2,117 ps and 2,105 ps of slack with the zero port delays of
-``make synth``, and 1,085 ps at the layout size with the 20% port budgets of
-the layout constraints (``make synth LAYOUT=1``, and ``syn/synth.tcl`` for
+which leaves 2,117 ps and 2,105 ps of slack with zero port delays, and 1,085 ps at the layout size with 20% of the period
+outside each port (``make synth LAYOUT=1``, and ``syn/synth.tcl`` for
 ``gsl_coh`` alone at full size, each path reported by OpenSTA). A row
 continuing into a third flit leaves at most seven units there, so a claim on
 that flit needs no further rule. All of these only hold back other sources
@@ -865,10 +864,11 @@ layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
 choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
-Both builds meet 2.5 ns at both sizes in every unit. The least slack of
-every run is at a ``gsl_credit`` register, on a path that starts at the
-beat-half register of the ``gsl_axi_tx`` staging and passes through the
-calendar of ``gsl_xfr_tx``.
+Both builds meet 2.5 ns at the layout size in every unit. The least slack
+is at a ``gsl_credit`` register, on a path that starts at ``s_axi_wstrb`` and
+passes through the row-full decision of ``gsl_axi_tx`` (Staging rows) and
+the calendar of ``gsl_xfr_tx``. The same path is the least in
+``gsl_rx_exec``, into the ``gsl_atomic`` state.
 
 .. list-table::
    :header-rows: 1
@@ -878,25 +878,15 @@ calendar of ``gsl_xfr_tx``.
      - least slack
      - least in ``gsl_rx_exec``
      - by
-   * - full
-     - memory
-     - 168.8 ps
-     - 241.6 ps
-     - ``make synth``
-   * - full
-     - coherent
-     - 180.3 ps
-     - 285.6 ps
-     - ``make synth``
    * - layout
      - memory
-     - 123.4 ps
-     - 346.0 ps
+     - 82.5 ps
+     - 143.0 ps
      - ``make synth LAYOUT=1``
    * - layout
      - coherent
-     - 172.1 ps
-     - 390.1 ps
+     - 27.5 ps
+     - 55.1 ps
      - ``make synth LAYOUT=1``
 
 The calendar's ``rsp0``/``rsp1`` grants settle late in the cycle and reach
@@ -907,11 +897,11 @@ The packer's row-fetch requests leave from registers, because
 ``gsl_rx_exec`` fans them out widely and a gate driving them ate most of the
 cycle. The timing is taken before placement, with no wire load:
 
-* Inputs and outputs of ``gsl_top`` are constrained at zero delay against
-  ``clk``.
-* ``rst`` is a false path. Its net drives every control register of the
-  design unbuffered before placement, and it is timed in layout once the
-  reset tree is built.
+* Every input and output of ``gsl_top`` has 20% of the period outside it.
+  ``rst`` is timed as one of them, with no exception, through the buffers
+  that ABC puts on it in each unit.
+* The same run splits every net between the blocks of ``make pnr`` into the
+  port budgets of both sides (Layout).
 * ABC buffers register outputs and ports as well as its own logic, because
   no later step buffers high-fanout nets before placement.
 
@@ -1184,11 +1174,12 @@ Changes:
   ``gsl_ram_1r1w`` read a cycle ahead of the send pointer, so W sees no
   added delay.
 
-The latest ``make synth LAYOUT=1`` gives 450,105 cells in all, with
-``gsl_credit``, ``gsl_link_rx`` and ``gsl_link_tx`` within 70 cells of the
-table. After their last RTL changes, ``gsl_axi_tx``, ``gsl_xfr_tx`` and
-``gsl_rx_exec`` synthesized alone with ``syn/synth.tcl`` give 33,511, 79,221
-and 71,933 cells. The other units are unchanged.
+The latest ``make synth LAYOUT=1``, which keeps the children that
+``make pnr`` cuts out as modules of their own, gives 462,843 cells in all:
+``gsl_axi_tx`` 34,975, ``gsl_cpl`` 58,571, ``gsl_credit`` 1,470,
+``gsl_csr`` 6,230, ``gsl_link_rx`` 29,790, ``gsl_link_tx`` 40,447,
+``gsl_mgmt`` 3,097, ``gsl_rx_exec`` 73,308, ``gsl_time`` 10,086,
+``gsl_xfr_rx`` 122,604 and ``gsl_xfr_tx`` 82,264.
 
 Three units stay above 60,000 cells, so ``make pnr`` lays each of them out
 unit by unit as two or three blocks. A block is named by its instance path
@@ -1336,6 +1327,18 @@ the share). Results go to ``build/pnr``, with one line per unit or block in
   macro's 50 ps hold time, so every such pin failed hold by up to 180 ps.
   Hold repair gave up at its buffer limit (RSZ-0060) with 10,265 buffers
   inserted and 1,642 endpoints still failing.
+* Port budgets come from the whole-design timing of ``make synth LAYOUT=1``
+  (``syn/budget.tcl``), which writes one SDC fragment per block to
+  ``budget/<block>.sdc`` of each build. ``pnr.sh`` does not start a block
+  without its fragment. A net between blocks with latest arrival ``AT`` at
+  its driver and earliest required time ``RT`` at its loads in other blocks is
+  split at ``t = AT * T / (AT + T - RT)``, with ``T`` the period. The driver
+  gets an output delay of ``T - t`` and every receiver an input delay of
+  ``t``, so each side keeps a share of the slack in proportion to its delay.
+  A net from an input of ``gsl_top`` is split at 20% of the period, and a
+  block driving an output of ``gsl_top`` gets at most 80%. Ports on no timed
+  path, or passed straight through a block, keep 20% and are listed in the
+  fragment. The minimum delays stay at 20 ps.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
   fast corner (BC).
 

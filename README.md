@@ -149,10 +149,10 @@ cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
 | cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 34 of 34 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed. Memory build seeds 24 and 25 at 3 epochs passed with `NAK_TIMER` also written under traffic | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
-| worst setup slack, full size, slow corner, before placement | at least 0 | 168.8 ps (memory build), 180.3 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 241.6 ps and 285.6 ps; no failing endpoint (as above) | `make synth` |
-| worst setup slack, layout size, as above | at least 0 | 123.4 ps (memory build), 172.1 ps (coherent build), both in `gsl_credit`; `gsl_rx_exec` 346.0 ps and 390.1 ps; no failing endpoint (before the last changes to `gsl_cpl` and `gsl_coh`, which were not synthesized again) | `make synth LAYOUT=1` |
+| worst setup slack, full size, slow corner, before placement, 20% of the period outside every port of `gsl_top` and `rst` timed | at least 0 | not run with these constraints | `make synth` |
+| worst setup slack, layout size, as above | at least 0 | 82.5 ps (memory build), 27.5 ps (coherent build), both in `gsl_credit` on the path from `s_axi_wstrb`; `gsl_rx_exec` 143.0 ps and 55.1 ps; no failing endpoint | `make synth LAYOUT=1` |
 | cells at full size | | 603,946 (memory build), 669,327 (coherent build) | `make synth` |
-| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (119,466), `gsl_xfr_tx` (77,474) and `gsl_rx_exec` (71,279); 450,105 in all (memory build). Synthesized alone after their last RTL changes: `gsl_xfr_tx` 79,221, `gsl_rx_exec` 71,933, `gsl_axi_tx` 33,511 | `make synth LAYOUT=1`; the three later figures from `syn/synth.tcl` for one unit |
+| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,604), `gsl_xfr_tx` (82,264) and `gsl_rx_exec` (73,308); 462,843 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
 | each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (four rerun alone on the final RTL, Gate level) | `make gates` |
@@ -187,7 +187,9 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 
 `make pnr` lays out units of `gsl_top` at the layout size (64 tags, a
 32-flit replay buffer) with the stock OpenROAD flow on ASAP7 at 400 MHz, from
-one config and SDC. Each unit's parameters are read from `gsl_top`. The
+one config and SDC. The maximum delay of every port is its block's share of
+the cycle in the whole-design timing of `make synth LAYOUT=1`, which must
+have run first (`PNR_SYNTH`). Each unit's parameters are read from `gsl_top`. The
 three units above 60,000 cells are laid out unit by unit as smaller blocks,
 each an instance inside the unit (`u_xfr_tx.u_row`) or the unit without
 such instances (design notes, Area). The target is every net routed, no
@@ -317,8 +319,8 @@ Targets missed and checks not yet in place:
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
 - Area. At the layout size three units are above the 60,000 cells a single
-  layout takes on these machines: `gsl_xfr_rx` 119,466, `gsl_xfr_tx` 77,474
-  and `gsl_rx_exec` 71,279 (`make synth LAYOUT=1`, memory build). `make pnr`
+  layout takes on these machines: `gsl_xfr_rx` 122,604, `gsl_xfr_tx` 82,264
+  and `gsl_rx_exec` 73,308 (`make synth LAYOUT=1`, memory build). `make pnr`
   lays them out as eight blocks (design notes, Area). The two row blocks,
   `u_xfr_tx.u_row` and `u_xfr_rx.u_msg.u_row`, are about 48,000 cells each,
   set by the 1,984-bit flit and 2,048-bit rows. Splitting each row datapath
@@ -354,8 +356,20 @@ Targets missed and checks not yet in place:
   netlist, and the RTL around it starts from random values. The reset check
   of the whole netlist looks at the outputs after `rst` falls, not while it
   is held.
-- `make synth` times before placement, with no wire load and `rst` as a
-  false path.
+- `make synth` times before placement with no wire load. With 20% of the
+  period outside every port of `gsl_top`, `rst` among them, the least slack
+  at the layout size is 82.5 ps (memory build) and 27.5 ps (coherent build),
+  at a `gsl_credit` register on the path from `s_axi_wstrb` through the
+  row-full decision of `gsl_axi_tx` and the calendar of `gsl_xfr_tx`. That
+  path crosses three units, and no layout has placed them together, so the
+  wire it gains in a placed chip is not known.
+- Each unit is synthesized alone with no port delays, so ABC maps late port
+  logic for area. The row-full AND of `gsl_axi_tx_stage` is kept in four
+  groups so that it is not chained; no other path has such a guard.
+- The port budgets give each side of a boundary a share of the slack in
+  proportion to its own delay, so a side with little logic gets little
+  margin for the wires of its layout. An input of `u_cpl` that goes straight
+  to a register is given 2,440 ps, which leaves it 60 ps.
 - Bounded order proofs, a target missed (`make formal`, depths and reasons
   in `doc/verification.rst`). The formal target asks for per-ID order of
   `gsl_cpl` proved unbounded, or bounded at a depth that passes the longest
