@@ -1384,11 +1384,12 @@ Constraints
 ~~~~~~~~~~~
 
 ``clk`` has a period of 2.5 ns. The delays below apply to every port except
-``clk``, the ports of a cut child included. The maximum delays leave the
-unit 80% of the cycle on each side, as paths between units are timed whole
-by ``make synth``, and so are the paths across a cut within a unit. The
-minimum delays of outputs and inputs mirror each other, so two neighbouring
-units agree on a hold margin of 20 ps at their boundary.
+``clk``, the ports of a cut child included. The maximum delay of a port is
+its block's share of the cycle from the whole-design timing of
+``make synth LAYOUT=1`` (port budgets, below), so the two sides of every
+boundary add up to one period. The minimum delays of outputs and inputs
+mirror each other, so two neighbouring units agree on a hold margin of 20 ps
+at their boundary.
 
 Every port delay is taken from the clock at one register of the unit
 (``-reference_pin``), not from the ideal edge. The unit on the far side
@@ -1410,18 +1411,18 @@ insertion delays to within the 20 ps hold margin.
      - minimum delay
      - other
    * - inputs
-     - 500 ps
+     - the block's budget, 500 ps where it has none
      - 20 ps
      - driven by ``BUFx2_ASAP7_75t_R``
    * - outputs
-     - 500 ps
+     - the block's budget, 500 ps where it has none
      - -20 ps
      - load of 3.898 fF
 
 ``rst`` is synchronous and is timed like any other input, with no exception,
-because every register must leave reset in the same cycle. The flow buffers
-its net before timing repair, so it is no longer the unbuffered net that
-``make synth`` leaves out of timing.
+because every register must leave reset in the same cycle. Its budget
+gives the unit the 80% of the cycle that is left after 20% outside
+``gsl_top``, and the flow buffers its net before timing repair.
 
 Checks
 ~~~~~~
