@@ -258,7 +258,9 @@ one or two cycles after its fetch.
 Credits. ``xt_take_*`` counts the credits taken by the messages granted in
 the cycle. ``cr_*`` are registered and already reflect the takes of the
 previous cycle. A message is offered to the arbiter only when the counts cover
-it.
+it. The takes settle late in the cycle, so ``gsl_credit`` forms the next count
+of each channel for every possible take from its registers, and the take only
+selects one of them.
 
 Link fields. ``gsl_link_tx`` writes the header ack from ``lr_ack_seq``, the
 NAK bit from ``lr_nak_pend`` and the credit unit from ``cr_cu`` in the cycle

@@ -141,6 +141,9 @@ module gsl_credit #(
   // lift the credits above the granted value is clamped and reported.
   localparam CH = 5;
   localparam W = `GSL_CRED_W;
+  localparam TAKE_W = 3;
+  localparam TAKES = 1 << TAKE_W;
+  localparam [CNT_W+1:0] WRAP = 1 << W;  // one turn of a credit count
 
   wire [CH*W-1:0] grant_init = {
     grant_unit1[`GSL_GR_SNP],
@@ -150,7 +153,7 @@ module gsl_credit #(
     grant_unit1[`GSL_GR_REQ]
   };
   wire [CH*CNT_W-1:0] back = {back_snp_reg, back_mgt_reg, back_dat_reg, back_rsp_reg, back_req_reg};
-  wire [CH*3-1:0] take = {
+  wire [CH*TAKE_W-1:0] take = {
     2'd0, xt_take_snp, 2'd0, xt_take_mgt, 1'b0, xt_take_dat, xt_take_rsp, 1'b0, xt_take_req
   };
   wire [CH-1:0] over;
@@ -159,15 +162,33 @@ module gsl_credit #(
   wire [CH*W-1:0] credits;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar c;
+  genvar c, t;
   generate
     for (c = 0; c < CH; c = c + 1) begin : g_chan
       reg [W-1:0] credit_reg;
       reg [W-1:0] init_reg;
-      wire [W-1:0] base = credit_reg - {{W - 3{1'b0}}, take[3*c+:3]};
-      wire [CNT_W:0] sum = {{CNT_W + 1 - W{1'b0}}, base} +
-          (return_valid_reg ? {1'b0, back[CNT_W*c+:CNT_W]} : {CNT_W + 1{1'b0}});
-      wire high = (sum > {{CNT_W + 1 - W{1'b0}}, init_reg});
+      wire [CNT_W:0] returned = return_valid_reg ? {1'b0, back[CNT_W*c+:CNT_W]} : {CNT_W + 1{1'b0}};
+      wire [CNT_W:0] total = {{CNT_W + 1 - W{1'b0}}, credit_reg} + returned;
+      wire [CNT_W+1:0] excess = {1'b0, total} - {{CNT_W + 2 - W{1'b0}}, init_reg};
+      wire [CNT_W+1:0] excess_wrap = excess + WRAP;
+      wire [TAKE_W-1:0] taken = take[TAKE_W*c+:TAKE_W];
+      wire [TAKES*W-1:0] next;
+      wire [TAKES-1:0] high;
+
+      // Next credits for every take
+      // The take count settles late in the cycle, so every outcome is formed
+      // from registers and the take only selects one. The clamp compares the
+      // sum with init_reg through excess, one turn higher where credit_reg - t wraps.
+      for (t = 0; t < TAKES; t = t + 1) begin : g_take
+        localparam [W-1:0] TAKE = t;
+        // The compare is constant for a take of zero.
+        /* verilator lint_off UNSIGNED */
+        wire wraps = (credit_reg < TAKE);
+        /* verilator lint_on UNSIGNED */
+        wire [CNT_W+1:0] margin = wraps ? excess_wrap : excess;
+        assign high[t] = !margin[CNT_W+1] && (margin[CNT_W:0] > {{CNT_W + 1 - W{1'b0}}, TAKE});
+        assign next[W*t+:W] = high[t] ? init_reg : total[W-1:0] - TAKE;
+      end
 
       always @(posedge clk) begin
         if (rst || link_rst) begin
@@ -177,11 +198,11 @@ module gsl_credit #(
           credit_reg <= grant_init[W*c+:W];
           init_reg   <= grant_init[W*c+:W];
         end else begin
-          credit_reg <= high ? init_reg : sum[W-1:0];
+          credit_reg <= next[W*taken+:W];
         end
       end
 
-      assign over[c] = high && !grant_apply;
+      assign over[c] = high[taken] && !grant_apply;
       assign credits[W*c+:W] = credit_reg;
     end
   endgenerate
