@@ -94,8 +94,10 @@ export GSL_CLOCK_WIRE = 40
 endif
 
 # Pins go on every track of M4 and M5, because the small units have more
-# ports than the default spacing of two tracks fits around their die.
+# ports than the default spacing of two tracks fits around their die. clk is
+# placed first and keeps its neighbouring tracks free (clk_pin.tcl).
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PRE_IO_PLACEMENT_TCL = $(GSL_ROOT)/syn/pnr/clk_pin.tcl
 
 # STAGING ROWS OF U_AXI_TX
 # Each of the nine staging row macros has 512 data pins on every M4 track of
