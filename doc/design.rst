@@ -867,10 +867,11 @@ choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
 Both builds meet 2.5 ns at the layout size in every unit. The least slack
-is at a ``gsl_credit`` register, on a path that starts at ``s_axi_wstrb`` and
-passes through the row-full decision of ``gsl_axi_tx`` (Staging rows) and
-the calendar of ``gsl_xfr_tx``. The same path is the least in
-``gsl_rx_exec``, into the ``gsl_atomic`` state.
+is at the ``gsl_atomic`` state in ``gsl_rx_exec``, on a path that starts at
+``s_axi_wstrb`` and passes through the row-full decision of ``gsl_axi_tx``
+(Staging rows) and the calendar of ``gsl_xfr_tx``. The same path reaches the
+credit counters of ``gsl_credit``, where the take count only selects among
+next counts formed from registers.
 
 .. list-table::
    :header-rows: 1
@@ -882,13 +883,13 @@ the calendar of ``gsl_xfr_tx``. The same path is the least in
      - by
    * - layout
      - memory
-     - 82.5 ps
-     - 143.0 ps
+     - 230.8 ps
+     - 230.8 ps
      - ``make synth LAYOUT=1``
    * - layout
      - coherent
-     - 27.5 ps
-     - 55.1 ps
+     - 62.5 ps
+     - 62.5 ps
      - ``make synth LAYOUT=1``
 
 The calendar's ``rsp0``/``rsp1`` grants settle late in the cycle and reach
@@ -1177,11 +1178,11 @@ Changes:
   added delay.
 
 The latest ``make synth LAYOUT=1``, which keeps the children that
-``make pnr`` cuts out as modules of their own, gives 462,843 cells in all:
-``gsl_axi_tx`` 34,975, ``gsl_cpl`` 58,571, ``gsl_credit`` 1,470,
+``make pnr`` cuts out as modules of their own, gives 464,110 cells in all:
+``gsl_axi_tx`` 34,975, ``gsl_cpl`` 59,052, ``gsl_credit`` 2,298,
 ``gsl_csr`` 6,230, ``gsl_link_rx`` 29,790, ``gsl_link_tx`` 40,447,
-``gsl_mgmt`` 3,097, ``gsl_rx_exec`` 73,308, ``gsl_time`` 10,086,
-``gsl_xfr_rx`` 122,604 and ``gsl_xfr_tx`` 82,264.
+``gsl_mgmt`` 3,097, ``gsl_rx_exec`` 73,449, ``gsl_time`` 10,086,
+``gsl_xfr_rx`` 122,527 and ``gsl_xfr_tx`` 82,158.
 
 Three units stay above 60,000 cells, so ``make pnr`` lays each of them out
 unit by unit as two or three blocks. A block is named by its instance path

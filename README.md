@@ -145,14 +145,14 @@ cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
 | `coh_go_tx` or `coh_srsp_tx` handshake to first flit beat, idle link and flits back to back under writes | exactly 17 cycles | 17 for every message | `make test` (`test_coh.py::test_coh_latency`, `test_rules_coh.py::test_coh_latency_under_writes`) |
 | `coh_snp_tx` handshake to first flit beat, as above | exactly 18 cycles | 18 for every snoop | `make test` (`test_coh.py::test_coh_latency`, `test_rules_coh.py::test_coh_latency_under_writes`) |
 | last beat on `pcs_rx` to `coh_*_rx_valid` | exactly 10 cycles | 10 for every message | `make test` (`test_coh.py::test_coh_latency`) |
-| line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.7%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
-| cover points of the test plan | every point hit | 175 of 175 (46 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
+| line and branch coverage per unit | 90% each | 100% of lines and branches in every unit but `gsl_mgmt` (branches 96.9%); 16 exclusion rows in `dv/coverage/exclusions.tsv`, each with its reason | `make coverage` |
+| cover points of the test plan | every point hit | 176 of 176 (47 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 34 of 34 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed. Memory build seeds 24 and 25 at 3 epochs passed with `NAK_TIMER` also written under traffic | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
 | worst setup slack, full size, slow corner, before placement, 20% of the period outside every port of `gsl_top` and `rst` timed | at least 0 | not run with these constraints | `make synth` |
-| worst setup slack, layout size, as above | at least 0 | 82.5 ps (memory build), 27.5 ps (coherent build), both in `gsl_credit` on the path from `s_axi_wstrb`; `gsl_rx_exec` 143.0 ps and 55.1 ps; no failing endpoint | `make synth LAYOUT=1` |
+| worst setup slack, layout size, as above | at least 0 | 230.8 ps (memory build), 62.5 ps (coherent build), both in `gsl_rx_exec` at the `gsl_atomic` state on the path from `s_axi_wstrb`; `gsl_credit` 528.2 ps and 422.4 ps; no failing endpoint | `make synth LAYOUT=1` |
 | cells at full size | | 603,946 (memory build), 669,327 (coherent build) | `make synth` |
-| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,604), `gsl_xfr_tx` (82,264) and `gsl_rx_exec` (73,308); 462,843 in all (memory build) | `make synth LAYOUT=1` |
+| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,527), `gsl_xfr_tx` (82,158) and `gsl_rx_exec` (73,449); 464,110 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
 | each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (four rerun alone on the final RTL, Gate level) | `make gates` |
@@ -319,8 +319,8 @@ Targets missed and checks not yet in place:
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
 - Area. At the layout size three units are above the 60,000 cells a single
-  layout takes on these machines: `gsl_xfr_rx` 122,604, `gsl_xfr_tx` 82,264
-  and `gsl_rx_exec` 73,308 (`make synth LAYOUT=1`, memory build). `make pnr`
+  layout takes on these machines: `gsl_xfr_rx` 122,527, `gsl_xfr_tx` 82,158
+  and `gsl_rx_exec` 73,449 (`make synth LAYOUT=1`, memory build). `make pnr`
   lays them out as eight blocks (design notes, Area). The two row blocks,
   `u_xfr_tx.u_row` and `u_xfr_rx.u_msg.u_row`, are about 48,000 cells each,
   set by the 1,984-bit flit and 2,048-bit rows. Splitting each row datapath
@@ -358,11 +358,17 @@ Targets missed and checks not yet in place:
   is held.
 - `make synth` times before placement with no wire load. With 20% of the
   period outside every port of `gsl_top`, `rst` among them, the least slack
-  at the layout size is 82.5 ps (memory build) and 27.5 ps (coherent build),
-  at a `gsl_credit` register on the path from `s_axi_wstrb` through the
-  row-full decision of `gsl_axi_tx` and the calendar of `gsl_xfr_tx`. That
-  path crosses three units, and no layout has placed them together, so the
-  wire it gains in a placed chip is not known.
+  at the layout size is 230.8 ps (memory build) and 62.5 ps (coherent
+  build), at the `gsl_atomic` state in `gsl_rx_exec` on the path from
+  `s_axi_wstrb` through the row-full decision of `gsl_axi_tx` and the
+  calendar of `gsl_xfr_tx`. That path crosses three units, and no layout has
+  placed them together, so the wire it gains in a placed chip is not known.
+- Synthesis does not give the same netlist twice. Two runs of
+  `make synth LAYOUT=1` whose RTL differed only in `gsl_credit` gave
+  `gsl_xfr_tx` 82,264 and 82,158 cells and moved the least slack of
+  `gsl_rx_exec` from 143.0 ps to 230.8 ps (memory build), and the port
+  budgets of unchanged units by up to 335 ps (an output of `u_csr`). Each
+  layout in the table names the run whose budgets it used.
 - Each unit is synthesized alone with no port delays, so ABC maps late port
   logic for area. The row-full AND of `gsl_axi_tx_stage` is kept in four
   groups so that it is not chained; no other path has such a guard.
