@@ -866,7 +866,7 @@ layout size into ``build/synth/layout``. ``SYN_BUILDS`` and ``SYN_JOBS``
 choose the builds and the number of units synthesized at once. The target
 fails when a unit, the timing run or a section of the report is missing.
 
-Both builds meet 2.5 ns at the layout size in every unit. The least slack
+Both builds meet 2.5 ns at both sizes in every unit. The least slack
 is at the ``gsl_atomic`` state in ``gsl_rx_exec``, on a path that starts at
 ``s_axi_wstrb`` and passes through the row-full decision of ``gsl_axi_tx``
 (Staging rows) and the calendar of ``gsl_xfr_tx``. The same path reaches the
@@ -881,6 +881,16 @@ next counts formed from registers.
      - least slack
      - least in ``gsl_rx_exec``
      - by
+   * - full
+     - memory
+     - 113.1 ps
+     - 113.1 ps
+     - ``make synth``
+   * - full
+     - coherent
+     - 40.0 ps
+     - 40.0 ps
+     - ``make synth``
    * - layout
      - memory
      - 230.8 ps

@@ -149,9 +149,9 @@ cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
 | cover points of the test plan | every point hit | 176 of 176 (47 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 34 of 34 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed. Memory build seeds 24 and 25 at 3 epochs passed with `NAK_TIMER` also written under traffic | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
-| worst setup slack, full size, slow corner, before placement, 20% of the period outside every port of `gsl_top` and `rst` timed | at least 0 | not run with these constraints | `make synth` |
+| worst setup slack, full size, slow corner, before placement, 20% of the period outside every port of `gsl_top` and `rst` timed | at least 0 | 113.1 ps (memory build), 40.0 ps (coherent build), both in `gsl_rx_exec` at the `gsl_atomic` state on the path from `s_axi_wstrb`; no failing endpoint | `make synth` |
 | worst setup slack, layout size, as above | at least 0 | 230.8 ps (memory build), 62.5 ps (coherent build), both in `gsl_rx_exec` at the `gsl_atomic` state on the path from `s_axi_wstrb`; `gsl_credit` 528.2 ps and 422.4 ps; no failing endpoint | `make synth LAYOUT=1` |
-| cells at full size | | 603,946 (memory build), 669,327 (coherent build) | `make synth` |
+| cells at full size | | 615,245 (memory build), 681,635 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,527), `gsl_xfr_tx` (82,158) and `gsl_rx_exec` (73,449); 464,110 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
@@ -167,18 +167,18 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 
 | unit | lines | branches |
 |---|---|---|
-| `gsl_time` | 263/263 | 113/113 |
+| `gsl_time` | 272/272 | 116/116 |
 | `gsl_csr` | 213/213 | 120/120 |
-| `gsl_mgmt` | 204/204 | 88/91 (96.7%) |
-| `gsl_credit` | 62/62 | 20/20 |
-| `gsl_link_tx` | 198/198 | 98/98 |
-| `gsl_link_rx` | 94/94 | 39/39 |
+| `gsl_mgmt` | 218/218 | 95/98 (96.9%) |
+| `gsl_credit` | 63/63 | 19/19 |
+| `gsl_link_tx` | 197/197 | 98/98 |
+| `gsl_link_rx` | 96/96 | 40/40 |
 | `gsl_crc32` | 5/5 | 4/4 |
 | `gsl_xfr_tx` | 428/428 | 181/181 |
 | `gsl_xfr_rx` | 522/522 | 232/232 |
 | `gsl_axi_tx` | 269/269 | 145/145 |
 | `gsl_cpl` | 493/493 | 236/236 |
-| `gsl_rx_exec` | 496/496 | 267/267 |
+| `gsl_rx_exec` | 517/517 | 273/273 |
 | `gsl_atomic` | 257/257 | 135/135 |
 | `gsl_coh` | 201/201 | 87/87 |
 | `gsl_ram_*` | 18/18 | 12/12 |
