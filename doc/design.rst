@@ -1455,15 +1455,14 @@ every unit listed and then fails if any of them failed.
 Results
 ~~~~~~~
 
-The table gives every unit that ``make pnr`` has laid out with the
-constraints above, measured with ``make pnr PNR_UNITS="u_mgmt u_csr u_time" PNR_JOBS=3`` and
-``make pnr PNR_UNITS="u_credit u_coh" PNR_JOBS=2 PNR_CORES=2``, and
-``u_coh`` again with ``syn/pnr/pnr.sh`` and ``PNR_CORES=4``, on a machine
-shared with other jobs. Cells are the instances of the final
-database without fillers (tap cells, buffers and tie cells included), and
-the area is theirs. Slacks are the worst after extraction in the final
-report step. The run time covers the whole flow from synthesis, and the
-peak memory is that of the largest step.
+The table gives every unit and block that ``make pnr`` has laid out with
+the constraints above, measured with ``make pnr PNR_UNITS="u_credit u_mgmt
+u_time u_coh u_csr u_rx_exec.u_win" PNR_JOBS=6 PNR_CORES=2`` on eight cores,
+with the port budgets of ``make synth LAYOUT=1`` of the same RTL. Cells are
+the instances of the final database without fillers (tap cells, buffers and
+tie cells included), and the area is theirs. Slacks are the worst after
+extraction in the final report step. The run time covers the whole flow
+from synthesis, and the peak memory is that of the largest step.
 
 .. list-table::
    :header-rows: 1
@@ -1480,74 +1479,81 @@ peak memory is that of the largest step.
      - run time (min)
      - peak memory (GB)
    * - ``u_credit``
-     - 2,608
-     - 320
-     - 1071.8
-     - 47.2
-     - 1396.1
-     - 32.4
+     - 3,487
+     - 409
+     - 9.4
+     - 46.1
+     - 95.8
+     - 30.4
+     - 0
+     - yes
+     - 8
+     - 1.8
+   * - ``u_mgmt``
+     - 4,737
+     - 629
+     - 8.5
+     - 32.7
+     - 91.9
+     - 24.6
+     - 0
+     - yes
+     - 12
+     - 1.9
+   * - ``u_csr``
+     - 8,513
+     - 1,129
+     - 97.6
+     - 63.4
+     - 183.6
+     - 40.0
+     - 0
+     - yes
+     - 21
+     - 3.1
+   * - ``u_time``
+     - 12,708
+     - 1,812
+     - 143.7
+     - 13.3
+     - 243.5
+     - 14.3
+     - 0
+     - yes
+     - 31
+     - 4.6
+   * - ``u_coh``
+     - 15,961
+     - 2,276
+     - 9.2
+     - 39.2
+     - 95.7
+     - 24.9
+     - 0
+     - yes
+     - 33
+     - 5.4
+   * - ``u_rx_exec.u_win``
+     - 14,267
+     - 1,853
+     - 381.6
+     - 88.6
+     - 763.2
+     - 43.7
      - 0
      - yes
      - 34
-     - 1.6
-   * - ``u_mgmt``
-     - 4,659
-     - 598
-     - 1003.3
-     - 33.8
-     - 1382.2
-     - 26.4
-     - 0
-     - yes
-     - 95
-     - 2.9
-   * - ``u_csr``
-     - 8,512
-     - 1,128
-     - 942.5
-     - 62.4
-     - 1314.6
-     - 39.6
-     - 0
-     - yes
-     - 117
-     - 3.1
-   * - ``u_time``
-     - 10,698
-     - 1,522
-     - 822.6
-     - 21.3
-     - 1323.6
-     - 16.5
-     - 0
-     - yes
-     - 129
-     - 3.9
-   * - ``u_coh``
-     - 15,801
-     - 2,255
-     - 886.1
-     - 32.6
-     - 1340.3
-     - 22.5
-     - 0
-     - yes
-     - 147
-     - 5.7
+     - 4.7
 
-Hold repair found no violation after the clock tree in any of them. The
-router needed five passes for ``u_csr`` (1,923, 309, 215, 1 and 0
-violations), mostly end-of-line keep-out on M2 at first, four for
-``u_time`` (2,857, 329, 166 and 0) and five for ``u_coh`` (3,147, 276, 109,
-3 and 0). The tree of ``u_mgmt`` gives 131 to
-149 ps at WC, against 101 to 111 ps for ``u_credit``, so the trees of two
-units can differ by more than the 20 ps hold margin until the chip's tree
-balances them.
+The least setup slacks, in ``u_credit``, ``u_mgmt`` and ``u_coh``, are on
+ports whose budget leaves the unit little of the cycle, because the split
+gives each side a share of the path's slack in proportion to its own delay.
+``clk`` is placed before the other pins with 0.5 um free on either side
+(``syn/pnr/clk_pin.tcl``). Without that, the first runs of ``u_mgmt`` and
+``u_credit`` with the budgets ended with two M5 spacing violations each
+between ``clk`` and the pin on the next track.
 
-The block ``u_rx_exec.u_win`` has passed as well, with 13,504 cells
-(1,761 um2), 582.8 ps setup and 75.9 ps hold slack at WC, 1,013.4 ps and
-44.3 ps at BC, no router DRC violation and every net routed. Its run time and
-peak memory are not given here.
+The runs below were made with 500 ps on every port, before the port budgets.
 
 Not laid out, or not finished:
 

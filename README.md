@@ -198,22 +198,27 @@ and fast (BC) corners.
 
 | unit or block | cells | area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed | result |
 |---|---|---|---|---|---|---|---|
-| `u_credit` | 2,608 | 320 | 1,071.8 / 47.2 | 1,396.1 / 32.4 | 0 | yes | pass |
-| `u_mgmt` | 4,659 | 598 | 1,003.3 / 33.8 | 1,382.2 / 26.4 | 0 | yes | pass |
-| `u_csr` | 8,512 | 1,128 | 942.5 / 62.4 | 1,314.6 / 39.6 | 0 | yes | pass |
-| `u_time` | 10,698 | 1,522 | 822.6 / 21.3 | 1,323.6 / 16.5 | 0 | yes | pass |
-| `u_coh` (coherent build) | 15,924 | 2,270 | 840.1 / 41.9 | 1,211.2 / 28.2 | 2 | yes | fail: on the current RTL two M5 spacing violations were left after the router's 64 iterations, both between `clk` and an `xr_rsp` pin on the next track at the die edge. The run before the coherence port change passed (15,801 cells, 0 violations) |
-| `u_link_rx` | | | | | | | not finished: the second run, with a 25% core, was stopped for time in the second detailed routing pass (6,722 violations after the first). A third run from synthesis on the current RTL reached detailed routing and was stopped for time in its first pass; after global routing it had 36,701 cells, no overflow, and 820.3 ps setup and 16.1 ps hold slack, the worst over both corners |
-| `u_axi_tx` | | | | | | | not finished: the first run failed global routing (overflow 1,038, pins behind a macro column); with its own floorplan, taken from the first run's synthesis to global routing alone, no overflow at 20.2% average use, 47,479 cells, WC setup 342.7 ps and hold 20.0 ps (BC, worst of both corners); detailed routing not run. A third run from synthesis on the current RTL needed 6,226 hold buffers after the clock tree (47,858 cells, 274.0 ps setup and 20.0 ps hold slack) and was stopped for time in the extra iterations of global routing |
-| `u_link_tx` | | | | | | | not finished: the first run failed hold repair after the clock tree (RSZ-0060, macro clock pins late on long leaf nets); with clock wires above 40 um buffered, the clock tree from the same placement needed 487 hold buffers, and after global routing (no overflow) it had 51,888 cells, WC setup 414.1 ps and hold 32.3 ps, BC setup 1,129.9 ps and hold 5.2 ps; detailed routing not run |
+| `u_credit` | 3,487 | 409 | 9.4 / 46.1 | 95.8 / 30.4 | 0 | yes | pass |
+| `u_mgmt` | 4,737 | 629 | 8.5 / 32.7 | 91.9 / 24.6 | 0 | yes | pass |
+| `u_csr` | 8,513 | 1,129 | 97.6 / 63.4 | 183.6 / 40.0 | 0 | yes | pass |
+| `u_time` | 12,708 | 1,812 | 143.7 / 13.3 | 243.5 / 14.3 | 0 | yes | pass |
+| `u_coh` (coherent build) | 15,961 | 2,276 | 9.2 / 39.2 | 95.7 / 24.9 | 0 | yes | pass |
+| `u_rx_exec.u_win` | 14,267 | 1,853 | 381.6 / 88.6 | 763.2 / 43.7 | 0 | yes | pass |
+| `u_link_rx` | | | | | | | not run with the port budgets or on the current RTL. Earlier runs with 500 ps on every port were stopped for time in detailed routing; after global routing the last had 36,701 cells, no overflow, and 820.3 ps setup and 16.1 ps hold slack, the worst over both corners |
+| `u_axi_tx` | | | | | | | not run with the port budgets or on the current RTL. Earlier runs with 500 ps on every port: with its own floorplan, no overflow after global routing (47,858 cells, 274.0 ps setup and 20.0 ps hold slack), and stopped for time in global routing's extra iterations |
+| `u_link_tx` | | | | | | | not run with the port budgets or on the current RTL. An earlier run with 500 ps on every port and buffered clock wires reached global routing with no overflow (51,888 cells, WC setup 414.1 ps and hold 32.3 ps, BC setup 1,129.9 ps and hold 5.2 ps); detailed routing not run |
 | `u_cpl` | | | | | | | not laid out |
-| `u_rx_exec.u_atomic` | | | | | | | not finished: the first run was stopped in the second detailed routing pass (5,658 violations after the first). A third run from synthesis, with the same RTL, reached the same database after global routing (23,947 cells, no overflow, 806.8 ps setup and 5.7 ps hold slack) and was stopped for time in its first detailed routing pass (1,139 violations at half of it) |
-| `u_rx_exec.u_win` | 13,504 | 1,761 | 582.8 / 75.9 | 1,013.4 / 44.3 | 0 | yes | pass |
+| `u_rx_exec.u_atomic` | | | | | | | not run with the port budgets. Earlier runs with 500 ps on every port were stopped for time in detailed routing; after global routing they had 23,947 cells, no overflow, and 806.8 ps setup and 5.7 ps hold slack |
 | `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
-| `u_xfr_rx.u_msg.u_row` | | | | | | | not finished: the first run, with the machine alone, had 52,973 cells after global routing, no overflow at 25.7% average use, and 259.4 ps setup and 48.6 ps hold slack, the worst over both corners, 25 minutes after it started. It was in its first detailed routing pass when it was stopped for time |
+| `u_xfr_rx.u_msg.u_row` | | | | | | | not run with the port budgets. An earlier run with 500 ps on every port had 52,973 cells after global routing, no overflow, and 259.4 ps setup and 48.6 ps hold slack, and was stopped for time in detailed routing |
 | `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
-| `u_xfr_tx.u_row` | | | | | | | not finished: the first run had 55,350 cells after global routing, no overflow at 49.0% average use (M2 59.6%), and 745.4 ps setup and 15.9 ps hold slack, the worst over both corners. It was stopped in its first detailed routing pass (17,362 violations at 70%, 17.2 GB) to keep memory for other jobs |
+| `u_xfr_tx.u_row` | | | | | | | not run with the port budgets. An earlier run with 500 ps on every port had 55,350 cells after global routing, no overflow, and 745.4 ps setup and 15.9 ps hold slack, and was stopped in detailed routing at 17.2 GB |
 | `u_xfr_tx` without `u_row` | | | | | | | not laid out |
+
+The six passing rows were measured by one `make pnr PNR_UNITS="u_credit
+u_mgmt u_time u_coh u_csr u_rx_exec.u_win" PNR_JOBS=6 PNR_CORES=2` at commit
+5104aad, with the port budgets of `make synth LAYOUT=1` of the same RTL
+(commit 31ac939), in 8 to 34 minutes per unit.
 
 ## Gate level
 
@@ -329,23 +334,13 @@ Targets missed and checks not yet in place:
   their halo than as flops, and the packer's four-entry image file uses 31
   `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
   cell count that can be laid out.
-- `make pnr` has laid out five units and one block (table above).
-  `u_link_rx` has had three runs and `u_rx_exec.u_atomic` two full ones,
-  each stopped for time in detailed routing with no overflow and no setup
-  or hold violation after global routing. `u_axi_tx` failed once, was
-  taken through global routing with its own floorplan, and a third run was
-  stopped for time in global routing. `u_link_tx` failed once and has been
-  taken through global routing with buffered clock wires (design notes,
-  Layout), with no detailed routing since. `u_cpl` has not been run. Of the
-  eight blocks of the three large units, `u_rx_exec.u_win` passes,
-  `u_rx_exec.u_atomic` is as above, `u_xfr_tx.u_row` and
-  `u_xfr_rx.u_msg.u_row` have had one run each, stopped in detailed
-  routing, and the other four have not been run.
-  `u_coh` on the current RTL fails with two router violations at the clock
-  pin (table above); the pins are placed on every M5 track, and a next run
-  would keep the neighbouring tracks of `clk` free. Detailed routing takes
-  most of the time, and a block of about 55,000 cells peaks above 17 GB
-  there, so it needs the machine alone.
+- `make pnr` has laid out five units and one block with the port budgets
+  (table above), a miss of the layout target for the rest. `u_link_rx`,
+  `u_link_tx` and `u_rx_exec`, whose RTL changed, and the large blocks were
+  not run again: each earlier run of them took over an hour and was stopped
+  for time in detailed routing, which peaks above 17 GB for a block of about
+  55,000 cells, so each needs the machine alone. `u_cpl` and four blocks of
+  the three large units have never been run.
 - The port budgets of `make pnr` take each delay from the clock at a
   register of the unit, so the neighbouring unit is assumed to have the same
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
@@ -375,7 +370,9 @@ Targets missed and checks not yet in place:
 - The port budgets give each side of a boundary a share of the slack in
   proportion to its own delay, so a side with little logic gets little
   margin for the wires of its layout. An input of `u_cpl` that goes straight
-  to a register is given 2,440 ps, which leaves it 60 ps.
+  to a register is given about 2,440 ps, which leaves it 60 ps, and the
+  layouts of `u_credit`, `u_mgmt` and `u_coh` end with 8.5 to 9.4 ps of
+  setup slack at WC.
 - Bounded order proofs, a target missed (`make formal`, depths and reasons
   in `doc/verification.rst`). The formal target asks for per-ID order of
   `gsl_cpl` proved unbounded, or bounded at a depth that passes the longest
