@@ -111,20 +111,16 @@ top-level cases run in groups, one simulation for the cases of one section
 of a test file, each case with its own seed and its own `rst`.
 
 The CI limit is 120 minutes, and `make ci` is held to 90 minutes on a
-two-core machine. `.ci/run` on a clean clone with an empty `HOME`, held to
-cores 0 and 1 by a cpuset and `taskset -c 0,1` (so `JOBS` is 2), passed in
-58 minutes (3,485 s) while layouts ran on the other six cores: `make test`
-35 minutes (257 passed, 38 skipped, 2 strict expected failures) with
-`make lint` and `make elab` beside it, `make mutants` 16 (30 rows run, all
-killed, 1,843 CPU seconds) beside `make coverage` (12 s), and `make formal`
-7 (34 proofs, all passing, the longest 150 s). That run was of the tests
-before the bound checker change that followed. The change cut single cases
-by up to 29% of their CPU time, and the final tests were not run on two
-cores. On eight cores, on the final tests with nothing else running,
-`.ci/run` passed in 17 minutes (1,006 s): `make test` 10.6 minutes, `make
-mutants` 3.1 and `make formal` about 3. The last eight-core run before these
-cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
-`make perf`, the `make soak` cases and one long time-sync case.
+two-core machine. On eight cores, `.ci/run` on a clean clone with an empty
+`HOME` passed in 15 minutes (878 s) on the current tests while `make gates`
+ran beside it: `make test` 9 minutes (277 passed, 38 skipped, 2 strict
+expected failures), `make mutants` 30 rows run, all killed, and
+`make formal` 34 proofs, all passing, the longest 145 s. The skipped cases
+are the rate seeds and the repeats of `make perf`, the `make soak` cases and
+one long time-sync case. The current tests have not been run on two cores.
+An earlier two-core run, of tests that took more CPU time per case but
+lacked the poisoned-handshake cases and the longer management and replay
+proofs, passed in 58 minutes.
 
 ## Measured results
 
@@ -155,8 +151,8 @@ cuts took 31 minutes. The skipped cases are the rate seeds and the repeats of
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,527), `gsl_xfr_tx` (82,158) and `gsl_rx_exec` (73,449); 464,110 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
-| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass (four rerun alone on the final RTL, Gate level) | `make gates` |
-| whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 13.4 minutes | `make gates GATES_ROWS=top` |
+| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass on the current RTL, five with routed netlists (Gate level) | `make gates` |
+| whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 9.8 minutes | `make gates GATES_ROWS="u_time u_coh top"` |
 
 ## Coverage
 
@@ -170,13 +166,13 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 | `gsl_time` | 272/272 | 116/116 |
 | `gsl_csr` | 213/213 | 120/120 |
 | `gsl_mgmt` | 218/218 | 95/98 (96.9%) |
-| `gsl_credit` | 63/63 | 19/19 |
+| `gsl_credit` | 66/66 | 23/23 |
 | `gsl_link_tx` | 197/197 | 98/98 |
 | `gsl_link_rx` | 96/96 | 40/40 |
 | `gsl_crc32` | 5/5 | 4/4 |
 | `gsl_xfr_tx` | 428/428 | 181/181 |
 | `gsl_xfr_rx` | 522/522 | 232/232 |
-| `gsl_axi_tx` | 269/269 | 145/145 |
+| `gsl_axi_tx` | 282/282 | 156/156 |
 | `gsl_cpl` | 493/493 | 236/236 |
 | `gsl_rx_exec` | 517/517 | 273/273 |
 | `gsl_atomic` | 257/257 | 135/135 |
@@ -257,51 +253,30 @@ The tests reuse the pair environment and its scoreboard:
 
 Cycles are counted on side A's clock after `rst` falls. Run time is the
 whole row with its Icarus build, three rows at a time. Every row was
-measured by one run of `make gates`, given the finished `make synth
-LAYOUT=1` netlists of the memory build and the routed `u_coh` (24 minutes
-with the reset check, on eight cores shared with two layouts and other
-builds), with four rows rerun afterwards as noted below the table. No
-other whole unit had a routed netlist. The top row was measured on its own
-by `make gates GATES_ROWS=top`, with `GATES_SYNTH` set to a fresh
-`make synth LAYOUT=1` of the memory build on the current RTL (14 minutes).
-That run took 15.6 minutes with the reset check, which passed again on the
-same netlist. The Icarus compile of the top row peaks at 4.6 GB and its
-simulation at 1.7 GB (resident size sampled every 5 s). Cells are counted
-without tap, filler and decap cells.
+measured on the current RTL by two runs of `make gates` with `GATES_SYNTH`
+set to the `make synth LAYOUT=1` output of commit 31ac939 and `GATES_LAYOUT`
+to the `make pnr` folder of the table in Layout, so the five units laid out
+whole went in routed: `GATES_ROWS` with the ten rows other than `u_time`,
+`u_coh` and `top` first, then those three. Each run's reset check of the
+whole memory-build netlist passed, with all 24 control outputs known at
+every edge for 32 cycles after 16 cycles of `rst`. Cells are counted without
+tap, filler and decap cells.
 
 | unit | netlist | tests | cycles | result | minutes | by |
 |---|---|---|---|---|---|---|
-| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 33,511 cells with 9 macros | `short_traffic` | 3,460 | pass | 2.0 | `make gates` (row `u_axi_tx` alone, after the beat counter reset) |
-| `gsl_cpl` (`u_cpl`) | synthesis, 59,089 cells with 19 macros | `short_traffic` | 3,460 | pass | 7.1 | `make gates` |
-| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 71,933 cells with 74 macros | `short_traffic` | 3,460 | pass | 5.5 | `make gates` (row `u_rx_exec` alone, after the B-order table change) |
-| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 79,221 cells with 31 macros | `short_traffic` | 3,460 | pass | 6.5 | `make gates` (row `u_xfr_tx` alone, on the RTL after the calendar changes) |
-| `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 119,466 cells with 25 macros | `short_traffic` | 3,460 | pass | 9.2 | `make gates` |
-| `gsl_credit` (`u_credit`) | synthesis, 1,431 cells | `short_traffic` | 3,460 | pass | 3.0 | `make gates` |
-| `gsl_link_tx` (`u_link_tx`) | synthesis, 40,495 cells with 8 macros | `short_traffic` | 3,460 | pass | 5.8 | `make gates` |
-| `gsl_link_rx` (`u_link_rx`) | synthesis, 29,822 cells | `short_traffic` | 3,460 | pass | 4.9 | `make gates` |
-| `gsl_mgmt` (`u_mgmt`) | synthesis, 3,020 cells | `short_traffic` | 3,460 | pass | 2.2 | `make gates` |
-| `gsl_time` (`u_time`) | synthesis, 8,370 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 4.9 | `make gates` |
-| `gsl_csr` (`u_csr`) | synthesis, 6,235 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 4.3 | `make gates` |
-| `gsl_coh` (`u_coh`, coherent build) | synthesis, 14,793 cells | `coh_traffic` | 3,508 | pass | 8.8 | `make gates` (row `u_coh` alone, on the RTL after the coherence port change) |
-| `gsl_top`, whole (`top`) | synthesis, 452,883 cells with 166 macros | `short_traffic` | 3,460 | pass | 13.4 | `make gates GATES_ROWS=top` |
-
-The `gsl_axi_tx` row first failed at the first write after bring-up. The
-netlist's next-state logic of the write beat counter (`beat_left_reg`)
-keeps a term of its old value that cancels only in two-state logic, so from
-an X start its first load gave an X in bit 0 although the burst length was
-known, and the first W beat made `s_axi_wready`, `wr_res_valid` and
-`at_wpc_valid` unknown. The RTL never used the old value; the counter now
-has a reset. The rows of `u_axi_tx`, `u_rx_exec`, `u_xfr_tx` and `u_coh`
-were rerun alone on the final RTL, after the changes to their units (the
-beat counter, the B-order table, the transmit calendar and the coherence
-ports), from netlists of `syn/synth.tcl` for the one unit. `u_coh` had
-first passed with its routed netlist (14,986 cells), which is older than
-the coherence port change. The other eight rows ran in one `make gates`
-before those changes. Since these runs, four units have changed and their
-rows, and the top row, have not been run again: `gsl_cpl` (the quarantine
-limit on a lowered threshold, status 1 taken as SLVERR), `gsl_link_rx` (a
-lowered NAK timer), `gsl_coh` (a snoop held behind a GO outside `ACTIVE`)
-and `gsl_rx_exec` (the free slot search).
+| `gsl_axi_tx` (`u_axi_tx`) | synthesis, 34,975 cells with 9 macros | `short_traffic` | 3,460 | pass | 0.8 | `make gates` |
+| `gsl_cpl` (`u_cpl`) | synthesis, 59,052 cells with 19 macros | `short_traffic` | 3,460 | pass | 1.6 | `make gates` |
+| `gsl_rx_exec` with `gsl_atomic` (`u_rx_exec`) | synthesis, 73,451 cells with 74 macros | `short_traffic` | 3,460 | pass | 1.6 | `make gates` |
+| `gsl_xfr_tx` (`u_xfr_tx`) | synthesis, 82,159 cells with 31 macros | `short_traffic` | 3,460 | pass | 1.6 | `make gates` |
+| `gsl_xfr_rx` (`u_xfr_rx`) | synthesis, 122,528 cells with 25 macros | `short_traffic` | 3,460 | pass | 1.9 | `make gates` |
+| `gsl_credit` (`u_credit`) | routed, 3,199 cells | `short_traffic` | 3,460 | pass | 0.4 | `make gates` |
+| `gsl_link_tx` (`u_link_tx`) | synthesis, 40,447 cells with 8 macros | `short_traffic` | 3,460 | pass | 0.8 | `make gates` |
+| `gsl_link_rx` (`u_link_rx`) | synthesis, 29,790 cells | `short_traffic` | 3,460 | pass | 0.8 | `make gates` |
+| `gsl_mgmt` (`u_mgmt`) | routed, 4,404 cells | `short_traffic` | 3,460 | pass | 0.5 | `make gates` |
+| `gsl_time` (`u_time`) | routed, 11,977 cells | `short_traffic`, `sync_exchange` | 3,460, 12,466 | pass | 1.8 | `make gates` |
+| `gsl_csr` (`u_csr`) | routed, 7,950 cells | `short_traffic`, `register_fields` | 3,460, 9,043 | pass | 0.8 | `make gates` |
+| `gsl_coh` (`u_coh`, coherent build) | routed, 15,143 cells | `coh_traffic` | 3,508 | pass | 1.4 | `make gates` |
+| `gsl_top`, whole (`top`) | synthesis, 464,114 cells with 166 macros | `short_traffic` | 3,460 | pass | 9.8 | `make gates` |
 
 ## Known issues
 
@@ -420,9 +395,6 @@ Targets missed and checks not yet in place:
   is still not claimed while the link is down, or for a count that waits
   across a replay or an owed init flit. "Nothing before the first grant" is
   proved as credits staying zero until it.
-- Gate level on the final RTL. `gsl_cpl`, `gsl_link_rx`, `gsl_coh` and
-  `gsl_rx_exec` changed after their gate rows ran, and the top row ran before
-  those changes. `make gates` has not been run on the current RTL.
 - Test run time. These costs were found while cutting the CPU time of
   `make ci` and are not removed:
   - A mutant row that names a whole test file rebuilds its model for every
