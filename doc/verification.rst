@@ -5318,28 +5318,28 @@ the case checks the write path rather than the count.
      - branches
      - excluded points
    * - ``gsl_time``
-     - 263/263 (100%)
-     - 113/113 (100%)
+     - 272/272 (100%)
+     - 116/116 (100%)
      - 0
    * - ``gsl_csr``
      - 213/213 (100%)
      - 120/120 (100%)
      - 0
    * - ``gsl_mgmt``
-     - 204/204 (100%)
-     - 88/91 (96.7%)
+     - 218/218 (100%)
+     - 95/98 (96.9%)
      - 0
    * - ``gsl_credit``
-     - 62/62 (100%)
-     - 20/20 (100%)
+     - 66/66 (100%)
+     - 23/23 (100%)
      - 0
    * - ``gsl_link_tx``
-     - 198/198 (100%)
+     - 197/197 (100%)
      - 98/98 (100%)
      - 1
    * - ``gsl_link_rx``
-     - 92/92 (100%)
-     - 37/37 (100%)
+     - 96/96 (100%)
+     - 40/40 (100%)
      - 0
    * - ``gsl_crc32``
      - 5/5 (100%)
@@ -5354,16 +5354,16 @@ the case checks the write path rather than the count.
      - 232/232 (100%)
      - 0
    * - ``gsl_axi_tx``
-     - 269/269 (100%)
-     - 145/145 (100%)
+     - 282/282 (100%)
+     - 156/156 (100%)
      - 0
    * - ``gsl_cpl``
-     - 487/487 (100%)
-     - 234/234 (100%)
+     - 493/493 (100%)
+     - 236/236 (100%)
      - 0
    * - ``gsl_rx_exec``
-     - 496/496 (100%)
-     - 267/267 (100%)
+     - 517/517 (100%)
+     - 273/273 (100%)
      - 0
    * - ``gsl_atomic``
      - 257/257 (100%)
@@ -5383,4 +5383,4 @@ The points never hit are in ``gsl_mgmt``: a capability answer for index 0 or
 hold count saturating, which needs ``LINK_HOLD`` at 0xFFFF and 65,535 cycles
 in DOWN.
 
-The same run hit all 175 cover points of the test plan (Cover points).
+The same run hit all 176 cover points of the test plan (Cover points).
