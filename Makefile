@@ -100,15 +100,24 @@ synth:
 	syn/synth.sh $(SYN_DIR) $(LAYOUT) $(SYN_JOBS) $(SYN_BUILDS)
 
 # PNR
-# Layout of single units at the layout size with the stock OpenROAD flow, outside CI.
-# The port budgets come from a finished make synth LAYOUT=1 in PNR_SYNTH.
-PNR_UNITS ?= u_credit u_mgmt u_csr u_time u_coh
+# Layout of the blocks of gsl_top at the layout size with the stock OpenROAD
+# flow, outside CI. The port budgets and the list of blocks come from
+# make synth LAYOUT=1 in PNR_SYNTH, which runs first when its output is missing
+# or older than the RTL or the synthesis scripts. PNR_UNITS names blocks by
+# instance path; empty, every block is laid out, PNR_JOBS at a time, each on
+# its share of the cores (PNR_CORES).
+PNR_UNITS ?=
 PNR_DIR := $(BUILD)/pnr
 PNR_SYNTH ?= $(BUILD)/synth/layout
+PNR_JOBS ?= 4
+SYN_INPUTS := $(RTL_SRC) $(COH_SRC) $(wildcard rtl/*.vh rtl/*_macro.v syn/*.tcl syn/*.sh syn/*.py) syn/pnr/config.mk
 
 .PHONY: pnr
-pnr:
-	PNR_SYNTH=$(PNR_SYNTH) syn/pnr/pnr.sh $(PNR_DIR) $(PNR_UNITS)
+pnr: $(PNR_SYNTH)/done
+	PNR_SYNTH=$(PNR_SYNTH) PNR_JOBS=$(PNR_JOBS) syn/pnr/pnr.sh $(PNR_DIR) $(PNR_UNITS)
+
+$(PNR_SYNTH)/done: $(SYN_INPUTS)
+	syn/synth.sh $(PNR_SYNTH) 1 $(SYN_JOBS) mem coh
 
 # GATES
 # Gate-level runs at the layout size in Icarus, outside CI. The reset check takes

@@ -8,6 +8,7 @@ jobs=$3
 shift 3
 
 nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+rm -f "$out/done"
 mkdir -p "$out/lib"
 
 # LIBRARIES
@@ -72,3 +73,8 @@ for build in "$@"; do
 done
 
 python3 syn/report.py "$out" "$layout" "$@"
+
+# A finished run of both builds at the layout size is what make pnr needs
+if [ "$layout" = 1 ] && [ "$*" = "mem coh" ]; then
+  date > "$out/done"
+fi

@@ -55,6 +55,11 @@ foreach line [split [read $config] "\n"] {
       error "no module for cut child $parent.$child"
     }
     set name [lindex [split $module "\$"] 0]
+    # Two cut children of one module keep a module each
+    if { [info exists taken($name)] } {
+      set name ${name}_$child
+    }
+    set taken($name) 1
     yosys rename $module $name
     chtype -map $module $name
     setattr -mod -set keep_hierarchy 1 $name

@@ -1,7 +1,8 @@
 #!/bin/bash
-# Usage: syn/pnr/pnr.sh <build dir> <unit>...
+# Usage: syn/pnr/pnr.sh <build dir> [<block>...]
 # PNR_SYNTH names the output of make synth LAYOUT=1, which holds the port
-# budgets of every block.
+# budgets of every block and the list of blocks. With no block named, every
+# block of both builds is laid out, the largest first.
 set -eu
 
 build=$1
@@ -10,6 +11,7 @@ root=$(pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 min_free=${PNR_MIN_FREE_GB:-6}
+wait_min=${PNR_WAIT_MIN:-120}
 jobs=${PNR_JOBS:-1}
 cores=${PNR_CORES:-$(( $(nproc) / jobs ))}
 synth=$(realpath -m "${PNR_SYNTH:-build/synth/layout}")
@@ -17,6 +19,40 @@ status=0
 
 # UNIT TABLE
 python3 syn/pnr/units.py "$root" "$build/units.mk"
+
+# BLOCKS
+# Every block that make synth LAYOUT=1 lists (design.blocks), u_coh from the
+# coherent build, ordered by its cells in that synthesis, largest first.
+if [ $# -eq 0 ]; then
+  blocks=$(python3 - "$synth" "$build/units.mk" <<'PY'
+import json, re, sys
+synth, table = sys.argv[1:]
+modules = dict(re.findall(r"^gsl_module_(\S+) := (\S+)$", open(table).read(), re.M))
+blocks = {}
+units = {}
+for build in ("mem", "coh"):
+    for block in open(f"{synth}/{build}/design.blocks").read().split():
+        if build == "mem" or block == "u_coh":
+            blocks[block] = build
+    # A unit inside a generate block (g_coh.u_coh) goes by its own name
+    for unit in open(f"{synth}/{build}/design.units").read().split():
+        units[build, unit.split(".")[-1]] = unit
+def own(block):
+    # Yosys's statistics give a cut child's module with its own cells and the
+    # unit with all of them, so a unit's children are taken off
+    build = blocks[block]
+    stat = json.load(open(f"{synth}/{build}/{units[build, block.split('.')[0]]}.stat.json"))
+    if "." in block:
+        # A second cut child of one module has the child's name added
+        name = "\\" + modules[block]
+        stats = stat["modules"]
+        return stats.get(f"{name}_{block.rsplit('.', 1)[1]}", stats[name])["num_cells"]
+    return stat["design"]["num_cells"] - sum(own(b) for b in blocks if b.startswith(block + "."))
+print(" ".join(sorted(blocks, key=own, reverse=True)))
+PY
+)
+  set -- $blocks
+fi
 
 # FINAL REPORT HOOK
 # ORFS reports only the worst slack over all corners, so its final report
@@ -45,7 +81,15 @@ run_unit() {
   fi
 
   # MEMORY
+  # A block waits for PNR_MIN_FREE_GB of available memory while the blocks
+  # beside it run, for at most PNR_WAIT_MIN minutes.
+  waited=0
   free_gb=$(free -g | awk '/^Mem:/ { print $7 }')
+  while [ "$free_gb" -lt "$min_free" ] && [ "$waited" -lt "$(( wait_min * 60 ))" ]; do
+    sleep 30
+    waited=$(( waited + 30 ))
+    free_gb=$(free -g | awk '/^Mem:/ { print $7 }')
+  done
   if [ "$free_gb" -lt "$min_free" ]; then
     echo "$unit not started: $free_gb GB available, $min_free GB needed" >&2
     echo "$unit not started, $free_gb GB available" >> "$summary"
