@@ -462,28 +462,90 @@ module gsl_xfr_tx #(
   endgenerate
 
   // ROW DATA AND MERGE
-  wire [`GSL_UNITS_W-1:0] merge_units;
+  // Lanes 0 to 31 of every unit go to u_row0 and lanes 32 to 63 to u_row1,
+  // so each half can be laid out alone. Both repeat the fetch control.
+  localparam LANE_W = UW / 2;
 
-  gsl_xfr_tx_row u_row (
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] wrow_data_lo;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] wrow_data_hi;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] rrow_data_lo;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] rrow_data_hi;
+  wire [ `GSL_BE_UNITS*LANE_W-1:0] wrow_strb_lo;
+  wire [ `GSL_BE_UNITS*LANE_W-1:0] wrow_strb_hi;
+  wire [    `GSL_UNITS*LANE_W-1:0] img_lo;
+  wire [    `GSL_UNITS*LANE_W-1:0] img_hi;
+  wire [    `GSL_UNITS*LANE_W-1:0] merge_units_lo;
+  wire [    `GSL_UNITS*LANE_W-1:0] merge_units_hi;
+  wire [         `GSL_UNITS_W-1:0] merge_units;
+
+  genvar lane_unit;
+  generate
+    for (lane_unit = 0; lane_unit < `GSL_ROW_UNITS; lane_unit = lane_unit + 1) begin : g_row_lanes
+      assign wrow_data_lo[lane_unit*LANE_W+:LANE_W] = at_wrow_data[lane_unit*UW+:LANE_W];
+      assign wrow_data_hi[lane_unit*LANE_W+:LANE_W] = at_wrow_data[lane_unit*UW+LANE_W+:LANE_W];
+      assign rrow_data_lo[lane_unit*LANE_W+:LANE_W] = ex_rrow_data[lane_unit*UW+:LANE_W];
+      assign rrow_data_hi[lane_unit*LANE_W+:LANE_W] = ex_rrow_data[lane_unit*UW+LANE_W+:LANE_W];
+    end
+
+    for (lane_unit = 0; lane_unit < `GSL_BE_UNITS; lane_unit = lane_unit + 1) begin : g_strb_lanes
+      assign wrow_strb_lo[lane_unit*LANE_W+:LANE_W] = at_wrow_strb[lane_unit*UW+:LANE_W];
+      assign wrow_strb_hi[lane_unit*LANE_W+:LANE_W] = at_wrow_strb[lane_unit*UW+LANE_W+:LANE_W];
+    end
+
+    for (lane_unit = 0; lane_unit < `GSL_UNITS; lane_unit = lane_unit + 1) begin : g_flit_lanes
+      assign img_lo[lane_unit*LANE_W+:LANE_W] = img_merged[lane_unit*UW+:LANE_W];
+      assign img_hi[lane_unit*LANE_W+:LANE_W] = img_merged[lane_unit*UW+LANE_W+:LANE_W];
+      assign merge_units[lane_unit*UW+:LANE_W] = merge_units_lo[lane_unit*LANE_W+:LANE_W];
+      assign merge_units[lane_unit*UW+LANE_W+:LANE_W] = merge_units_hi[lane_unit*LANE_W+:LANE_W];
+    end
+  endgenerate
+
+  gsl_xfr_tx_row #(
+      .LANE_W(LANE_W)
+  ) u_row0 (
       .clk            (clk),
       .rst            (rst),
       .link_rst       (link_rst),
       .fetch_push     (fetch),
       .fetch_rot      (pipe_new_row_lo[FETCH_STAGE]),
       .at_wrow_valid  (at_wrow_valid),
-      .at_wrow_data   (at_wrow_data),
-      .at_wrow_strb   (at_wrow_strb),
+      .at_wrow_data   (wrow_data_lo),
+      .at_wrow_strb   (wrow_strb_lo),
       .ex_rrow_valid  (ex_rrow_valid),
-      .ex_rrow_data   (ex_rrow_data),
+      .ex_rrow_data   (rrow_data_lo),
       .merge_valid    (pipe_valid[MERGE_STAGE]),
-      .merge_img      (img_merged),
+      .merge_img      (img_lo),
       .merge_cu       (pipe_cu[MERGE_STAGE]),
       .merge_new_en   (pipe_new_en[MERGE_STAGE]),
       .merge_new_be_lo(pipe_new_be_lo[MERGE_STAGE]),
       .merge_cont_en  (pipe_cont_en[MERGE_STAGE]),
       .merge_cont_m   (pipe_cont_m[MERGE_STAGE]),
       .merge_cont_end (pipe_cont_end[MERGE_STAGE]),
-      .merge_units    (merge_units)
+      .merge_units    (merge_units_lo)
+  );
+
+  gsl_xfr_tx_row #(
+      .LANE_W(LANE_W)
+  ) u_row1 (
+      .clk            (clk),
+      .rst            (rst),
+      .link_rst       (link_rst),
+      .fetch_push     (fetch),
+      .fetch_rot      (pipe_new_row_lo[FETCH_STAGE]),
+      .at_wrow_valid  (at_wrow_valid),
+      .at_wrow_data   (wrow_data_hi),
+      .at_wrow_strb   (wrow_strb_hi),
+      .ex_rrow_valid  (ex_rrow_valid),
+      .ex_rrow_data   (rrow_data_hi),
+      .merge_valid    (pipe_valid[MERGE_STAGE]),
+      .merge_img      (img_hi),
+      .merge_cu       (pipe_cu[MERGE_STAGE]),
+      .merge_new_en   (pipe_new_en[MERGE_STAGE]),
+      .merge_new_be_lo(pipe_new_be_lo[MERGE_STAGE]),
+      .merge_cont_en  (pipe_cont_en[MERGE_STAGE]),
+      .merge_cont_m   (pipe_cont_m[MERGE_STAGE]),
+      .merge_cont_end (pipe_cont_end[MERGE_STAGE]),
+      .merge_units    (merge_units_hi)
   );
 
   // HANDOVER

@@ -1,40 +1,44 @@
 // Row data of the packer: fetched rows, their rotation into flit position, and the final merge.
 `include "gsl_defs.vh"
-module gsl_xfr_tx_row (
-    input  wire                       clk,
-    input  wire                       rst,
-    input  wire                       link_rst,
+module gsl_xfr_tx_row #(
+    parameter LANE_W = `GSL_UNIT_W  // bits of every unit carried here
+) (
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire                             link_rst,
     // FETCH
-    input  wire                       fetch_push,
-    input  wire [                5:0] fetch_rot,
-    input  wire                       at_wrow_valid,
-    input  wire [     `GSL_ROW_W-1:0] at_wrow_data,
-    input  wire [`GSL_ROW_STRB_W-1:0] at_wrow_strb,
-    input  wire                       ex_rrow_valid,
-    input  wire [     `GSL_ROW_W-1:0] ex_rrow_data,
+    input  wire                             fetch_push,
+    input  wire [                      5:0] fetch_rot,
+    input  wire                             at_wrow_valid,
+    input  wire [`GSL_ROW_UNITS*LANE_W-1:0] at_wrow_data,
+    input  wire [ `GSL_BE_UNITS*LANE_W-1:0] at_wrow_strb,
+    input  wire                             ex_rrow_valid,
+    input  wire [`GSL_ROW_UNITS*LANE_W-1:0] ex_rrow_data,
     // MERGE
-    input  wire                       merge_valid,
-    input  wire [   `GSL_UNITS_W-1:0] merge_img,
-    input  wire                       merge_cu,
-    input  wire                       merge_new_en,
-    input  wire [                5:0] merge_new_be_lo,
-    input  wire                       merge_cont_en,
-    input  wire [                1:0] merge_cont_m,
-    input  wire [                5:0] merge_cont_end,
-    output reg  [   `GSL_UNITS_W-1:0] merge_units
+    input  wire                             merge_valid,
+    input  wire [    `GSL_UNITS*LANE_W-1:0] merge_img,
+    input  wire                             merge_cu,
+    input  wire                             merge_new_en,
+    input  wire [                      5:0] merge_new_be_lo,
+    input  wire                             merge_cont_en,
+    input  wire [                      1:0] merge_cont_m,
+    input  wire [                      5:0] merge_cont_end,
+    output reg  [    `GSL_UNITS*LANE_W-1:0] merge_units
 );
 
-  localparam UW = `GSL_UNIT_W;
+  // Units are cut into lanes of LANE_W bits. Every step below moves whole
+  // units, so lane b of one unit only meets lane b of another, and the
+  // datapath can be split across instances by lane.
   localparam NU = `GSL_UNITS;
   localparam RU = `GSL_ROW_UNITS + `GSL_BE_UNITS;  // ring of row and byte-enable units
-  localparam RW = RU * UW;
+  localparam RW = RU * LANE_W;
 
   // Rotates a ring of RU units up by k units: unit j moves to unit j+k, modulo RU.
   function [RW-1:0] ring_up;
     input [RW-1:0] ring;
     input integer k;
     begin
-      ring_up = (ring << (k * UW)) | (ring >> (RW - k * UW));
+      ring_up = (ring << (k * LANE_W)) | (ring >> (RW - k * LANE_W));
     end
   endfunction
 
@@ -89,7 +93,7 @@ module gsl_xfr_tx_row (
   // to rest just ahead of row unit 0. Rotating the ring by the row's first
   // flit position puts byte enables and row at their slots in one shifter.
   // Rows without byte enables never unmask the four ring units ahead of them.
-  wire [`GSL_ROW_W-1:0] arrive_data = at_wrow_valid ? at_wrow_data : ex_rrow_data;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] arrive_data = at_wrow_valid ? at_wrow_data : ex_rrow_data;
   wire [RW-1:0] ring_in = {at_wrow_strb, arrive_data};
   wire [5:0] fine_hot = pend0_reg[5:0];
   wire [5:0] coarse_hot = pend0_reg[11:6];
@@ -155,17 +159,17 @@ module gsl_xfr_tx_row (
   wire [RW-1:0] new_ring = new_ring_reg;
 
   // MERGE
-  reg [`GSL_UNITS_W-1:0] merged;
+  reg [NU*LANE_W-1:0] merged;
   integer i;
 
   always @* begin
     merged = merge_img;
     for (i = 0; i < NU; i = i + 1) begin
       if (merge_new_en && (i[5:0] >= merge_new_be_lo)) begin
-        merged[i*UW+:UW] = merged[i*UW+:UW] | new_ring[i*UW+:UW];
+        merged[i*LANE_W+:LANE_W] = merged[i*LANE_W+:LANE_W] | new_ring[i*LANE_W+:LANE_W];
       end
       if (merge_cont_en && (i[5:0] >= {5'd0, merge_cu}) && (i[5:0] < merge_cont_end)) begin
-        merged[i*UW+:UW] = merged[i*UW+:UW] | cont_data[i*UW+:UW];
+        merged[i*LANE_W+:LANE_W] = merged[i*LANE_W+:LANE_W] | cont_data[i*LANE_W+:LANE_W];
       end
     end
   end
@@ -175,6 +179,6 @@ module gsl_xfr_tx_row (
     merge_units <= merged;
   end
 
-  wire unused_ring = &{1'b0, new_ring[RW-1:NU*UW], cont_data[RW-1:NU*UW]};
+  wire unused_ring = &{1'b0, new_ring[RW-1:NU*LANE_W], cont_data[RW-1:NU*LANE_W]};
 
 endmodule
