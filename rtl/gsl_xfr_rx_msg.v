@@ -401,25 +401,104 @@ module gsl_xfr_rx_msg #(
     end
   end
 
-  gsl_xfr_rx_row u_row (
+  // ROW LANES
+  // The row datapath is bit-sliced, so it is built as two instances that each
+  // carry half the bits of every unit, to be laid out apart. The short-row
+  // strobes are not the same in every lane and are chosen here.
+  localparam LANE_W = UW / 2;
+
+  wire [`GSL_UNITS*LANE_W-1:0] low_flit;
+  wire [`GSL_UNITS*LANE_W-1:0] high_flit;
+  wire [4*LANE_W-1:0] low_enables;
+  wire [4*LANE_W-1:0] high_enables;
+  wire [3*LANE_W-1:0] low_ends;
+  wire [3*LANE_W-1:0] high_ends;
+  wire [2*LANE_W-1:0] low_short_row;
+  wire [2*LANE_W-1:0] high_short_row;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] low_row_data;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] high_row_data;
+  wire [4*LANE_W-1:0] low_long_strb;
+  wire [4*LANE_W-1:0] high_long_strb;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] low_rbuf_data;
+  wire [`GSL_ROW_UNITS*LANE_W-1:0] high_rbuf_data;
+  wire [`GSL_ROW_STRB_W-1:0] long_strb;
+  genvar unit;
+
+  generate
+    for (unit = 0; unit < `GSL_ROW_UNITS; unit = unit + 1) begin : g_unit
+      if (unit < `GSL_UNITS) begin : g_flit
+        assign low_flit[unit*LANE_W+:LANE_W]  = flit[unit*UW+:LANE_W];
+        assign high_flit[unit*LANE_W+:LANE_W] = flit[unit*UW+LANE_W+:LANE_W];
+      end
+      if (unit < 4) begin : g_enables
+        assign carry_enables[unit*UW+:UW] = {
+          high_enables[unit*LANE_W+:LANE_W], low_enables[unit*LANE_W+:LANE_W]
+        };
+        assign long_strb[unit*UW+:UW] = {
+          high_long_strb[unit*LANE_W+:LANE_W], low_long_strb[unit*LANE_W+:LANE_W]
+        };
+      end
+      if (unit < 3) begin : g_ends
+        assign carry_ends[unit*UW+:UW] = {
+          high_ends[unit*LANE_W+:LANE_W], low_ends[unit*LANE_W+:LANE_W]
+        };
+      end
+      if (unit < 2) begin : g_short
+        assign low_short_row[unit*LANE_W+:LANE_W]  = short_row_reg[unit*UW+:LANE_W];
+        assign high_short_row[unit*LANE_W+:LANE_W] = short_row_reg[unit*UW+LANE_W+:LANE_W];
+      end
+      assign row_data[unit*UW+:UW] = {
+        high_row_data[unit*LANE_W+:LANE_W], low_row_data[unit*LANE_W+:LANE_W]
+      };
+      assign rbuf_data[unit*UW+:UW] = {
+        high_rbuf_data[unit*LANE_W+:LANE_W], low_rbuf_data[unit*LANE_W+:LANE_W]
+      };
+    end
+  endgenerate
+
+  gsl_xfr_rx_row #(
+      .LANE_W(LANE_W)
+  ) u_row0 (
       .clk       (clk),
       .msg_en    (msg_en),
-      .flit      (flit),
+      .flit      (low_flit),
       .full      (full),
       .rem       (carry_rem_reg[4:0]),
-      .enables   (carry_enables),
-      .last_units(carry_ends),
+      .enables   (low_enables),
+      .last_units(low_ends),
       .long_load (msg_en && long_load),
       .long_be   (carry_be),
       .short_sel (short_sel_reg),
-      .short_row (short_row_reg),
-      .short_two (short_two_reg),
+      .short_row (low_short_row),
       .rep_sel   (rbuf_rep_reg),
-      .rep_data  (rbuf_rep_data_reg),
-      .row_data  (row_data),
-      .row_strb  (row_strb),
-      .rbuf_data (rbuf_data)
+      .rep_data  (rbuf_rep_data_reg[LANE_W-1:0]),
+      .row_data  (low_row_data),
+      .long_strb (low_long_strb),
+      .rbuf_data (low_rbuf_data)
   );
+
+  gsl_xfr_rx_row #(
+      .LANE_W(LANE_W)
+  ) u_row1 (
+      .clk       (clk),
+      .msg_en    (msg_en),
+      .flit      (high_flit),
+      .full      (full),
+      .rem       (carry_rem_reg[4:0]),
+      .enables   (high_enables),
+      .last_units(high_ends),
+      .long_load (msg_en && long_load),
+      .long_be   (carry_be),
+      .short_sel (short_sel_reg),
+      .short_row (high_short_row),
+      .rep_sel   (rbuf_rep_reg),
+      .rep_data  (rbuf_rep_data_reg[UW-1:LANE_W]),
+      .row_data  (high_row_data),
+      .long_strb (high_long_strb),
+      .rbuf_data (high_rbuf_data)
+  );
+
+  assign row_strb = short_sel_reg ? {240'd0, short_two_reg ? 8'hFF : 8'h00, 8'hFF} : long_strb;
 
   assign row_push = msg_en && !link_rst && take_write;
   assign row_load = msg_en && (long_load || take_write);

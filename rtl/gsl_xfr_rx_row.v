@@ -1,48 +1,49 @@
 // Data row of a message that ends in the flit, aligned from the stream and held until written.
 `include "gsl_defs.vh"
-module gsl_xfr_rx_row (
-    input  wire                       clk,
-    input  wire                       msg_en,
-    input  wire [   `GSL_UNITS_W-1:0] flit,
-    input  wire                       full,
-    input  wire [                4:0] rem,
+module gsl_xfr_rx_row #(
+    parameter LANE_W = `GSL_UNIT_W  // bits of every unit carried here
+) (
+    input  wire                             clk,
+    input  wire                             msg_en,
+    input  wire [    `GSL_UNITS*LANE_W-1:0] flit,
+    input  wire                             full,
+    input  wire [                      4:0] rem,
     // ENDS OF THE MESSAGE
-    output wire [  4*`GSL_UNIT_W-1:0] enables,
-    output wire [  3*`GSL_UNIT_W-1:0] last_units,
+    output wire [             4*LANE_W-1:0] enables,
+    output wire [             3*LANE_W-1:0] last_units,
     // HELD ROWS
-    input  wire                       long_load,
-    input  wire                       long_be,
-    input  wire                       short_sel,
-    input  wire [  2*`GSL_UNIT_W-1:0] short_row,
-    input  wire                       short_two,
-    input  wire                       rep_sel,
-    input  wire [    `GSL_UNIT_W-1:0] rep_data,
-    output wire [     `GSL_ROW_W-1:0] row_data,
-    output wire [`GSL_ROW_STRB_W-1:0] row_strb,
-    output wire [     `GSL_ROW_W-1:0] rbuf_data
+    input  wire                             long_load,
+    input  wire                             long_be,
+    input  wire                             short_sel,
+    input  wire [             2*LANE_W-1:0] short_row,
+    input  wire                             rep_sel,
+    input  wire [               LANE_W-1:0] rep_data,
+    output wire [`GSL_ROW_UNITS*LANE_W-1:0] row_data,
+    output wire [             4*LANE_W-1:0] long_strb,
+    output wire [`GSL_ROW_UNITS*LANE_W-1:0] rbuf_data
 );
 
-  localparam UW = `GSL_UNIT_W;
   localparam TAIL = 36;  // longest message less its two header units
 
-  function automatic [36*UW-1:0] pick_row;
-    input [67*UW-1:0] source;
+  function automatic [36*LANE_W-1:0] pick_row;
+    input [67*LANE_W-1:0] source;
     input [4:0] at;
-    integer             b;
-    reg     [67*UW-1:0] level;
+    integer                 b;
+    reg     [67*LANE_W-1:0] level;
     begin
       level = source;
       for (b = 4; b >= 0; b = b - 1) begin
-        if (at[b]) level = level >> ((1 << b) * UW);
+        if (at[b]) level = level >> ((1 << b) * LANE_W);
       end
-      pick_row = level[36*UW-1:0];
+      pick_row = level[36*LANE_W-1:0];
     end
   endfunction
 
   // STREAM TAIL
-  reg  [     TAIL*UW-1:0] tail_reg;
-  wire [(TAIL+31)*UW-1:0] stream = {flit, tail_reg};
-  wire [     TAIL*UW-1:0] tail_next = full ? stream[31*UW+:TAIL*UW] : stream[30*UW+:TAIL*UW];
+  reg [TAIL*LANE_W-1:0] tail_reg;
+  wire [(TAIL+31)*LANE_W-1:0] stream = {flit, tail_reg};
+  wire [     TAIL*LANE_W-1:0] tail_next =
+      full ? stream[31*LANE_W+:TAIL*LANE_W] : stream[30*LANE_W+:TAIL*LANE_W];
 
   always @(posedge clk) begin
     if (msg_en) begin
@@ -54,24 +55,25 @@ module gsl_xfr_rx_row (
   // A long message ends in its 32 data units, with the byte enables of a long
   // write just ahead of them, so its units are counted back from its last one.
   // Unit 4 of the select is the first data unit and unit 35 the last.
-  wire [36*UW-1:0] row_units = pick_row(stream, rem);
+  wire [36*LANE_W-1:0] row_units = pick_row(stream, rem);
 
-  assign enables = row_units[4*UW-1:0];
-  assign last_units = row_units[33*UW+:3*UW];
+  assign enables = row_units[4*LANE_W-1:0];
+  assign last_units = row_units[33*LANE_W+:3*LANE_W];
 
   // HELD ROWS
-  reg [     `GSL_ROW_W-1:0] long_row_reg;
-  reg [`GSL_ROW_STRB_W-1:0] long_strb_reg;
+  // The short-row strobes differ by lane, so they are chosen outside.
+  reg [`GSL_ROW_UNITS*LANE_W-1:0] long_row_reg;
+  reg [             4*LANE_W-1:0] long_strb_reg;
 
   always @(posedge clk) begin
     if (long_load) begin
-      long_row_reg  <= row_units[36*UW-1:4*UW];
-      long_strb_reg <= long_be ? enables : {`GSL_ROW_STRB_W{1'b1}};
+      long_row_reg  <= row_units[36*LANE_W-1:4*LANE_W];
+      long_strb_reg <= long_be ? enables : {4 * LANE_W{1'b1}};
     end
   end
 
-  assign row_data  = short_sel ? {{30 * UW{1'b0}}, short_row} : long_row_reg;
-  assign row_strb  = short_sel ? {240'd0, short_two ? 8'hFF : 8'h00, 8'hFF} : long_strb_reg;
+  assign row_data  = short_sel ? {{30 * LANE_W{1'b0}}, short_row} : long_row_reg;
+  assign long_strb = long_strb_reg;
   assign rbuf_data = rep_sel ? {32{rep_data}} : long_row_reg;
 
 endmodule
