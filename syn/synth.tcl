@@ -40,8 +40,12 @@ foreach cell [split [string trim [tee -q -s result.string select -list gsl_top/t
 # Blocks go by their layout names, in which a unit inside a generate block
 # (g_coh.u_coh) has its own name only.
 set blocks {}
+set modules {}
 foreach inst $units {
-  lappend blocks [lindex [split $inst .] end]
+  set block [lindex [split $inst .] end]
+  lappend blocks $block
+  set unit_of($block) $inst
+  lappend modules "$block $inst $names($inst)"
 }
 set config [open syn/pnr/config.mk]
 foreach line [split [read $config] "\n"] {
@@ -64,6 +68,7 @@ foreach line [split [read $config] "\n"] {
     chtype -map $module $name
     setattr -mod -set keep_hierarchy 1 $name
     lappend blocks $parent.$child
+    lappend modules "$parent.$child $unit_of([lindex [split $parent .] 0]) $name"
   }
 }
 close $config
@@ -74,6 +79,10 @@ if { $unit == "list" } {
   close $file
   set file [open $out.blocks w]
   puts $file [join [lsort $blocks] "\n"]
+  close $file
+  # Block, unit netlist and module of every block, for make pnr
+  set file [open $out.modules w]
+  puts $file [join [lsort $modules] "\n"]
   close $file
   exit 0
 }

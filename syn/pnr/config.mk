@@ -23,9 +23,9 @@ endif
 # A unit above 60,000 cells is laid out as several blocks. gsl_cut_<block>
 # lists the children that are taken out of a block and laid out as blocks of
 # their own. Their ports become ports of the block.
-gsl_cut_u_xfr_tx := u_row
+gsl_cut_u_xfr_tx := u_row0 u_row1
 gsl_cut_u_xfr_rx := u_msg
-gsl_cut_u_xfr_rx.u_msg := u_row
+gsl_cut_u_xfr_rx.u_msg := u_row0 u_row1
 gsl_cut_u_rx_exec := u_atomic u_win
 
 ifneq ($(gsl_cut_$(GSL_UNIT)),)
@@ -35,21 +35,33 @@ export GSL_CUT_DRIVES = $(foreach child,$(GSL_CUT),$(gsl_drives_$(GSL_UNIT).$(ch
 export SYNTH_CANONICALIZE_TCL = $(GSL_ROOT)/syn/pnr/cut.tcl
 endif
 
+# NETLIST
+# Every block is laid out from the netlist of make synth LAYOUT=1 in
+# GSL_SYNTH, whose whole-design timing set the port budgets. Synthesized
+# again here, a block saw no port delays and ABC mapped its late port logic
+# for area. In gsl_atomic the input path from slot_release to the atomic
+# state became a chain of ten gates and missed its budget by 68 ps after the
+# clock tree. design.modules of the build gives the unit netlist and the
+# module of each block.
+GSL_SYNTH ?= $(GSL_ROOT)/build/synth/layout
+gsl_build := $(if $(filter u_coh,$(GSL_UNIT)),coh,mem)
+gsl_netlist := $(shell awk '$$1 == "$(GSL_UNIT)" { print $$2, $$3 }' $(GSL_SYNTH)/$(gsl_build)/design.modules 2> /dev/null)
+ifeq ($(words $(gsl_netlist)),2)
+export DESIGN_NAME = $(word 2,$(gsl_netlist))
+export VERILOG_FILES = $(GSL_SYNTH)/$(gsl_build)/$(word 1,$(gsl_netlist)).v
+else
+$(error no netlist of $(GSL_UNIT) in $(GSL_SYNTH)/$(gsl_build)/design.modules, run make synth LAYOUT=1)
+endif
+export GSL_BUDGET ?= $(GSL_SYNTH)/$(gsl_build)/budget/$(GSL_UNIT).sdc
+
 # DESIGN
 export PLATFORM = asap7
-export DESIGN_NAME = $(gsl_module_$(GSL_UNIT))
 export DESIGN_NICKNAME = $(GSL_UNIT)
-export VERILOG_TOP_PARAMS = $(gsl_params_$(GSL_UNIT))
-file_list := $(GSL_ROOT)/rtl/$(if $(filter u_coh,$(GSL_UNIT)),gsl_coh.f,gsl_mem.f)
-export VERILOG_FILES = $(addprefix $(GSL_ROOT)/,$(shell grep -v '^+' $(file_list))) \
-  $(GSL_ROOT)/rtl/gsl_ram_sp_macro.v \
-  $(GSL_ROOT)/rtl/gsl_ram_1r1w_macro.v
-export VERILOG_INCLUDE_DIRS = $(GSL_ROOT)/rtl
-export VERILOG_DEFINES = -D GSL_RAM_MACROS
 export SDC_FILE = $(GSL_ROOT)/syn/pnr/constraint.sdc
 
 # SYNTHESIS
-export SYNTH_HDL_FRONTEND = slang
+# The netlist is already mapped, so the flow's synthesis only cuts children
+# out and finds nothing left to map.
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

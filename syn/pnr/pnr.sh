@@ -102,7 +102,7 @@ run_unit() {
     rm -rf "$build/$kind/asap7/$unit"
   done
   if ! /usr/bin/time -v -o "$build/$unit.time" \
-    env GSL_BUDGET="$budget" make -f "$FLOW_HOME/Makefile" NUM_CORES="$cores" DESIGN_CONFIG="$root/syn/pnr/config.mk" GSL_UNIT="$unit" \
+    env GSL_BUDGET="$budget" make -f "$FLOW_HOME/Makefile" NUM_CORES="$cores" DESIGN_CONFIG="$root/syn/pnr/config.mk" GSL_UNIT="$unit" GSL_SYNTH="$synth" \
     WORK_HOME="$build" POST_FINAL_REPORT_TCL="$build/final.tcl" finish > "$build/$unit.log" 2>&1; then
     echo "layout of $unit failed, see $build/$unit.log" >&2
     echo "$unit flow failed" >> "$summary"
