@@ -22,9 +22,9 @@ python3 syn/pnr/units.py "$root" "$build/units.mk"
 
 # BLOCKS
 # Every block that make synth LAYOUT=1 lists (design.blocks), u_coh from the
-# coherent build, ordered by its cells in that synthesis, largest first.
-if [ $# -eq 0 ]; then
-  blocks=$(python3 - "$synth" "$build/units.mk" <<'PY'
+# coherent build, with its cells in that synthesis. With no block named, all
+# of them are laid out, the largest first.
+python3 - "$synth" "$build/units.mk" > "$build/blocks.txt" <<'PY'
 import json, re, sys
 synth, table = sys.argv[1:]
 modules = dict(re.findall(r"^gsl_module_(\S+) := (\S+)$", open(table).read(), re.M))
@@ -48,11 +48,24 @@ def own(block):
         stats = stat["modules"]
         return stats.get(f"{name}_{block.rsplit('.', 1)[1]}", stats[name])["num_cells"]
     return stat["design"]["num_cells"] - sum(own(b) for b in blocks if b.startswith(block + "."))
-print(" ".join(sorted(blocks, key=own, reverse=True)))
+for block in sorted(blocks, key=own, reverse=True):
+    print(block, own(block))
 PY
-)
-  set -- $blocks
+if [ $# -eq 0 ]; then
+  set -- $(awk '{ print $1 }' "$build/blocks.txt")
 fi
+
+# MEMORY
+# Each block reserves an estimate of its peak memory, 1 GB and 0.3 GB for
+# every 1,000 cells, from the detailed routing of gsl_atomic (7.7 GB for
+# 24,300 cells on four threads). A block starts when its reservation fits in
+# the memory that the running blocks leave, or when it would run alone.
+total_gb=$(free -g | awk '/^Mem:/ { print $2 }')
+declare -A need=()
+for unit in "$@"; do
+  cells=$(awk -v unit="$unit" '$1 == unit { print $2 }' "$build/blocks.txt")
+  need[$unit]=$(( 1 + 3 * ${cells:-0} / 10000 ))
+done
 
 # FINAL REPORT HOOK
 # ORFS reports only the worst slack over all corners, so its final report
@@ -146,20 +159,41 @@ PY
 
 
 # UNITS
-# PNR_JOBS units run side by side, each on its share of the cores.
-running=0
+# Up to PNR_JOBS blocks run side by side, each on its share of the cores.
+declare -A reserved=()
+finish_any() {
+  local pid
+  for pid in "${!reserved[@]}"; do
+    if ! kill -0 "$pid" 2> /dev/null; then
+      wait "$pid" || status=1
+      unset "reserved[$pid]"
+    fi
+  done
+}
+in_use() {
+  local pid sum=0
+  for pid in "${!reserved[@]}"; do
+    sum=$(( sum + reserved[$pid] ))
+  done
+  echo $sum
+}
 for unit in "$@"; do
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n || status=1
-    running=$((running - 1))
-  fi
+  while :; do
+    finish_any
+    running=${#reserved[@]}
+    if [ "$running" -eq 0 ] || { [ "$running" -lt "$jobs" ] &&
+      [ $(( $(in_use) + need[$unit] )) -le "$total_gb" ]; }; then
+      break
+    fi
+    sleep 30
+  done
   run_unit "$unit" &
-  running=$((running + 1))
+  reserved[$!]=${need[$unit]}
   sleep 60
 done
-while [ "$running" -gt 0 ]; do
-  wait -n || status=1
-  running=$((running - 1))
+while [ ${#reserved[@]} -gt 0 ]; do
+  finish_any
+  sleep 30
 done
 
 # SUMMARY
