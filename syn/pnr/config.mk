@@ -105,6 +105,13 @@ export PRE_CTS_TCL = $(GSL_ROOT)/syn/pnr/cts_wire.tcl
 export GSL_CLOCK_WIRE = 40
 endif
 
+# PORTS
+# A block port is a boundary inside the chip, and the SDC already models the
+# neighbour's driver and load. Buffered on both sides, every crossing paid
+# about 60 ps twice, which gsl_atomic lost on the path from slot_release, so
+# the ports are not buffered.
+export DONT_BUFFER_PORTS = 1
+
 # Pins go on every track of M4 and M5, because the small units have more
 # ports than the default spacing of two tracks fits around their die. clk is
 # placed first and keeps its neighbouring tracks free (clk_pin.tcl).
