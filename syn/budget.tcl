@@ -4,17 +4,22 @@
 # PORT BUDGETS
 # Every net that crosses a block boundary is split at a time t in the cycle.
 # The driving block gets an output delay of period - t and every receiving
-# block an input delay of t, so the two sides add up to one period. t gives
-# each side a share of the slack in proportion to its delay,
-# t = AT * period / (AT + period - RT), with AT the latest arrival at the
-# driver and RT the earliest required time at the loads outside the driving
-# block. A path through a block enters at one split and leaves at a later
-# one, and while the whole design meets the clock the later split is at
-# least the block's own delay later, so every block can meet its budgets.
+# block an input delay of t, so the two sides add up to one period. Each side
+# gets a share of the slack S in proportion to its delay plus an allowance A
+# for its layout, t = AT + S * (AT + A) / (AT + period - RT + 2 * A), with AT
+# the latest arrival at the driver and RT the earliest required time at the
+# loads outside the driving block. The allowance is needed because wires,
+# clock skew and hold buffers cost a side about as much whether it has logic
+# or not. Split by delay alone, a port that feeds a macro straight had about
+# 60 ps, less than the hold buffers that the macro's 50 ps hold time needs.
+# Along a path through several blocks the splits move apart by at least each
+# block's own delay, so while the whole design meets the clock every block
+# can meet its budgets.
 # The ports of gsl_top keep the external 20%: a net from an input is split
 # at 20% of the period, and a block driving an output gets at most 80%.
 set period $::env(GSL_PERIOD)
 set external [expr {0.2 * $period}]
+set allowance [expr {0.08 * $period}]
 
 # Blocks by netlist path. A unit inside a generate block (g_coh.u_coh) is
 # laid out under its own name (u_coh).
@@ -111,8 +116,8 @@ proc split_net { driver net } {
   } elseif { $from == "port" } {
     set t $::external
   } else {
-    set delay [expr {$at + $::period - $required}]
-    set t [expr {$delay > 0 ? $at * $::period / $delay : 0.5 * $::period}]
+    set delay [expr {$at + $::period - $required + 2 * $::allowance}]
+    set t [expr {$at + ($required - $at) * ($at + $::allowance) / $delay}]
     if { $outputs } {
       set t [expr {min($t, $::period - $::external)}]
     }
