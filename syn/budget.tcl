@@ -1,5 +1,5 @@
 # Environment: GSL_BLOCKS (the blocks of make pnr by instance path,
-# u_xfr_tx.u_row), GSL_BUDGETS (output folder), GSL_PERIOD.
+# u_xfr_tx.u_row0), GSL_BUDGETS (output folder), GSL_PERIOD.
 
 # PORT BUDGETS
 # Every net that crosses a block boundary is split at a time t in the cycle.
@@ -176,7 +176,7 @@ puts $summary [format "%-24s %7s %6s %6s %7s %6s %6s %8s %8s %8s" block inputs m
 puts $negative [format "%-24s %-24s %6s %8s %8s  %s" driver receiver split driving receiving net]
 foreach block $blocks {
   # The block's own ports and those of its cut children, named as the
-  # layout names them (u_row_merge_img for merge_img of child u_row). A
+  # layout names them (u_row0_merge_img for merge_img of child u_row0). A
   # child's input taken straight from an input of the block is wired past
   # the block in the layout, so it is no port of the block.
   set pins {}

@@ -1,14 +1,14 @@
 # One config for every block of gsl_top at the layout size. GSL_UNIT names the
-# instance by its path (u_credit, u_xfr_tx.u_row), GSL_ROOT the repository and
+# instance by its path (u_credit, u_xfr_tx.u_row0), GSL_ROOT the repository and
 # WORK_HOME the build folder.
 GSL_UNIT ?= u_credit
 GSL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 # UNITS
-# Module and parameters of each instance, down to the instances inside units,
-# are read from gsl_top as elaborated with LAYOUT=1 in the memory build (u_coh
-# from the coherent build), so the layout follows gsl_top without a second
-# copy here. pnr.sh writes the table afresh at the start of every run.
+# The instances of gsl_top as elaborated with LAYOUT=1 in the memory build
+# (u_coh from the coherent build), down to those inside units, with the ports
+# that each child takes straight from its parent, so the cuts follow gsl_top
+# without a second copy here. pnr.sh writes the table afresh at the start of every run.
 unit_table := $(WORK_HOME)/units.mk
 ifeq ($(wildcard $(unit_table)),)
 $(shell mkdir -p $(WORK_HOME) && python3 $(GSL_ROOT)/syn/pnr/units.py $(GSL_ROOT) $(unit_table))

@@ -1,6 +1,6 @@
 # CUT CHILDREN
 # Each child named in GSL_CUT is taken out of the block, and its ports become
-# ports of the block (u_row_merge_img for port merge_img of u_row). A net that
+# ports of the block (u_row0_merge_img for port merge_img of u_row0). A net that
 # runs straight between the child and a port of the block is wired to the
 # child at the next level up, so it does not pass through the block. Such a
 # child input is dropped (a clock output would be wrong besides), as is a

@@ -83,7 +83,7 @@ def symbol(expr, selects):
     return None
 
 
-# Every instance of the memory build by its path (u_xfr_tx.u_row), and the
+# Every instance of the memory build by its path (u_xfr_tx.u_row0), and the
 # coherent build's own units. Instances inside generate loops are left out.
 # The feeds of an instance are its inputs taken straight from an input of its
 # parent, and its drives the outputs of its parent that it drives whole.
