@@ -1188,21 +1188,18 @@ Changes:
   added delay.
 
 The latest ``make synth LAYOUT=1``, which keeps the children that
-``make pnr`` cuts out as modules of their own, gives 464,110 cells in all:
-``gsl_axi_tx`` 34,975, ``gsl_cpl`` 59,052, ``gsl_credit`` 2,298,
-``gsl_csr`` 6,230, ``gsl_link_rx`` 29,790, ``gsl_link_tx`` 40,447,
-``gsl_mgmt`` 3,097, ``gsl_rx_exec`` 73,449, ``gsl_time`` 10,086,
-``gsl_xfr_rx`` 122,527 and ``gsl_xfr_tx`` 82,158.
+``make pnr`` cuts out as modules of their own, gives 464,021 cells in all:
+``gsl_axi_tx`` 34,975, ``gsl_cpl`` 59,115, ``gsl_credit`` 2,298,
+``gsl_csr`` 6,182, ``gsl_link_rx`` 29,790, ``gsl_link_tx`` 40,447,
+``gsl_mgmt`` 3,097, ``gsl_rx_exec`` 73,442, ``gsl_time`` 10,086,
+``gsl_xfr_rx`` 122,262 and ``gsl_xfr_tx`` 82,326.
 
 Three units stay above 60,000 cells, so ``make pnr`` lays each of them out
-unit by unit as two or three blocks. A block is named by its instance path
+unit by unit as three or four blocks. A block is named by its instance path
 in ``gsl_top``, and "without" names the children that are cut out of it and
-laid out as blocks of their own (Layout describes the cut). The figures
-come from the flow's own synthesis step of each block with the config of
-``make pnr``, run alone (``make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/pnr/config.mk GSL_UNIT=<block> WORK_HOME=build/pnr
-synth``). Macros count as one cell each, and the port bits are the pins
-that the die edge has to hold.
+laid out as blocks of their own (Layout describes the cut). The cells are
+those of the block's module in the same synthesis, which is the netlist that
+``make pnr`` lays out. Macros count as one cell each.
 
 .. list-table::
    :header-rows: 1
@@ -1211,147 +1208,131 @@ that the die edge has to hold.
      - module
      - cells
      - macros
-     - port bits
-   * - ``u_xfr_tx.u_row``
+   * - ``u_xfr_tx.u_row0``, ``u_xfr_tx.u_row1``
      - ``gsl_xfr_tx_row``
-     - 47,933
+     - 24,714 and 24,668
      - 0
-     - 8,350
-   * - ``u_xfr_tx`` without ``u_row``
+   * - ``u_xfr_tx`` without ``u_row0``, ``u_row1``
      - ``gsl_xfr_tx``
-     - 32,388
+     - 32,946
      - 31
-     - 8,229
-   * - ``u_xfr_rx.u_msg.u_row``
+   * - ``u_xfr_rx.u_msg.u_row0``, ``u_xfr_rx.u_msg.u_row1``
      - ``gsl_xfr_rx_row``
-     - 47,941
+     - 25,878 each
      - 0
-     - 6,989
-   * - ``u_xfr_rx.u_msg`` without ``u_row``
+   * - ``u_xfr_rx.u_msg`` without ``u_row0``, ``u_row1``
      - ``gsl_xfr_rx_msg``
-     - 30,902
+     - 28,116
      - 0
-     - 4,258
    * - ``u_xfr_rx`` without ``u_msg``
      - ``gsl_xfr_rx``
-     - 44,021
+     - 42,391
      - 25
-     - 10,605
    * - ``u_rx_exec.u_atomic``
      - ``gsl_atomic``
-     - 21,868
+     - 19,310
      - 2
-     - 2,902
    * - ``u_rx_exec.u_win``
      - ``gsl_win_table``
-     - 13,310
+     - 11,095
      - 0
-     - 256
    * - ``u_rx_exec`` without ``u_atomic``, ``u_win``
      - ``gsl_rx_exec``
-     - 46,337
+     - 43,039
      - 72
-     - 9,558
-
-The flow's synthesis maps to more cells than ``make synth`` does. Run
-whole in the same way, ``u_rx_exec`` is 78,290 cells with 74 macros,
-against the 71,279 above, and its three blocks add up to 81,515 cells.
 
 Where the blocks were drawn:
 
-* ``u_xfr_tx`` keeps the placer ``u_place`` (23,584 cells and the 31
-  macros of the image file alone), the calendar ``u_cal``, the record
-  pipeline and the output register. With the placer cut out as well, the
-  rest would be 11,441 cells with 8,470 port bits, because both 1,984-bit
-  image buses and the merged units would cross it. The edge of its die at
-  40% utilization holds only about 4,500 pins at one per track.
-* The message stage ``u_xfr_rx.u_msg`` is 85,325 cells with its row
-  select, so the row select is cut out of it. The row data, strobes and
-  read buffer data that the row select drives straight to outputs of the
-  message stage leave the block with it. That takes the block from 12,962
-  port bits down to 4,258, which its die edge can hold.
+* The row datapaths of both transfer units move whole 64-bit units. The
+  ring rotation, continuation and merge of ``gsl_xfr_tx_row`` and the stream
+  tail, unit select and held rows of ``gsl_xfr_rx_row`` never mix bit b of
+  one unit with another bit position, so each datapath is two instances
+  (``u_row0`` and ``u_row1``) that carry 32 of the 64 lanes of every unit
+  and repeat the small control. As one module each was about 48,000 cells.
+  The short-row strobes are the one part of the receive row that differs by
+  lane, and they are formed in ``gsl_xfr_rx_msg``.
+* ``u_xfr_tx`` keeps the placer ``u_place`` (the 31 macros of the image
+  file), the calendar ``u_cal``, the record pipeline and the output
+  register. With the placer cut out as well, both 1,984-bit image buses and
+  the merged units would cross the rest.
+* The message stage ``u_xfr_rx.u_msg`` has its two row instances cut out.
+  The row data and read buffer data go from the rows to the outputs of the
+  message stage through wires alone, so they leave the block with the rows.
 * ``u_xfr_rx`` keeps the parser, DAT ingress, the MGT queue, the two flit
-  registers, and REQ and RSP ingress (8,850 and 4,773 cells with 8 macros
-  each, synthesized alone). Both ingress FIFOs are small enough to stay,
-  and cutting them out would only add ports.
-* ``u_rx_exec`` without ``gsl_atomic`` was still 59,478 cells with 72
-  macros, at the limit, so the window table ``u_win`` is cut out as well.
-  It has few ports for its size. The rest keeps the two slot tables
-  (``u_rd_slot`` alone is 10,301 cells), the write lane ``u_wr`` (6,320
-  cells, 36 macros), the B order table ``u_bord`` (4,912 cells), the
-  response path ``u_rsp`` (4,299 cells) and the response rows (32 macros).
-* The two row blocks are single modules with no instance inside. Their size
-  is set by the 1,984-bit flit and the 2,048-bit rows, not by a parameter,
-  so they are the same at the layout size and stay above 40,000 cells.
-  Splitting them further needs a change to the RTL.
+  registers, and REQ and RSP ingress. Cutting the ingress FIFOs out would
+  only add ports.
+* ``u_rx_exec`` without ``gsl_atomic`` was still near 60,000 cells with 72
+  macros, so the window table ``u_win`` is cut out as well, as it has few
+  ports for its size. The rest keeps the two slot tables, the write lane
+  ``u_wr`` (36 macros), the B order table ``u_bord``, the response path
+  ``u_rsp`` and the response rows (32 macros).
 
 Layout
 ------
 
-``make pnr`` lays out the units of ``gsl_top`` separately with the stock
-OpenROAD flow on ASAP7, outside CI. A unit is one module instance of
-``gsl_top`` at the layout size (``LAYOUT=1``: 64 tags, a 32-flit replay
-buffer) in the memory build. The three units above 60,000 cells are laid
-out as the blocks listed under Area instead. Every unit and block uses the
-same config (``syn/pnr/config.mk``) and SDC (``syn/pnr/constraint.sdc``),
-and ``syn/pnr/pnr.sh`` runs the flow for each and checks the result.
-``PNR_UNITS`` chooses the units and blocks by instance path, and the
-default is the list of units that have passed. ``PNR_JOBS`` of them are
-laid out at once, each on its share of the cores (``PNR_CORES`` overrides
-the share). Results go to ``build/pnr``, with one line per unit or block in
-``build/pnr/summary.txt``. The flow is found through ``FLOW_HOME``.
+``make pnr`` lays out the blocks of ``gsl_top`` separately with the stock
+OpenROAD flow on ASAP7, outside CI. A block is a unit, one module instance
+of ``gsl_top`` at the layout size (``LAYOUT=1``: 64 tags, a 32-flit replay
+buffer) in the memory build, or for the three units above 60,000 cells one
+of the blocks listed under Area. ``u_coh`` comes from the coherent build.
+Every block uses the same config (``syn/pnr/config.mk``) and SDC
+(``syn/pnr/constraint.sdc``), and ``syn/pnr/pnr.sh`` runs the flow for each
+and checks the result. Results go to ``build/pnr``, with one line per block
+in ``build/pnr/summary.txt``. The flow is found through ``FLOW_HOME``.
 
-* The module and parameters of each unit or block are read from
-  ``gsl_top`` itself. ``syn/pnr/units.py`` elaborates it with slang at
-  ``LAYOUT=1`` (memory build, and the coherent build for ``u_coh``) and
-  writes the module and parameter values of every instance, down to those
-  inside the units (``u_xfr_tx.u_row``), to ``build/pnr/units.mk``, which
-  the config includes. There is no second copy of the parameters.
-* The flow synthesizes the unit itself (``read_slang``, no ABC in the
-  generic pass, no adder map) with ``GSL_RAM_MACROS`` defined and the two
-  macro wrappers added, so arrays above the wrappers' thresholds become
-  ``fakeram7_*`` and ``fakeregfile_*`` macros with a halo of 2 um.
+* ``make pnr`` depends on the output of ``make synth LAYOUT=1`` in
+  ``build/synth/layout`` (``PNR_SYNTH``) and runs that synthesis first when
+  it is missing or older than the RTL or the synthesis scripts. The
+  synthesis writes the list of blocks (``design.blocks``), the netlist and
+  module of each (``design.modules``) and its port budgets
+  (``budget/<block>.sdc``).
+* With ``PNR_UNITS`` empty, every block of both builds is laid out, the
+  largest first (``build/pnr/blocks.txt`` gives their cells). Up to
+  ``PNR_JOBS`` blocks (4) run side by side, each on its share of the cores
+  (``PNR_CORES``). A block reserves 1 GB and 0.3 GB for every 1,000 cells,
+  from the detailed routing of ``gsl_atomic`` (7.7 GB for 24,300 cells on
+  four threads), and starts when that fits beside the running blocks, or
+  alone.
+* Each block is laid out from the netlist of ``make synth LAYOUT=1``, whose
+  whole-design timing set its budgets. We first let the flow synthesize
+  every block again, with no port delays, and ABC mapped late port logic for
+  area. In ``gsl_atomic`` the input path from ``slot_release`` to the atomic
+  state became a chain of ten gates and missed its budget by 68 ps after the
+  clock tree.
 * ``gsl_cut_<block>`` in the config lists the children cut out of a block.
-  After the block is read, ``syn/pnr/cut.tcl`` replaces each of them by
-  ports of the block named after the child's ports (``u_row_merge_units``
-  for ``merge_units`` of ``u_row``), so every signal between the child and
-  the rest of the block stays at the boundary. A net that runs straight
-  between the child and a port of the block is left out, because the level
-  above wires it to the child directly. These are the child's inputs taken
-  from a block input (``clk`` among them) and the block outputs that the
-  child drives whole. Block ports that are then unused are removed, and
-  with them any port the RTL leaves unused.
+  After the netlist is read, ``syn/pnr/cut.tcl`` replaces each of them by
+  ports of the block named after the child's ports (``u_row0_merge_units``
+  for ``merge_units`` of ``u_row0``). A net that runs straight between the
+  child and a port of the block is left out, because the level above wires
+  it to the child directly. These are the child's inputs taken from a block
+  input (``clk`` among them), the block outputs that the child drives whole,
+  and block outputs that only pass block inputs on through wires (the lane
+  gather and scatter of the row instances). Block ports left unused are
+  removed.
+* The module and cut children of each block are read from ``gsl_top``
+  itself. ``syn/pnr/units.py`` elaborates it with slang at ``LAYOUT=1`` and
+  writes ``build/pnr/units.mk``, which the config includes.
+* Block ports are not buffered (``DONT_BUFFER_PORTS``). A port is a
+  boundary inside the chip, and the SDC models the neighbour's driver and
+  load. With a buffer on each side of every crossing, ``gsl_atomic`` lost
+  42 ps on its path from ``slot_release``.
 * The floorplan is sized for 40% utilization at an aspect ratio of 1, with a
   placement density of 0.6. ``u_link_rx`` and ``u_link_tx`` get 25% and
   0.45, because the XOR trees of their CRC-32 span the whole flit and kept
   the placer of ``u_link_rx`` in its routability passes at 40%. ``u_axi_tx``
   has a fixed die instead (Floorplan of ``u_axi_tx``). Pins go on every
   track of M4 and M5, because the small units have more ports than two-track
-  spacing fits around a die of that size.
+  spacing fits around a die of that size. ``clk`` is placed before the other
+  pins with 0.5 um free on either side (``syn/pnr/clk_pin.tcl``), because
+  the router left M5 spacing violations between ``clk`` and the pin on the
+  next track.
 * The clock tree of ``u_link_tx`` has every clock wire above 40 um buffered
   as soon as it is built (``syn/pnr/cts_wire.tcl``, sourced before the clock
   tree step, wraps ``clock_tree_synthesis``). TritonCTS gives the eight
   ``fakeram7_64x256`` macros of the replay buffer two leaf nets of four, each
   over about 75 by 75 um, and balances the macro tree against the registers
-  without the resistance of those nets. Estimated after placement, they put
-  the macro clock pins up to 180 ps behind the registers. The write data of
-  the replay buffer comes straight from ``xt_flit_units`` and
-  ``xt_flit_seq``, whose 20 ps minimum input delay is already below the
-  macro's 50 ps hold time, so every such pin failed hold by up to 180 ps.
-  Hold repair gave up at its buffer limit (RSZ-0060) with 10,265 buffers
-  inserted and 1,642 endpoints still failing.
-* Port budgets come from the whole-design timing of ``make synth LAYOUT=1``
-  (``syn/budget.tcl``), which writes one SDC fragment per block to
-  ``budget/<block>.sdc`` of each build. ``pnr.sh`` does not start a block
-  without its fragment. A net between blocks with latest arrival ``AT`` at
-  its driver and earliest required time ``RT`` at its loads in other blocks is
-  split at ``t = AT * T / (AT + T - RT)``, with ``T`` the period. The driver
-  gets an output delay of ``T - t`` and every receiver an input delay of
-  ``t``, so each side keeps a share of the slack in proportion to its delay.
-  A net from an input of ``gsl_top`` is split at 20% of the period, and a
-  block driving an output of ``gsl_top`` gets at most 80%. Ports on no timed
-  path, or passed straight through a block, keep 20% and are listed in the
-  fragment. The minimum delays stay at 20 ps.
+  without the resistance of those nets, which put the macro clock pins up
+  to 180 ps behind the registers.
 * Timing is closed at the slow corner (WC) and checked at both WC and the
   fast corner (BC).
 
@@ -1437,6 +1418,27 @@ because every register must leave reset in the same cycle. Its budget
 gives the unit the 80% of the cycle that is left after 20% outside
 ``gsl_top``, and the flow buffers its net before timing repair.
 
+The port budgets come from the whole-design timing of
+``make synth LAYOUT=1`` (``syn/budget.tcl``), which writes one SDC fragment
+per block. A net between blocks with latest arrival ``AT`` at its driver and
+earliest required time ``RT`` at its loads in other blocks is split at
+
+``t = AT + S * (AT + A) / (AT + T - RT + 2 * A)``
+
+with ``T`` the period, ``S = RT - AT`` its slack and ``A`` an allowance of
+8% of the period (200 ps). The driver gets an output delay of ``T - t`` and
+every receiver an input delay of ``t``. Each side so keeps a share of the
+slack in proportion to its delay plus the allowance. Split by delay alone,
+a side with little logic got almost none of a boundary's slack. The write
+enable of the operand macro of ``gsl_atomic``, fed straight from a port, was
+left about 60 ps at WC, too little for the hold buffers that the macro's
+50 ps hold time needs at BC, and hold repair stopped at -16.6 ps. Wires,
+clock skew and hold buffers cost a side about as much whether it has logic
+or not. A net from an input of ``gsl_top`` is split at 20% of the period,
+and a block driving an output of ``gsl_top`` gets at most 80%. Ports on no
+timed path, or passed straight through a block, keep 20% and are listed in
+the fragment.
+
 Checks
 ~~~~~~
 
@@ -1448,26 +1450,27 @@ A unit passes when every step of the flow ends without an error and:
 * the worst setup and hold slacks at WC and at BC, taken after extraction in
   the final report step, are not negative.
 
-A missing report or metric fails the unit, as does less than 6 GB of free
-memory when the unit is due to start (``PNR_MIN_FREE_GB``). The target runs
-every unit listed and then fails if any of them failed.
+A missing report or metric fails the block, as does less than 6 GB of free
+memory after the block has waited two hours to start (``PNR_MIN_FREE_GB``,
+``PNR_WAIT_MIN``). The target runs every block listed and then fails if any
+of them failed.
 
 Results
 ~~~~~~~
 
-The table gives every unit and block that ``make pnr`` has laid out with
-the constraints above, measured with ``make pnr PNR_UNITS="u_credit u_mgmt
-u_time u_coh u_csr u_rx_exec.u_win" PNR_JOBS=6 PNR_CORES=2`` on eight cores,
-with the port budgets of ``make synth LAYOUT=1`` of the same RTL. Cells are
+The table gives the blocks that passed in one run of ``make pnr`` on eight
+cores with ``PNR_JOBS=4`` and two cores each, the blocks listed in
+``PNR_UNITS`` smallest first, at the RTL and flow of commit 73d0967 with the
+netlists and budgets of a ``make synth LAYOUT=1`` of the same RTL. Cells are
 the instances of the final database without fillers (tap cells, buffers and
 tie cells included), and the area is theirs. Slacks are the worst after
-extraction in the final report step. The run time covers the whole flow
-from synthesis, and the peak memory is that of the largest step.
+extraction in the final report step. The run time covers the whole flow,
+and the peak memory is that of the largest step.
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - block
      - cells
      - area (um2)
      - WC setup (ps)
@@ -1479,195 +1482,94 @@ from synthesis, and the peak memory is that of the largest step.
      - run time (min)
      - peak memory (GB)
    * - ``u_credit``
-     - 3,487
-     - 409
-     - 9.4
-     - 46.1
-     - 95.8
-     - 30.4
+     - 2,548
+     - 325
+     - 28.1
+     - 16.8
+     - 177.8
+     - 17.3
      - 0
      - yes
      - 8
-     - 1.8
+     - 1.6
    * - ``u_mgmt``
-     - 4,737
-     - 629
-     - 8.5
-     - 32.7
-     - 91.9
-     - 24.6
+     - 2,857
+     - 481
+     - 67.5
+     - 10.3
+     - 167.9
+     - 15.4
      - 0
      - yes
-     - 12
-     - 1.9
+     - 17
+     - 2.9
    * - ``u_csr``
-     - 8,513
-     - 1,129
-     - 97.6
-     - 63.4
-     - 183.6
-     - 40.0
+     - 6,411
+     - 950
+     - 324.8
+     - 15.3
+     - 393.0
+     - 19.2
      - 0
      - yes
-     - 21
-     - 3.1
+     - 30
+     - 2.8
    * - ``u_time``
-     - 12,708
-     - 1,812
-     - 143.7
-     - 13.3
-     - 243.5
-     - 14.3
+     - 10,460
+     - 1,605
+     - 293.5
+     - 7.0
+     - 465.7
+     - 14.6
      - 0
      - yes
-     - 31
-     - 4.6
-   * - ``u_coh``
-     - 15,961
-     - 2,276
-     - 9.2
-     - 39.2
-     - 95.7
-     - 24.9
-     - 0
-     - yes
-     - 33
-     - 5.4
+     - 45
+     - 4.0
    * - ``u_rx_exec.u_win``
-     - 14,267
-     - 1,853
-     - 381.6
-     - 88.6
-     - 763.2
-     - 43.7
+     - 11,117
+     - 1,656
+     - 244.6
+     - 44.7
+     - 522.4
+     - 30.0
      - 0
      - yes
-     - 34
-     - 4.7
+     - 46
+     - 4.2
+   * - ``u_coh``
+     - 15,142
+     - 2,215
+     - 69.9
+     - 13.7
+     - 174.7
+     - 6.6
+     - 0
+     - yes
+     - 55
+     - 5.4
 
-The least setup slacks, in ``u_credit``, ``u_mgmt`` and ``u_coh``, are on
-ports whose budget leaves the unit little of the cycle, because the split
-gives each side a share of the path's slack in proportion to its own delay.
-``clk`` is placed before the other pins with 0.5 um free on either side
-(``syn/pnr/clk_pin.tcl``). Without that, the first runs of ``u_mgmt`` and
-``u_credit`` with the budgets ended with two M5 spacing violations each
-between ``clk`` and the pin on the next track.
+The same run did not pass three more blocks, and ten were not run:
 
-The runs below were made with 500 ps on every port, before the port budgets.
+* ``u_rx_exec.u_atomic`` failed. After the clock tree, three endpoints of
+  the atomic state missed setup by up to 18.4 ps at WC on the path from
+  ``slot_release``, and hold was met with 5.6 ps to spare. Global routing
+  then ended with congestion (GRT-0116). That path is the tail of the
+  longest path of the design, which starts at ``s_axi_wstrb`` and crosses
+  ``gsl_axi_tx``, ``gsl_xfr_tx`` and ``gsl_rx_exec``.
+* ``u_xfr_tx.u_row0`` and ``u_xfr_rx.u_msg.u_row0`` met setup and hold
+  after global routing and its repair (4.7 ps and 0.2 ps of setup slack at
+  WC), with no overflow. Their detailed routing left 18,124 and 10,660
+  violations after the first pass and was stopped for time in the second,
+  74 minutes in, at about 10 GB each.
+* ``u_xfr_tx.u_row1``, ``u_xfr_rx.u_msg.u_row1``, ``u_xfr_rx.u_msg``,
+  ``u_xfr_rx``, ``u_xfr_tx``, ``u_link_rx``, ``u_link_tx``, ``u_axi_tx``,
+  ``u_rx_exec`` and ``u_cpl`` were not run with the current RTL, netlists
+  and budgets. ``u_cpl`` has never been run.
 
-Not laid out, or not finished:
-
-* ``u_link_rx`` (29,822 cells in ``make synth LAYOUT=1``) was first stopped
-  in global placement after 42 minutes, at routability iteration 20 with a
-  weighted routing congestion of 1.03, at 40% utilization. At 25% and a
-  placement density of 0.45 it placed without trouble, passed the clock
-  tree with no setup or hold violation and routed globally with no overflow
-  (18.9% of the routing resources). After global routing it had 36,182
-  cells, 839.2 ps of setup and 30.1 ps of hold slack at WC. The first pass
-  of detailed routing left 6,722 violations, and the run was stopped for
-  time in the second.
-* ``u_axi_tx`` (33,423 cells, 9 macros) failed global routing in its first
-  run, with the macro placer's floorplan at 40% utilization. After its 30
-  extra iterations (GRT-0116) the total overflow was 1,038, of which 701 on
-  M6 and 199 on M4, at an average use of 23.9%. Floorplan of ``u_axi_tx``
-  gives the cause. After the clock tree it had 45,997 cells, with 327.7 ps
-  of setup and 0.0 ps of hold slack at WC, and hold repair had inserted
-  5,850 buffers at 2,224 endpoints. The run took 3 h 06 min with four
-  threads on a shared machine, where most steps got between 17% and 57% of
-  one core. Macro placement took 31 minutes (29.5 of them in the macro
-  placer), global placement 36 (16 routability passes, none of which
-  reached the target congestion), and global routing 79 (pin access 14,
-  then about two minutes for each extra iteration).
-* ``u_axi_tx`` with its own floorplan and no hold margin was then taken to
-  global routing alone (``make -f $FLOW_HOME/Makefile
-  DESIGN_CONFIG=syn/pnr/config.mk GSL_UNIT=u_axi_tx`` with ``NUM_CORES=2``,
-  the targets ``do-floorplan do-place do-cts do-grt``), from the synthesized
-  netlist of the first run, because the RTL and synthesis settings had not
-  changed. Global routing ended with no overflow after 9 extra iterations,
-  at an average use of 19.9% (M6 9.8%). After the clock tree it had 44,333
-  cells with 2,790 hold buffers, and after global routing 45,398 cells,
-  344.5 ps of setup slack at WC and -0.1 ps of hold slack at BC (three
-  endpoints, the worst a macro write data input). Most hold buffers lead to
-  macro write data inputs. These steps took 67 minutes: floorplan, tap cells
-  and power grid 3, macro placement under a minute, placement 24 (global
-  placement 15), clock tree 4 and global routing 36 (pin access 15, routing
-  3, repair and rerouting afterwards 12).
-* The clock tree and global routing of ``u_axi_tx`` were run again with the
-  20 ps hold margin from the same placement (targets ``do-cts do-grt``, 38
-  minutes). After the clock tree the unit had 46,959 cells with 5,416 hold
-  buffers. Global routing again ended with no overflow after 9 extra
-  iterations, at 20.2% average use, and left 47,479 cells with 342.7 ps of
-  setup slack at WC and 20.0 ps of hold slack at BC, the worst of both
-  corners. Detailed routing and the final report have not been run, so the
-  unit has not yet passed ``make pnr``.
-* ``u_link_tx`` (40,495 cells, 8 macros) took about 1 h 40 min from
-  synthesis to placement on a shared machine and failed in the clock tree
-  step, as described under the clock wire bullet above. With the clock
-  wires buffered, the clock tree step was run again from that placement,
-  whose RTL, config and SDC are otherwise unchanged (``make -f
-  $FLOW_HOME/Makefile ... GSL_UNIT=u_link_tx do-cts`` with ``NUM_CORES=2``).
-  It took 5 minutes. Hold repair found 256 failing endpoints, the worst at
-  -28.0 ps, and fixed them with 487 buffers. The worst were registers loaded
-  straight from input ports (``a_units_reg`` from ``xt_flit_units``). After
-  the clock tree the unit had 51,832 cells. Timed on that database with
-  placement parasitics, the worst slacks were 462.1 ps setup and 19.0 ps
-  hold at WC, and 1,135.2 ps setup and 0.1 ps hold at BC. The macro write
-  data pins kept at least 22.2 ps of hold slack. Global routing (``do-grt``,
-  39 minutes, 20 of them in pin access) left no overflow at 13.8% average
-  use. Repair after it added 56 buffers for slew and found no setup or hold
-  violation. With global routing parasitics the unit had 51,888 cells and
-  414.1 ps setup and 32.3 ps hold at WC, and 1,129.9 ps setup and 5.2 ps
-  hold at BC, the last on a macro write data pin. Detailed routing and the
-  final checks have not been run.
-* ``u_cpl`` (59,089 cells, 19 macros) needs about two hours and 18 GB alone
-  and was not started.
-* ``u_coh`` was run again on the current RTL (``syn/pnr/pnr.sh`` with
-  ``PNR_CORES=2``, 95 minutes, 5.4 GB). It has 15,924 cells
-  (2,270 um2), 840.1 ps setup and 41.9 ps hold slack at WC and 1,211.2 ps and
-  28.2 ps at BC, and every net is routed, but the router left two M5 spacing
-  violations after 64 iterations (2,319, 274, 150 and 3 after the first four).
-  Both are between ``clk`` and a pin of ``xr_rsp`` on the next track at the
-  bottom edge of the die, where pins sit on every M5 track, so the unit fails.
-  After placement the path from the ``coh_go_tx`` line to
-  ``coh_snp_tx_ready`` is the worst setup path of the unit (824.0 ps at WC).
-* ``u_xfr_tx.u_row`` (``syn/pnr/pnr.sh`` with ``PNR_CORES=5``, beside
-  ``u_coh`` and test runs) had 54,602 cells after placement with 838.4 ps setup and
-  41.2 ps hold slack, 55,345 after the clock tree (817.8 ps and 14.0 ps), and
-  55,350 after global routing, with no overflow at 49.0% average use (M2
-  59.6%, M3 58.6%) and 745.4 ps setup and 15.9 ps hold slack, the worst over
-  both corners. The first pass of detailed routing peaked at 17.2 GB and was
-  stopped at 70% (17,362 violations) to keep memory for other jobs.
-* ``u_xfr_rx.u_msg.u_row`` (``syn/pnr/pnr.sh`` with ``PNR_CORES=8``, the
-  machine otherwise idle) had 52,414 cells after placement with 357.9 ps
-  setup and 52.2 ps hold slack, 52,973 after the clock tree (355.5 ps and
-  38.4 ps), and after global routing no overflow at 25.7% average use and
-  259.4 ps setup and 48.6 ps hold slack, the worst over both corners. It got
-  there 25 minutes after it started and was stopped for time in its first
-  detailed routing pass.
-* ``u_rx_exec``, ``u_xfr_rx`` and ``u_xfr_tx`` are laid out as the eight
-  blocks listed under Area. ``u_rx_exec.u_atomic`` (``syn/pnr/pnr.sh
-  build/pnr u_rx_exec.u_atomic`` with ``PNR_CORES=2``) was in its second
-  pass of detailed routing when it was stopped for time, 96 minutes after
-  it started. It had 23,947 cells after the clock tree, hold and setup
-  repair found no violation after the clock tree or after global routing,
-  and it had 806.8 ps of setup and 5.7 ps of hold slack at WC after global
-  routing. The router left 5,658 violations after its first pass, and a
-  second run had not finished. Apart from ``u_rx_exec.u_win``, the other
-  six blocks have not been run.
-* A further run of three units from synthesis, ``make pnr
-  PNR_UNITS="u_rx_exec.u_atomic u_link_rx u_axi_tx" PNR_JOBS=3
-  PNR_CORES=2``, on the current RTL of the three, shared the machine with
-  up to seven test and proof jobs and was stopped for time. ``gsl_atomic``
-  gave the same database after global routing as the run above and was in
-  its first detailed routing pass, with 1,139 violations at half of it,
-  after 2 h 20 min. ``u_link_rx`` had 36,700 cells after the clock tree
-  with no hold buffer, and 36,701 after global routing (no overflow) with
-  820.3 ps of setup and 16.1 ps of hold slack, and was in the pin access of
-  detailed routing. ``u_axi_tx`` needed 6,226 hold buffers after the clock
-  tree, which ended at 47,858 cells with 274.0 ps of setup and 20.0 ps of
-  hold slack, and global routing was in its extra iterations (overflow
-  35,360 after 11,000 of them). The slacks are the worst over both corners
-  as the flow reports them.
+Detailed routing dominates. Its first pass took 11 minutes for
+``gsl_atomic`` (24,300 cells) on four threads and peaked at 7.7 GB, so the
+blocks above 25,000 cells need the machine alone or most of it, and a whole
+``make pnr`` needs several hours on eight cores.
 
 Gate level
 ~~~~~~~~~~
