@@ -89,7 +89,7 @@ These run outside `make ci`:
 |---|---|
 | `make perf` | the full-size rate cases of `test_perf.py` at seeds 73 to 79, the rate cases of `test_completer.py` at every seed, the 150-cycle write rate with replay buffer figures (`make test` runs seed 71 and the 200-cycle case), and repeats of `make test` cases at another size, seed, delay or ppm sign: `test_time.py::test_sync_agreement` at 1,000 cycles and at 5,000 cycles with the endpoint 100 ppm fast, `test_tsync.py::test_agreement[1000--100-12]`, `test_packing.py::test_completions_full` and `test_backpressure_and_reset_full`, and `test_top.py::test_random_traffic[2]` |
 | `make synth` | Yosys and OpenSTA on both builds at full size, ASAP7 slow corner, 2.5 ns (`LAYOUT=1` for the layout size) |
-| `make pnr` | the OpenROAD flow on units of `gsl_top` at the layout size, both corners (`PNR_UNITS` picks the units) |
+| `make pnr` | the OpenROAD flow on every block of `gsl_top` at the layout size, both corners, from the netlists and port budgets of `make synth LAYOUT=1`, which it runs first when they are missing or stale (`PNR_UNITS` picks blocks) |
 | `make gates` | synthesizes both builds at the layout size, then in Icarus checks that the whole memory-build netlist leaves reset from X with every control output known, runs one row per unit with that unit's netlist in instance A of the pair, and a top row with the whole memory-build netlist in instance A (Gate level) |
 | `make soak` | random epochs of mixed traffic, atomic races, link faults, link resets, `rst`, timeouts and tag exhaustion on the pair in both builds, with wire delays and link timers drawn per epoch and a register audit after each, one run per seed in `SOAK_SEEDS`, and the switch bench's compare-and-swap race at the same seeds |
 | `make model` | the Murphi models with rumur |
@@ -145,13 +145,13 @@ proofs, passed in 58 minutes.
 | cover points of the test plan | every point hit | 176 of 176 (47 cover properties and the bins of two covergroups in `rtl/sva/gsl_*_cov.sv`) | `make coverage` |
 | formal proofs | every proof PASS | 34 of 34 (table in `doc/verification.rst`, Formal proofs) | `make formal` |
 | random soak of the pair with the register audit and per-piece response checks, 6 epochs a seed | no failure | memory build seeds 14 to 23 passed (868,244 cycles of side A), coherent build seeds 7 to 16 passed (1,231,099 cycles); `cas_race` not run at these seeds. Before these checks, memory build seeds 2 to 13 and coherent build seeds 2 to 6 passed. Memory build seeds 24 and 25 at 3 epochs passed with `NAK_TIMER` also written under traffic | `make soak SOAK_EPOCHS=6` (`test_soak` cases) |
-| worst setup slack, full size, slow corner, before placement, 20% of the period outside every port of `gsl_top` and `rst` timed | at least 0 | 113.1 ps (memory build), 40.0 ps (coherent build), both in `gsl_rx_exec` at the `gsl_atomic` state on the path from `s_axi_wstrb`; no failing endpoint | `make synth` |
-| worst setup slack, layout size, as above | at least 0 | 230.8 ps (memory build), 62.5 ps (coherent build), both in `gsl_rx_exec` at the `gsl_atomic` state on the path from `s_axi_wstrb`; `gsl_credit` 528.2 ps and 422.4 ps; no failing endpoint | `make synth LAYOUT=1` |
+| worst setup slack, full size, slow corner, before placement, 20% of the period outside every port of `gsl_top` and `rst` timed | at least 0 | 113.1 ps (memory build), 40.0 ps (coherent build), both in `gsl_rx_exec` at the `gsl_atomic` state on the path from `s_axi_wstrb`; no failing endpoint. Measured before the row datapaths of `gsl_xfr_tx` and `gsl_xfr_rx` were split into lane halves, not run since | `make synth` |
+| worst setup slack, layout size, as above | at least 0 | 259.8 ps (memory build, in `gsl_axi_tx`), 132.0 ps (coherent build, in `gsl_rx_exec`); no failing endpoint | `make synth LAYOUT=1` |
 | cells at full size | | 615,245 (memory build), 681,635 (coherent build) | `make synth` |
-| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,527), `gsl_xfr_tx` (82,158) and `gsl_rx_exec` (73,449); 464,110 in all (memory build) | `make synth LAYOUT=1` |
+| cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,262), `gsl_xfr_tx` (82,326) and `gsl_rx_exec` (73,442), which are laid out as blocks of at most 43,039; 464,021 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
 | netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
-| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows pass on the current RTL, five with routed netlists (Gate level) | `make gates` |
+| each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows passed, five with routed netlists (Gate level), on the RTL before the row datapaths were split; not run since | `make gates` |
 | whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 9.8 minutes | `make gates GATES_ROWS="u_time u_coh top"` |
 
 ## Coverage
@@ -181,40 +181,39 @@ clean clone. The target is 90% of each, and a figure without a percentage is
 
 ## Layout
 
-`make pnr` lays out units of `gsl_top` at the layout size (64 tags, a
+`make pnr` lays out every block of `gsl_top` at the layout size (64 tags, a
 32-flit replay buffer) with the stock OpenROAD flow on ASAP7 at 400 MHz, from
-one config and SDC. The maximum delay of every port is its block's share of
-the cycle in the whole-design timing of `make synth LAYOUT=1`, which must
-have run first (`PNR_SYNTH`). Each unit's parameters are read from `gsl_top`. The
-three units above 60,000 cells are laid out unit by unit as smaller blocks,
-each an instance inside the unit (`u_xfr_tx.u_row`) or the unit without
-such instances (design notes, Area). The target is every net routed, no
-router DRC violation and no negative setup or hold slack at the slow (WC)
-and fast (BC) corners.
+one config and SDC. It first runs `make synth LAYOUT=1` when that output is
+missing or older than the RTL, and lays out each block from that synthesis's
+netlist with its port budgets, the shares of the cycle that the whole-design
+timing gives the block's ports. Eight units are laid out whole. The three
+units above 60,000 cells are laid out unit by unit as blocks, each an
+instance inside the unit (`u_xfr_tx.u_row0`) or the unit without such
+instances: `gsl_xfr_tx` as three blocks, `gsl_xfr_rx` as four and
+`gsl_rx_exec` as three (design notes, Area). `u_coh` comes from the coherent
+build. The target is every net routed, no router DRC violation and no
+negative setup or hold slack at the slow (WC) and fast (BC) corners, and
+`make pnr` fails when any block misses it.
 
-| unit or block | cells | area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed | result |
+| block | cells | area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | routed | result |
 |---|---|---|---|---|---|---|---|
-| `u_credit` | 3,487 | 409 | 9.4 / 46.1 | 95.8 / 30.4 | 0 | yes | pass |
-| `u_mgmt` | 4,737 | 629 | 8.5 / 32.7 | 91.9 / 24.6 | 0 | yes | pass |
-| `u_csr` | 8,513 | 1,129 | 97.6 / 63.4 | 183.6 / 40.0 | 0 | yes | pass |
-| `u_time` | 12,708 | 1,812 | 143.7 / 13.3 | 243.5 / 14.3 | 0 | yes | pass |
-| `u_coh` (coherent build) | 15,961 | 2,276 | 9.2 / 39.2 | 95.7 / 24.9 | 0 | yes | pass |
-| `u_rx_exec.u_win` | 14,267 | 1,853 | 381.6 / 88.6 | 763.2 / 43.7 | 0 | yes | pass |
-| `u_link_rx` | | | | | | | not run with the port budgets or on the current RTL. Earlier runs with 500 ps on every port were stopped for time in detailed routing; after global routing the last had 36,701 cells, no overflow, and 820.3 ps setup and 16.1 ps hold slack, the worst over both corners |
-| `u_axi_tx` | | | | | | | not run with the port budgets or on the current RTL. Earlier runs with 500 ps on every port: with its own floorplan, no overflow after global routing (47,858 cells, 274.0 ps setup and 20.0 ps hold slack), and stopped for time in global routing's extra iterations |
-| `u_link_tx` | | | | | | | not run with the port budgets or on the current RTL. An earlier run with 500 ps on every port and buffered clock wires reached global routing with no overflow (51,888 cells, WC setup 414.1 ps and hold 32.3 ps, BC setup 1,129.9 ps and hold 5.2 ps); detailed routing not run |
-| `u_cpl` | | | | | | | not laid out |
-| `u_rx_exec.u_atomic` | | | | | | | not run with the port budgets. Earlier runs with 500 ps on every port were stopped for time in detailed routing; after global routing they had 23,947 cells, no overflow, and 806.8 ps setup and 5.7 ps hold slack |
-| `u_rx_exec` without `u_atomic`, `u_win` | | | | | | | not laid out |
-| `u_xfr_rx.u_msg.u_row` | | | | | | | not run with the port budgets. An earlier run with 500 ps on every port had 52,973 cells after global routing, no overflow, and 259.4 ps setup and 48.6 ps hold slack, and was stopped for time in detailed routing |
-| `u_xfr_rx.u_msg` without `u_row`, `u_xfr_rx` without `u_msg` | | | | | | | not laid out |
-| `u_xfr_tx.u_row` | | | | | | | not run with the port budgets. An earlier run with 500 ps on every port had 55,350 cells after global routing, no overflow, and 745.4 ps setup and 15.9 ps hold slack, and was stopped in detailed routing at 17.2 GB |
-| `u_xfr_tx` without `u_row` | | | | | | | not laid out |
+| `u_credit` | 2,548 | 325 | 28.1 / 16.8 | 177.8 / 17.3 | 0 | yes | pass |
+| `u_mgmt` | 2,857 | 481 | 67.5 / 10.3 | 167.9 / 15.4 | 0 | yes | pass |
+| `u_csr` | 6,411 | 950 | 324.8 / 15.3 | 393.0 / 19.2 | 0 | yes | pass |
+| `u_time` | 10,460 | 1,605 | 293.5 / 7.0 | 465.7 / 14.6 | 0 | yes | pass |
+| `u_rx_exec.u_win` | 11,117 | 1,656 | 244.6 / 44.7 | 522.4 / 30.0 | 0 | yes | pass |
+| `u_coh` (coherent build) | 15,142 | 2,215 | 69.9 / 13.7 | 174.7 / 6.6 | 0 | yes | pass |
+| `u_rx_exec.u_atomic` | | | | | | | FAIL: after the clock tree, 3 endpoints at the atomic state miss setup by up to 18.4 ps at WC on the path from `slot_release` (hold met, 5.6 ps), and global routing ended with congestion (GRT-0116) |
+| `u_xfr_tx.u_row0` | | | | | | | not finished: global routing without overflow and 4.7 ps of setup slack after its repair; detailed routing left 18,124 violations after its first pass and was stopped for time in the second, 74 minutes in |
+| `u_xfr_rx.u_msg.u_row0` | | | | | | | not finished: global routing without overflow and 0.2 ps of setup slack after its repair; detailed routing left 10,660 violations after its first pass and was stopped for time in the second, 74 minutes in |
+| `u_xfr_tx.u_row1`, `u_xfr_rx.u_msg.u_row1`, `u_xfr_rx.u_msg`, `u_xfr_rx`, `u_xfr_tx`, `u_link_rx`, `u_link_tx`, `u_axi_tx`, `u_rx_exec`, `u_cpl` | | | | | | | not run on the current RTL and flow |
 
-The six passing rows were measured by one `make pnr PNR_UNITS="u_credit
-u_mgmt u_time u_coh u_csr u_rx_exec.u_win" PNR_JOBS=6 PNR_CORES=2` at commit
-5104aad, with the port budgets of `make synth LAYOUT=1` of the same RTL
-(commit 31ac939), in 8 to 34 minutes per unit.
+The rows were measured by one run of `make pnr` with the blocks listed in
+`PNR_UNITS` smallest first, `PNR_JOBS=4` and two cores each, on eight cores,
+at the RTL and flow of commit 73d0967, with the netlists and budgets of a
+`make synth LAYOUT=1` of the same RTL. The run was stopped 2 h 25 min after
+it started, with the two row blocks in detailed routing. A passing block
+took 8 to 55 minutes and at most 5.4 GB.
 
 ## Gate level
 
@@ -299,23 +298,29 @@ Targets missed and checks not yet in place:
   With remote requests only, both directions reach 90.7% (reads) and 90.8%
   (writes) at every seed, against a format limit near 90.8%.
 - Area. At the layout size three units are above the 60,000 cells a single
-  layout takes on these machines: `gsl_xfr_rx` 122,527, `gsl_xfr_tx` 82,158
-  and `gsl_rx_exec` 73,449 (`make synth LAYOUT=1`, memory build). `make pnr`
-  lays them out as eight blocks (design notes, Area). The two row blocks,
-  `u_xfr_tx.u_row` and `u_xfr_rx.u_msg.u_row`, are about 48,000 cells each,
-  set by the 1,984-bit flit and 2,048-bit rows. Splitting each row datapath
-  by units into two modules would take them below 40,000.
+  layout takes on these machines: `gsl_xfr_rx` 122,262, `gsl_xfr_tx` 82,326
+  and `gsl_rx_exec` 73,442 (`make synth LAYOUT=1`, memory build). `make pnr`
+  lays them out as ten blocks of 11,095 to 43,039 cells (design notes,
+  Area).
 - Register files from 513 to about 1,100 bits take more area as macros with
   their halo than as flops, and the packer's four-entry image file uses 31
   `fakeregfile_64x64` of which 4 words each are used. Both trade area for a
   cell count that can be laid out.
-- `make pnr` has laid out five units and one block with the port budgets
-  (table above), a miss of the layout target for the rest. `u_link_rx`,
-  `u_link_tx` and `u_rx_exec`, whose RTL changed, and the large blocks were
-  not run again: each earlier run of them took over an hour and was stopped
-  for time in detailed routing, which peaks above 17 GB for a block of about
-  55,000 cells, so each needs the machine alone. `u_cpl` and four blocks of
-  the three large units have never been run.
+- `make pnr` does not pass, a miss of the layout target (Layout above).
+  Six blocks pass on the current RTL and flow. `u_rx_exec.u_atomic` fails:
+  after the clock tree its state misses setup by 18.4 ps at WC on the path
+  from `slot_release`, and global routing ends with congestion. The two row
+  blocks that were run reached detailed routing with their timing met and
+  did not finish it in 74 minutes on two cores (10,660 and 18,124
+  violations after the first pass, up to 10 GB each), and ten blocks were
+  not run on the current RTL and flow: `u_xfr_tx.u_row1`,
+  `u_xfr_rx.u_msg.u_row1`, `u_xfr_rx.u_msg`, `u_xfr_rx`, `u_xfr_tx`,
+  `u_link_rx`, `u_link_tx`, `u_axi_tx`, `u_rx_exec` and `u_cpl`, the last
+  never. Detailed routing on ASAP7 takes about 11 minutes per pass for
+  24,000 cells on four threads here, so a whole `make pnr` needs several
+  hours on eight cores. The path from `slot_release` into `gsl_atomic` is
+  the tail of the longest path of the design (next bullet but three), and
+  no RTL change to it has been made.
 - The port budgets of `make pnr` take each delay from the clock at a
   register of the unit, so the neighbouring unit is assumed to have the same
   clock insertion delay. The units' trees differ (at WC 101 to 111 ps in
@@ -327,12 +332,15 @@ Targets missed and checks not yet in place:
   of the whole netlist looks at the outputs after `rst` falls, not while it
   is held.
 - `make synth` times before placement with no wire load. With 20% of the
-  period outside every port of `gsl_top`, `rst` among them, the least slack
-  at the layout size is 230.8 ps (memory build) and 62.5 ps (coherent
-  build), at the `gsl_atomic` state in `gsl_rx_exec` on the path from
-  `s_axi_wstrb` through the row-full decision of `gsl_axi_tx` and the
-  calendar of `gsl_xfr_tx`. That path crosses three units, and no layout has
-  placed them together, so the wire it gains in a placed chip is not known.
+  period outside every port of `gsl_top`, `rst` among them, the latest
+  `make synth LAYOUT=1` (RTL of commit 73d0967) leaves least slacks of
+  259.8 ps (memory build) and 132.0 ps (coherent build). The longest path
+  runs from `s_axi_wstrb` through the row-full decision of `gsl_axi_tx`, the
+  calendar of `gsl_xfr_tx` and `gsl_rx_exec` to the `gsl_atomic` state, so
+  it crosses four blocks, and no layout has placed them together. The full
+  size has not been synthesized since the row datapaths were split into
+  lane halves; the full-size figures of Measured results are from the RTL
+  before that split.
 - Synthesis does not give the same netlist twice. Two runs of
   `make synth LAYOUT=1` whose RTL differed only in `gsl_credit` gave
   `gsl_xfr_tx` 82,264 and 82,158 cells and moved the least slack of
@@ -343,11 +351,10 @@ Targets missed and checks not yet in place:
   logic for area. The row-full AND of `gsl_axi_tx_stage` is kept in four
   groups so that it is not chained; no other path has such a guard.
 - The port budgets give each side of a boundary a share of the slack in
-  proportion to its own delay, so a side with little logic gets little
-  margin for the wires of its layout. An input of `u_cpl` that goes straight
-  to a register is given about 2,440 ps, which leaves it 60 ps, and the
-  layouts of `u_credit`, `u_mgmt` and `u_coh` end with 8.5 to 9.4 ps of
-  setup slack at WC.
+  proportion to its own delay plus an allowance of 200 ps (design notes,
+  Constraints). The allowance takes slack from the side with more logic. It
+  was set from the layouts of `gsl_atomic`, not from a study of every
+  boundary, and the blocks laid out before it are not comparable.
 - Bounded order proofs, a target missed (`make formal`, depths and reasons
   in `doc/verification.rst`). The formal target asks for per-ID order of
   `gsl_cpl` proved unbounded, or bounded at a depth that passes the longest
