@@ -112,10 +112,10 @@ of a test file, each case with its own seed and its own `rst`.
 
 The CI limit is 120 minutes, and `make ci` is held to 90 minutes on a
 two-core machine. On eight cores, `.ci/run` on a clean clone with an empty
-`HOME` passed in 15 minutes (878 s) on the current tests while `make gates`
-ran beside it: `make test` 9 minutes (277 passed, 38 skipped, 2 strict
-expected failures), `make mutants` 30 rows run, all killed, and
-`make formal` 34 proofs, all passing, the longest 145 s. The skipped cases
+`HOME` passed in 20 minutes (about 1,215 s) on the current tests, with the
+machine otherwise idle: `make test` 12.6 minutes (277 passed, 38 skipped, 2
+strict expected failures), `make mutants` 30 rows run, all killed, and
+`make formal` 34 proofs, all passing, the longest 254 s. The skipped cases
 are the rate seeds and the repeats of `make perf`, the `make soak` cases and
 one long time-sync case. The current tests have not been run on two cores.
 An earlier two-core run, of tests that took more CPU time per case but
