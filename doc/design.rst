@@ -1629,17 +1629,18 @@ leave the payload fields of the coherence port unknown while no valid is
 high, so the model takes that one flag as zero in the coherent build and
 still requires the others to be known.
 
-The reset check passed on the netlist of the current RTL: all 24 control
-outputs known for 32 cycles after reset, in 2.8 minutes with its Icarus
-compile, which peaks at 4.5 GB. After reset the data outputs of the AXI
+The reset check passed on the netlist of the RTL before the row datapaths
+of ``gsl_xfr_tx`` and ``gsl_xfr_rx`` were split into lane halves, and has
+not been run since: all 24 control outputs known for 32 cycles after reset,
+in 2.8 minutes with its Icarus compile, which peaks at 4.5 GB. After reset the data outputs of the AXI
 ports (IDs, addresses, user bits, data, strobes, responses and
 ``s_axi_rlast``) and ``pcs_tx_data`` are still unknown. None of them is
 sampled while its valid is low. The unit rows are in the README (Gate
 level).
 
-The ``u_coh`` row first passed with the routed netlist, which is older than
-the change to the coherence ports. Its synthesis netlist of the current RTL
-(14,793 cells, from ``make synth``'s script for ``GSL_UNIT=g_coh.u_coh`` in
-the coherent build) passes ``coh_traffic`` in 3,508 cycles, run with
+The ``u_coh`` row also passed with the synthesis netlist of ``gsl_coh`` in
+place of the routed one (14,793 cells, from ``make synth``'s script for
+``GSL_UNIT=g_coh.u_coh`` in the coherent build), on RTL from before the row
+datapaths were split: ``coh_traffic`` in 3,508 cycles, run with
 ``dv/gates/run.py rows <synthesis folder> <out> --unit u_coh`` and no layout
-folder.
+folder. It has not been run since.

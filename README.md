@@ -150,9 +150,9 @@ proofs, passed in 58 minutes.
 | cells at full size | | 615,245 (memory build), 681,635 (coherent build) | `make synth` |
 | cells per unit at the layout size | about 60,000 at most, to lay out | all but `gsl_xfr_rx` (122,262), `gsl_xfr_tx` (82,326) and `gsl_rx_exec` (73,442), which are laid out as blocks of at most 43,039; 464,021 in all (memory build) | `make synth LAYOUT=1` |
 | pair at the layout size, both instances RTL in Icarus from X with `rst` held, one 256-byte remote write each way | every B returns with the model's status, no control output unknown | passes (17 s with the Icarus build reused, 64 s with its build) | `make test` (`dv/gates/test_from_x.py`) |
-| netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus) | `make gates` |
+| netlist of `gsl_top` at the layout size, memory build, from X with `rst` held | every control output known after reset | all 24 control outputs known at every edge for 32 cycles after 16 cycles of `rst` (Icarus), on the RTL before the row datapaths were split (Gate level); not run since | `make gates` |
 | each unit's netlist alone in instance A of the pair, from X | row test passes, unit control outputs known after reset | 12 of 12 rows passed, five with routed netlists (Gate level), on the RTL before the row datapaths were split; not run since | `make gates` |
-| whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 9.8 minutes | `make gates GATES_ROWS="u_time u_coh top"` |
+| whole netlist of `gsl_top` at the layout size, memory build, in instance A of the pair from X, B in RTL | `short_traffic` passes, control outputs known after reset | passes in 3,460 cycles with all 98 watched outputs known (23 of `gsl_top`, 75 of its units), 9.8 minutes, on the RTL before the row datapaths were split (Gate level); not run since | `make gates GATES_ROWS="u_time u_coh top"` |
 
 ## Coverage
 
@@ -251,15 +251,19 @@ The tests reuse the pair environment and its scoreboard:
   both ways to one line, then the requests of `short_traffic`.
 
 Cycles are counted on side A's clock after `rst` falls. Run time is the
-whole row with its Icarus build, three rows at a time. Every row was
-measured on the current RTL by two runs of `make gates` with `GATES_SYNTH`
-set to the `make synth LAYOUT=1` output of commit 31ac939 and `GATES_LAYOUT`
-to the `make pnr` folder of the table in Layout, so the five units laid out
-whole went in routed: `GATES_ROWS` with the ten rows other than `u_time`,
-`u_coh` and `top` first, then those three. Each run's reset check of the
-whole memory-build netlist passed, with all 24 control outputs known at
-every edge for 32 cycles after 16 cycles of `rst`. Cells are counted without
-tap, filler and decap cells.
+whole row with its Icarus build, three rows at a time. The rows and the
+reset check ran on the RTL of commit 31ac939, before the row datapaths of
+`gsl_xfr_tx` and `gsl_xfr_rx` were split into lane halves, and have not been
+run since. They were measured by two runs of `make gates` with
+`GATES_SYNTH` set to the `make synth LAYOUT=1` output of that commit and
+`GATES_LAYOUT` to the `make pnr` folder of an earlier layout of the same
+RTL, at commit 5104aad, so the five units laid out whole there went in
+routed: `GATES_ROWS` with the ten rows other than `u_time`, `u_coh` and
+`top` first, then those three. Neither those netlists nor those layouts are
+the ones of the tables in Measured results and Layout. Each run's reset
+check of the whole memory-build netlist passed, with all 24 control outputs
+known at every edge for 32 cycles after 16 cycles of `rst`. Cells are
+counted without tap, filler and decap cells.
 
 | unit | netlist | tests | cycles | result | minutes | by |
 |---|---|---|---|---|---|---|
