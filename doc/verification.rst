@@ -4311,8 +4311,14 @@ received has been answered and 16 cycles have passed since the grant of that
 The results and times below are from ``dv/formal/run.py``, the script of
 ``make formal``, with two proofs at a time on a shared 8-core machine under a
 load of about 20 to 30, so the times are several times those of a quiet
-machine. ``replay_time`` and ``link_reset`` run on ``abc pdr``, whose time
-varies from run to run on the same model. The retry proof ran on two ``pdr``
+machine. Every ``abc pdr`` proof is written ``abc pdr -l``. SymbiYosys
+starts ``pdr`` with ``-l``, ABC's anytime schedule, which gives each
+assertion a time limit per pass, so the run time of one model varies from run
+to run: ``replay_time`` took from 81 s to 500 s in six runs side by side. The
+second ``-l`` turns the schedule off and ``pdr`` takes the same steps every
+run: three runs of ``replay_time`` side by side took 99 s to 101 s.
+``dv/formal/run.py`` names each failed proof again at the end of its output,
+with the last lines of its log. The retry proof ran on two ``pdr``
 engines at once before it took the shared invariants, and took from 11 s to
 380 s. As a k-induction it takes the same steps every run. The delivery proof took 142 s on ``bitwuzla`` next to a
 ``boolector`` run that did not finish in 600 s, and 425 s on ``yices`` in a

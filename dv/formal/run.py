@@ -42,12 +42,21 @@ def main():
         return -int(first.split()[-1]) if first.startswith("# seconds") else 0
 
     proofs = sorted(args.proofs, key=seconds)
-    failed = 0
+    failed = []
     with ThreadPoolExecutor(args.jobs) as pool:
         for name, result, passed, elapsed in pool.map(lambda sby: prove(args.build, sby), proofs):
-            print(f"{name:<40} {result:<10} {elapsed:7.1f} s")
-            failed += not passed
-    print(f"formal: {len(proofs) - failed} passed, {failed} failed")
+            print(f"{name:<40} {result:<10} {elapsed:7.1f} s", flush=True)
+            if not passed:
+                failed.append(f"{name} {result}")
+    # A failure is named again at the end, with the end of its log, so that a
+    # shortened record of the run still shows which proof failed and why.
+    for entry in failed:
+        name = entry.split()[0]
+        lines = (args.build / f"{name}.log").read_text(errors="replace").splitlines()
+        print(f"--- {name}: last lines of {args.build / name}.log")
+        print("\n".join(lines[-15:]))
+    print(f"formal: {len(proofs) - len(failed)} passed, {len(failed)} failed"
+          + (": " + ", ".join(failed) if failed else ""))
     return 1 if failed else 0
 
 

@@ -3,7 +3,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang -I . --top row_write -G COHERENT=1 row_write.sv gsl_axi_tx.v gsl_axi_tx_rd.v gsl_axi_tx_stage.v gsl_ram_sp.v gsl_xfr_tx.v gsl_xfr_cal.v gsl_xfr_tx_place.v gsl_xfr_tx_row.v gsl_xfr_tx_coh.v gsl_ram_1r1w.v

@@ -3,7 +3,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang -D SNOOP_ONLY coh_tx_harness.sv gsl_coh_tx.v --top coh_tx_harness

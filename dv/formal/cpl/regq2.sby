@@ -3,7 +3,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang -I . queue_check.sv gsl_cpl_fifo.v gsl_cpl_regq.v gsl_ram_1r1w.v --top queue_check -G REGQ=1 -G DEPTH=2

@@ -4,7 +4,7 @@ timeout 600
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang gsl_link_tx.v gsl_ram_sp.v gsl_ram_1r1w.v gsl_crc32_header.v link_tx_cadence.sv -G REPLAY_DEPTH=8 -G SEQ_W=4 --top link_tx_cadence

@@ -1,10 +1,10 @@
-# seconds 220
+# seconds 100
 [options]
 timeout 600
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang -D CHECK_REPLAY_TIME gsl_link_tx.v gsl_link_rx.v gsl_ram_sp.v gsl_ram_1r1w.v gsl_crc32_header.v link_pair.sv --top link_pair

@@ -4,7 +4,7 @@ timeout 600
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang gsl_mgmt.v mgmt_reset.sv --top mgmt_reset

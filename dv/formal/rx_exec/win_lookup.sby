@@ -3,7 +3,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 read_slang win_harness.sv gsl_win_table.v gsl_rx_exec_ffs.v --top win_harness
